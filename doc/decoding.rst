@@ -1,0 +1,363 @@
+Decoding rules
+==============
+
+This chapter fixes every rule that the RTL and the fixed-point model share
+bit for bit. The RTL is correct when it produces the same decisions,
+extrinsics, reports, status records and enable counts as these rules. Ports,
+registers and stream formats are in the interface chapter.
+
+Component codes
+---------------
+
+Rows and columns use one of three extended BCH codes. The code of the rows
+and the code of the columns are chosen separately by the descriptor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code field
+     - n
+     - k
+     - t
+     - d
+     - field
+     - field polynomial
+   * - 0
+     - 64
+     - 57
+     - 1
+     - 4
+     - GF(2^6)
+     - x^6 + x + 1
+   * - 1
+     - 128
+     - 120
+     - 1
+     - 4
+     - GF(2^7)
+     - x^7 + x^3 + 1
+   * - 2
+     - 256
+     - 239
+     - 2
+     - 6
+     - GF(2^8)
+     - x^8 + x^4 + x^3 + x^2 + 1
+
+Code field 3 is reserved. The primitive element alpha is the root x of the
+field polynomial. Field elements are m-bit vectors, bit i holding the
+coefficient of x^i.
+
+A line of length n has positions 0 to n-1. Positions 0 to k-1 hold data,
+positions k to n-2 hold the BCH parity and position n-1 holds the extension
+bit. Position j below n-1 is mapped to the field element
+
+    X(j) = alpha^(n-2-j)
+
+so position 0 is the coefficient of the highest power of the codeword
+polynomial. The BCH generator polynomial is the minimal polynomial of alpha
+for t=1 and the product of the minimal polynomials of alpha and alpha^3 for
+t=2. Encoding is systematic: the parity is the remainder of the data
+polynomial times x^(n-1-k) divided by the generator. The extension bit makes
+the parity of all n bits even. A line is a codeword when its syndromes are
+zero and its parity is even.
+
+Syndromes
+---------
+
+For a hard line y the syndromes and parity are
+
+    S1 = sum over j < n-1 of y(j) X(j)
+
+    S3 = sum over j < n-1 of y(j) X(j)^3   (t=2 only)
+
+    P  = y(0) xor y(1) xor ... xor y(n-1)
+
+The formatter, the engines and the convergence controller all use these
+definitions.
+
+Soft input
+----------
+
+Channel values R and stored extrinsics E are 6-bit two's complement numbers
+in the range -31 to 31. In half-iteration h the soft input of a position is
+
+    R'(j) = sat(R(j) + E(j))
+
+where sat clamps to -31..31 and E is the extrinsic written by half-iteration
+h-1 (zero in half-iteration 0). The hard decision is y(j) = 1 when R'(j) < 0
+and 0 otherwise, so a value of 0 decides bit 0. The reliability is
+r(j) = abs(R'(j)), from 0 to 31. The channel hard decision c(j) is taken in
+the same way from R alone.
+
+Least reliable positions
+------------------------
+
+The sorter orders every position of the line, the extension position
+included, by the pair (r(j), j) and keeps the first five, L0 to L4. Among
+equal reliabilities the lower position comes first. A descriptor's p from 3
+to 5 uses L0 to L(p-1).
+
+Test patterns
+-------------
+
+There are 2^p test patterns, numbered i = 0 to 2^p - 1. Pattern i flips Lk
+for every bit k that is set in i. Pattern 0 flips nothing. A flip of the
+extension position changes no syndrome and is overwritten by the extension
+bit recomputation below, so a pattern that differs from another only in a
+flip of n-1 gives the same candidate.
+
+The syndrome of pattern i is the syndrome of the hard line XORed with X(Lk)
+(and X(Lk)^3 for t=2) for every flipped Lk below n-1.
+
+Solver
+------
+
+The solver returns a set of at most t error positions below n-1, or failure.
+
+For t=1: S1 = 0 gives the empty set. Otherwise the set is the one position
+j with X(j) = S1. Every non-zero element names a position, so the solver
+never fails for t=1.
+
+For t=2:
+
+* S1 = 0 and S3 = 0 give the empty set.
+* S1 = 0 and S3 != 0 is a failure.
+* S1 != 0 and S3 = S1^3 give the one position with X(j) = S1.
+* Otherwise let c = S3 / S1^3 + 1. When the trace of c is 1 the solver
+  fails. When it is 0, y^2 + y = c has two roots y0 and y0 + 1, and the
+  error locators are S1 y0 and S1 (y0 + 1). The set is the two positions
+  they name.
+
+The two locators are distinct and non-zero, because c is not zero, and every
+non-zero element of GF(2^8) names a position, so a two-position result is
+always usable.
+
+Candidates and metrics
+----------------------
+
+A pattern whose solver does not fail gives a valid candidate x. Positions
+below n-1 take the hard decision with the pattern's flips and the solver's
+corrections applied (a correction on a flipped position cancels the flip).
+The extension bit is then recomputed so that x has even parity. The changed
+set of a candidate is the set of positions where x differs from y. It holds
+at most eight positions: up to five flips, up to two corrections and the
+extension position. The candidate metric is
+
+    M(x) = sum over the changed set of r(j)
+
+which is at most 248 and fits the 8-bit metric without saturation. An error
+in the extension position alone is corrected by pattern 0.
+
+Decision
+--------
+
+The decision D is the valid candidate of least metric. Among equal metrics
+the candidate of the lowest pattern index wins. The decision metric is
+written MD.
+
+When no pattern gives a valid candidate, the line has no valid candidate. Its
+decision is the hard line y, and every position uses the beta rule below.
+
+Competitors
+-----------
+
+The competitor metric of position j is the least metric among the valid
+candidates whose bit j differs from D(j). When no valid candidate differs
+from D at j, the position has no competitor. The competitor is exact for
+every position. Candidates that are equal words are counted like any other
+candidate, which does not change a minimum.
+
+Extrinsic
+---------
+
+Let d(j) be +1 when D(j) = 0 and -1 when D(j) = 1. Alpha and beta are the
+entries of the descriptor's tables for the current half-iteration, a and b,
+each from 0 to 15. Alpha has its binary point before bit 3, so its value is
+a/16. Beta has its binary point after bit 0 and one bit of scale, so its
+value is 2b in extrinsic units.
+
+For a position with a competitor of metric MC:
+
+    v = (MC - MD) d(j) - R'(j)
+
+    W(j) = sat(floor((a v + 8) / 16))
+
+For a position without a competitor, and for every position of a line with
+no valid candidate:
+
+    W(j) = 2 b d(j)
+
+The intermediate values are exact: v lies in -279..279 and a v in
+-4185..4185. Floor rounds towards minus infinity, so the RTL takes an
+arithmetic right shift by four.
+
+Line skipping
+-------------
+
+A line is eligible for skipping when its hard decision y is a codeword and
+its least reliability r(L0) is at or above the descriptor's skip threshold.
+When skipping is enabled, an eligible line is skipped: it runs no test
+pattern, its decision is y, and W(j) = 2 b d(j) for every position. Skipping
+applies in every half-iteration, the first included.
+
+Engine report
+-------------
+
+For every line the engine reports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - codeword
+     - the line was skipped or has a valid candidate, so its decision is a
+       codeword
+   * - skip_eligible
+     - the skipping condition above holds, whether or not skipping is
+       enabled
+   * - skipped
+     - the line was skipped
+   * - diff_count
+     - the number of positions where D differs from the channel hard
+       decision c
+
+Half-iterations
+---------------
+
+Half-iteration 0 decodes rows, and half-iterations alternate between rows and
+columns. Half-iteration h uses entry h of the alpha and beta tables (bits
+4h+3 to 4h of the table word). Every position of the array is decoded in
+every half-iteration, because the lines of one dimension cover the array.
+The decisions of half-iteration h replace the stored decisions of every
+position, and its extrinsics become E of half-iteration h+1. The extrinsics
+of the last half-iteration that the descriptor allows are not stored.
+
+Convergence
+-----------
+
+After half-iteration h, a row or column is valid when the decisions stored
+after h form a codeword of its code. The lines of the dimension just decoded
+are valid exactly when the engine reported a codeword. The lines of the
+other dimension are checked from their syndromes, which the convergence
+controller accumulates from the decisions as they are written. The block has
+converged when every row and every column is valid. The number of failing
+lines is the number of invalid rows plus the number of invalid columns.
+
+With early termination enabled, the block stops after the first
+half-iteration at which it has converged. Otherwise it runs the maximum
+number of half-iterations of its descriptor.
+
+Zero-iteration exit
+-------------------
+
+During loading the formatter checks every row and every column of the
+channel hard decisions. When all are codewords and early termination is
+enabled, the block runs no half-iteration and leaves with the channel hard
+decisions. A block whose descriptor allows zero half-iterations leaves in
+the same way, whatever the check found.
+
+Pattern reduction
+-----------------
+
+With pattern reduction enabled, once the number of failing lines after a
+half-iteration is at or below the descriptor's reduction threshold, every
+later half-iteration of the block uses the reduced p instead of p. The rule
+counts both dimensions, so after a row half-iteration the failing columns
+keep reduction off even when every row decoded to a codeword.
+
+Erasures and erasure overload
+-----------------------------
+
+An erased symbol enters the array as R = 0. A short block is completed with
+erased symbols, which count as erasures. The erasure count of the status is
+the number of erased positions of the block.
+
+The overload check runs over the rows first and then the columns:
+
+1. A row is heavy when it holds at least d_r erasures, where d_r is the
+   minimum distance of the row code.
+2. For every column, h(c) is the number of its erasures that lie in heavy
+   rows.
+3. A column is stuck when h(c) is at least d_c, the minimum distance of the
+   column code.
+4. The block is in erasure overload when at least d_r columns are stuck.
+
+The erasures of a line that is not heavy can be resolved by decoding that
+line, which is why only erasures in heavy rows are counted against the
+columns. A single fully erased row makes h(c) = 1 in every column and is not
+an overload. Eight fully erased rows of a (256,239)-squared block make every
+column stuck. Erasures scattered over several rows and columns, each alone
+in its crossing line, make no column stuck.
+
+An overloaded block never reports success. Its failing maps mark the heavy
+rows and the stuck columns in addition to the invalid lines. Note that a
+heavy row whose erasures all lie in columns that are not stuck is still
+marked when the block is overloaded.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - rule
+   * - success
+     - the block converged after its last half-iteration (or at loading,
+       with zero half-iterations) and is not in erasure overload
+   * - half_iters
+     - the number of half-iterations run
+   * - corrected_bits
+     - the number of positions of the whole array whose output decision
+       differs from the channel hard decision, which is the sum of the
+       diff_count reports of the last half-iteration, or 0 when no
+       half-iteration ran
+   * - fail_row_map, fail_col_map
+     - the invalid lines after the last half-iteration (or at loading),
+       plus the heavy rows and stuck columns of an overloaded block
+   * - fail_row_count, fail_col_count
+     - the number of bits set in each map
+   * - erasure_count, erasure_overload
+     - as above
+   * - framing_error
+     - the block was short or long on the input stream
+   * - enable_cycles
+     - the engine enable count of the block, defined below
+
+Interleave
+----------
+
+Line i of a block on a stream, counted from 0, is row
+(offset + stride i) mod n_c, where n_c is the column code length. The stride
+must be odd, so every row is written once.
+
+Engine enable count
+-------------------
+
+Each engine has four stages (A intake, B patterns, C competitors, D output)
+behind their own clock gates, and a half-iteration runs in slots of
+
+    S = max(n/8, 2^p)
+
+cycles, where n is the length of the lines being decoded and p the number of
+least reliable positions in use. Engine e takes line 16g + e in slot g. For
+every line it works on, a stage is enabled for the S cycles of its slot plus
+a tail of T = 16 cycles in which its pipeline drains. Consecutive lines of
+the same engine overlap their tails with the next slot, so a run of k
+consecutive lines that use a stage costs k S + T cycles of that stage.
+Stages A and D work on every line. Stages B and C work on every line that is
+not skipped.
+
+The enable count of a block is the sum over its half-iterations and engines
+of:
+
+    A and D:  2 (G S + T)
+
+    B and C:  2 (S u + T r)
+
+where G = (number of lines) / 16 is the number of slots, u the number of
+lines of the engine that are not skipped and r the number of maximal runs of
+consecutive such lines in slot order. A block that runs no half-iteration
+counts 0. The global counter of the register block is the sum over blocks.

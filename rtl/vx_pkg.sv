@@ -1,0 +1,324 @@
+package vx_pkg;
+
+  // sizes
+  localparam int unsigned NUM_ENGINES = 16;
+  localparam int unsigned NUM_BANKS = 16;
+  localparam int unsigned LANES = 8;
+  localparam int unsigned REGION_VALUES = NUM_ENGINES * LANES;
+  localparam int unsigned MAX_N = 256;
+  localparam int unsigned POS_W = 8;
+  localparam int unsigned COUNT_W = POS_W + 1;
+  localparam int unsigned BANK_ADDR_W = 9;
+  localparam int unsigned BANK_DEPTH = 1 << BANK_ADDR_W;
+  localparam int unsigned NUM_BUFFERS = 3;
+  localparam int unsigned NUM_EXT_COPIES = 2;
+  localparam int unsigned BLOCK_POS_W = 2 * POS_W;
+  localparam int unsigned BLOCK_COUNT_W = BLOCK_POS_W + 1;
+
+  // soft values and metrics
+  localparam int unsigned LLR_W = 6;
+  localparam int signed LLR_MAX = 31;
+  localparam int unsigned REL_W = 5;
+  localparam int unsigned METRIC_W = 8;
+  localparam int unsigned IN_LANE_W = 8;
+  localparam int unsigned IN_SOFT_W = 7;
+
+  // chase decoding
+  localparam int unsigned MAX_LRP = 5;
+  localparam int unsigned P_W = 3;
+  localparam int unsigned MIN_P = 3;
+  localparam int unsigned MAX_PATTERNS = 1 << MAX_LRP;
+  localparam int unsigned PATTERN_W = MAX_LRP;
+  localparam int unsigned MAX_CHANGED = 8;
+  localparam int unsigned MAX_HALF_ITERS = 8;
+  localparam int unsigned HALF_ITER_W = 4;
+  localparam int unsigned SCALE_W = 4;
+  localparam int unsigned SCALE_TABLE_W = MAX_HALF_ITERS * SCALE_W;
+  localparam int unsigned SLOT_W = 6;
+  localparam int unsigned REDUCE_THRESHOLD_W = 10;
+
+  // every engine stage stays enabled this many cycles past its slot for each line
+  localparam int unsigned ENGINE_STAGE_TAIL = 16;
+  localparam int unsigned ENGINE_OUT_DELAY = 4;
+
+  // descriptors, status and queues
+  localparam int unsigned TAG_W = 16;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_LEVEL_W = 3;
+  localparam int unsigned ENABLE_COUNT_W = 64;
+  localparam int unsigned BLOCK_ENABLE_W = 32;
+  localparam int unsigned STATUS_BEATS = 11;
+  localparam int unsigned AXIS_OUT_W = 64;
+  localparam int unsigned AXIS_IN_W = NUM_BANKS * IN_LANE_W;
+  localparam int unsigned OUT_USER_W = 2;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  typedef logic signed [LLR_W-1:0] llr_t;
+  typedef logic [REL_W-1:0] rel_t;
+  typedef logic [METRIC_W-1:0] metric_t;
+  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
+
+  typedef enum logic [1:0] {
+    CODE_N64 = 2'd0,
+    CODE_N128 = 2'd1,
+    CODE_N256 = 2'd2,
+    CODE_RESERVED = 2'd3
+  } code_e;
+
+  // design configuration
+  typedef struct packed {
+    int unsigned num_engines;
+    int unsigned queue_depth;
+    int unsigned bank_addr_w;
+    int unsigned max_n;
+    int unsigned out_fifo_depth;
+  } vx_cfg_t;
+
+  localparam vx_cfg_t VX_CFG = '{
+    num_engines: NUM_ENGINES,
+    queue_depth: QUEUE_DEPTH,
+    bank_addr_w: BANK_ADDR_W,
+    max_n: MAX_N,
+    out_fifo_depth: 16
+  };
+
+  // decoder descriptor, as staged in DEC_DESC0..DEC_DESC4
+  typedef struct packed {
+    logic [SCALE_TABLE_W-1:0] beta_table;
+    logic [SCALE_TABLE_W-1:0] alpha_table;
+    logic [REL_W-1:0] skip_threshold;
+    logic [REDUCE_THRESHOLD_W-1:0] reduce_threshold;
+    tag_t tag;
+    logic [POS_W-1:0] offset;
+    logic [POS_W-1:0] stride;
+    logic reduce_en;
+    logic skip_en;
+    logic early_term_en;
+    logic [P_W-1:0] reduced_p;
+    logic [P_W-1:0] p;
+    logic [HALF_ITER_W-1:0] max_half_iters;
+    code_e col_code;
+    code_e row_code;
+  } dec_desc_t;
+
+  // encoder descriptor, as staged in ENC_DESC0..ENC_DESC1
+  typedef struct packed {
+    tag_t tag;
+    logic [POS_W-1:0] offset;
+    logic [POS_W-1:0] stride;
+    code_e col_code;
+    code_e row_code;
+  } enc_desc_t;
+
+  // status record of one decoded block
+  typedef struct packed {
+    logic [MAX_N-1:0] fail_col_map;
+    logic [MAX_N-1:0] fail_row_map;
+    logic [BLOCK_ENABLE_W-1:0] enable_cycles;
+    logic [COUNT_W-1:0] fail_col_count;
+    logic [COUNT_W-1:0] fail_row_count;
+    logic [BLOCK_COUNT_W-1:0] erasure_count;
+    logic [BLOCK_COUNT_W-1:0] corrected_bits;
+    logic framing_error;
+    logic erasure_overload;
+    logic success;
+    logic [HALF_ITER_W-1:0] half_iters;
+    tag_t tag;
+  } status_t;
+
+  // settings of one half-iteration, held by the engine for each line
+  typedef struct packed {
+    code_e code;
+    logic [P_W-1:0] p;
+    logic skip_en;
+    rel_t skip_threshold;
+    logic [SCALE_W-1:0] alpha;
+    logic [SCALE_W-1:0] beta;
+    logic first_half;
+  } half_cfg_t;
+
+  // one intake beat of an engine
+  typedef struct packed {
+    logic [LANES-1:0][LLR_W-1:0] llr;
+    logic [LANES-1:0][LLR_W-1:0] ext;
+  } engine_in_t;
+
+  // one output beat of an engine
+  typedef struct packed {
+    logic [LANES-1:0] decision;
+    logic [LANES-1:0][LLR_W-1:0] ext;
+  } engine_out_t;
+
+  // syndromes and parity of a hard line
+  typedef struct packed {
+    logic [7:0] s1;
+    logic [7:0] s3;
+    logic parity;
+    logic ext_bit;
+  } syndrome_t;
+
+  // result of one test pattern
+  typedef struct packed {
+    logic [PATTERN_W-1:0] index;
+    logic last;
+    logic ok;
+    logic [1:0] corr_valid;
+    logic [1:0][POS_W-1:0] corr_pos;
+    logic ext_changed;
+  } pattern_result_t;
+
+  // per-line report of an engine
+  typedef struct packed {
+    logic codeword;
+    logic skip_eligible;
+    logic skipped;
+    logic [COUNT_W-1:0] diff_count;
+  } line_report_t;
+
+  // one access of a 16-bank store
+  typedef struct packed {
+    logic [NUM_BANKS-1:0] enable;
+    logic write;
+    logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] addr;
+    logic [NUM_BANKS-1:0][LANES*LLR_W-1:0] wdata;
+  } soft_req_t;
+
+  typedef struct packed {
+    logic [NUM_BANKS-1:0][LANES*LLR_W-1:0] rdata;
+  } soft_rsp_t;
+
+  typedef struct packed {
+    logic [NUM_BANKS-1:0] enable;
+    logic write;
+    logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] addr;
+    logic [NUM_BANKS-1:0][LANES-1:0] wdata;
+  } bit_req_t;
+
+  typedef struct packed {
+    logic [NUM_BANKS-1:0][LANES-1:0] rdata;
+  } bit_rsp_t;
+
+  // code tables
+  function automatic int unsigned code_n(code_e code);
+    case (code)
+      CODE_N64: return 64;
+      CODE_N128: return 128;
+      default: return 256;
+    endcase
+  endfunction
+
+  function automatic int unsigned code_k(code_e code);
+    case (code)
+      CODE_N64: return 57;
+      CODE_N128: return 120;
+      default: return 239;
+    endcase
+  endfunction
+
+  function automatic int unsigned code_m(code_e code);
+    case (code)
+      CODE_N64: return 6;
+      CODE_N128: return 7;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic int unsigned code_t(code_e code);
+    return (code == CODE_N256) ? 2 : 1;
+  endfunction
+
+  function automatic int unsigned code_d(code_e code);
+    return (code == CODE_N256) ? 6 : 4;
+  endfunction
+
+  function automatic int unsigned slot_cycles(code_e code, logic [P_W-1:0] p);
+    int unsigned beats;
+    int unsigned patterns;
+    beats = code_n(code) / LANES;
+    patterns = 1 << p;
+    return (beats > patterns) ? beats : patterns;
+  endfunction
+
+  // first output beat of a line, counted from its first intake beat
+  function automatic int unsigned engine_latency(int unsigned slot);
+    return 3 * (slot + ENGINE_STAGE_TAIL) + ENGINE_OUT_DELAY;
+  endfunction
+
+  // field polynomial without the leading term
+  function automatic logic [7:0] gf_poly(int unsigned m);
+    case (m)
+      6: return 8'h03;
+      7: return 8'h09;
+      default: return 8'h1d;
+    endcase
+  endfunction
+
+  function automatic logic [7:0] gf_mask(int unsigned m);
+    return 8'((1 << m) - 1);
+  endfunction
+
+  function automatic logic [7:0] gf_mul_x(logic [7:0] a, int unsigned m);
+    logic [7:0] shifted;
+    shifted = (a << 1) & gf_mask(m);
+    return a[m-1] ? (shifted ^ gf_poly(m)) : shifted;
+  endfunction
+
+  function automatic logic [7:0] gf_mul(logic [7:0] a, logic [7:0] b, int unsigned m);
+    logic [7:0] product;
+    logic [7:0] term;
+    product = '0;
+    term = a & gf_mask(m);
+    for (int unsigned i = 0; i < m; i++) begin
+      if (b[i]) begin
+        product = product ^ term;
+      end
+      term = gf_mul_x(term, m);
+    end
+    return product;
+  endfunction
+
+  function automatic logic [7:0] gf_alpha_pow(int unsigned exponent, int unsigned m);
+    logic [7:0] value;
+    int unsigned reduced;
+    reduced = exponent % ((1 << m) - 1);
+    value = 8'd1;
+    for (int unsigned i = 0; i < reduced; i++) begin
+      value = gf_mul_x(value, m);
+    end
+    return value;
+  endfunction
+
+  // field element of a line position below n-1
+  function automatic logic [7:0] pos_element(int unsigned pos, code_e code);
+    return gf_alpha_pow(code_n(code) - 2 - pos, code_m(code));
+  endfunction
+
+  function automatic logic [7:0] pos_element_cubed(int unsigned pos, code_e code);
+    return gf_alpha_pow(3 * (code_n(code) - 2 - pos), code_m(code));
+  endfunction
+
+  // bank and address of word j of row r
+  function automatic logic [3:0] word_bank(int unsigned row, int unsigned segment);
+    return 4'((row + 8 * segment) % NUM_BANKS);
+  endfunction
+
+  function automatic bank_addr_t word_addr(int unsigned row, int unsigned segment, code_e row_code);
+    return bank_addr_t'((row / NUM_BANKS) * (code_n(row_code) / LANES) + segment);
+  endfunction
+
+  function automatic llr_t sat_llr(logic signed [9:0] value);
+    logic signed [9:0] limit;
+    limit = 10'(LLR_MAX);
+    if (value > limit) begin
+      return llr_t'(limit);
+    end
+    if (value < -limit) begin
+      return llr_t'(-limit);
+    end
+    return llr_t'(value);
+  endfunction
+
+endpackage
