@@ -40,6 +40,7 @@ package vx_pkg;
   // every engine stage stays enabled this many cycles past its slot for each line
   localparam int unsigned ENGINE_STAGE_TAIL = 16;
   localparam int unsigned ENGINE_OUT_DELAY = 4;
+  localparam int unsigned ARRAY_READ_LATENCY = 2;
 
   // descriptors, status and queues
   localparam int unsigned TAG_W = 16;
@@ -151,6 +152,25 @@ package vx_pkg;
     logic [LANES-1:0] decision;
     logic [LANES-1:0][LLR_W-1:0] ext;
   } engine_out_t;
+
+  // region of 128 positions, one word of each bank
+  typedef struct packed {
+    logic column;
+    logic [3:0] group;
+    logic [4:0] step;
+  } region_t;
+
+  // what the input unit hands over with a loaded buffer
+  typedef struct packed {
+    dec_desc_t desc;
+    logic framing_error;
+    logic erasure_overload;
+    logic [BLOCK_COUNT_W-1:0] erasure_count;
+    logic [MAX_N-1:0] row_valid;
+    logic [MAX_N-1:0] col_valid;
+    logic [MAX_N-1:0] heavy_rows;
+    logic [MAX_N-1:0] stuck_cols;
+  } load_info_t;
 
   // syndromes and parity of a hard line
   typedef struct packed {

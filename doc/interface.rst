@@ -1,0 +1,628 @@
+Interface
+=========
+
+Vauxite-TPC has one clock, one reset, an APB slave for descriptors, status
+and statistics, an interrupt output and four AXI4-Stream ports. The decoder
+takes channel LLRs on the LLR input and returns user data and a status record
+on the decoded output. The encoder takes user data on the encoder input and
+returns the coded block on the encoder output. Every block needs a
+descriptor, pushed over APB into the decoder or encoder queue before the
+block starts.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - function
+   * - clk
+     - in
+     - 1
+     - clock of every unit, 425 MHz
+   * - rst_n
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - psel, penable, pwrite
+     - in
+     - 1
+     - APB control
+   * - paddr
+     - in
+     - 12
+     - APB byte address, bits 1:0 ignored
+   * - pwdata
+     - in
+     - 32
+     - APB write data
+   * - prdata
+     - out
+     - 32
+     - APB read data
+   * - pready
+     - out
+     - 1
+     - APB ready
+   * - pslverr
+     - out
+     - 1
+     - APB error, asserted for an unmapped address
+   * - irq
+     - out
+     - 1
+     - interrupt, high while an enabled interrupt status bit is set
+   * - s_llr_tvalid, s_llr_tready
+     - in, out
+     - 1
+     - LLR input handshake
+   * - s_llr_tdata
+     - in
+     - 128
+     - sixteen 8-bit soft values
+   * - s_llr_tuser
+     - in
+     - 1
+     - first beat of a block
+   * - s_llr_tlast
+     - in
+     - 1
+     - last beat of a block
+   * - m_dec_tvalid, m_dec_tready
+     - out, in
+     - 1
+     - decoded output handshake
+   * - m_dec_tdata
+     - out
+     - 64
+     - user data, then status
+   * - m_dec_tuser
+     - out
+     - 2
+     - bit 0 first beat of a block, bit 1 status beat
+   * - m_dec_tlast
+     - out
+     - 1
+     - last status beat of a block
+   * - s_enc_tvalid, s_enc_tready
+     - in, out
+     - 1
+     - encoder input handshake
+   * - s_enc_tdata
+     - in
+     - 64
+     - user data
+   * - s_enc_tuser
+     - in
+     - 1
+     - first beat of a block
+   * - s_enc_tlast
+     - in
+     - 1
+     - last beat of a block
+   * - m_enc_tvalid, m_enc_tready
+     - out, in
+     - 1
+     - encoder output handshake
+   * - m_enc_tdata
+     - out
+     - 64
+     - coded bits
+   * - m_enc_tuser
+     - out
+     - 1
+     - first beat of a block
+   * - m_enc_tlast
+     - out
+     - 1
+     - last beat of a block
+
+Every stream follows AXI4-Stream: a beat transfers in a cycle in which
+tvalid and tready are both high, and an asserted tvalid and its data stay
+until the beat transfers.
+
+Block geometry
+--------------
+
+A block is an array of n_c rows by n_r columns, where n_r is the length of
+the row code and n_c the length of the column code (see the decoding rules).
+Rows 0 to k_c-1 and columns 0 to k_r-1 hold the user data, which is
+k_r k_c bits. A block crosses the channel as n_c lines of n_r positions, and
+line i of the block is row (offset + stride i) mod n_c, with the stride and
+offset of the block's descriptor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode (rows x columns)
+     - user bits
+     - LLR input beats
+     - user data beats
+     - encoder output beats
+   * - (64,57) x (64,57)
+     - 3,249
+     - 256
+     - 51
+     - 64
+   * - (128,120) x (128,120)
+     - 14,400
+     - 1,024
+     - 225
+     - 256
+   * - (256,239) x (256,239)
+     - 57,121
+     - 4,096
+     - 893
+     - 1,024
+
+Mixed modes follow from the same rules: the LLR input has n_c n_r / 16
+beats, the user data ceil(k_r k_c / 64) beats and the encoder output
+n_c n_r / 64 beats.
+
+LLR input
+---------
+
+Each beat carries sixteen lanes of eight bits. Lane k (bits 8k+7 to 8k) of
+beat b of a line is position 16b+k of that line. Bit 7 of a lane is the
+erasure flag and bits 6 to 0 are a signed soft value from -64 to 63, where a
+positive value means bit 0. The soft value is saturated to -31..31. An
+erased lane enters as 0 whatever its soft value, and is counted as an
+erasure. A line has n_r/16 beats and a block n_c lines.
+
+`s_llr_tuser` marks the first beat of a block and `s_llr_tlast` its last.
+The input unit starts a block only at a beat with `s_llr_tuser` set, and
+takes the next decoder descriptor from the queue at that beat. It holds
+`s_llr_tready` low while the decoder queue is empty or no block buffer is
+free, so a block can wait at its first beat for software to push its
+descriptor. Within a block `s_llr_tready` is high.
+
+Framing
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - handling
+   * - `tlast` before the expected last beat
+     - the block ends with that beat and its missing positions are
+       erasures; framing error
+   * - `tuser` before the expected last beat
+     - the block ends before that beat, its missing positions are
+       erasures, and the marked beat starts the next block; framing error
+   * - no `tlast` on the expected last beat
+     - the block ends there, and later beats are dropped up to the next
+       `tuser`; framing error
+   * - beats without `tuser` between blocks
+     - dropped, and no descriptor is taken for them
+   * - beats after reset
+     - dropped up to the first beat with `tuser`
+
+The framing error is reported in the block's status record and counted in
+STAT_DEC_FRAMING. A short block is completed at one position group per
+cycle with `s_llr_tready` low.
+
+Decoded output
+--------------
+
+A block leaves in the order in which its first LLR beat arrived. It starts
+with ceil(k_r k_c / 64) data beats, which hold rows 0 to k_c-1 and columns 0
+to k_r-1 of the decisions in row-major order. User bit u (row u div k_r,
+column u mod k_r) is bit u mod 64 of data beat u div 64, and the bits past
+the last user bit are zero. Eleven status beats follow. `m_dec_tuser[0]`
+marks the first data beat, `m_dec_tuser[1]` marks every status beat, and
+`m_dec_tlast` marks the last status beat.
+
+.. list-table:: Status beats
+   :header-rows: 1
+
+   * - beat
+     - bits
+     - field
+   * - 0
+     - 15:0
+     - tag
+   * - 0
+     - 19:16
+     - half-iterations run
+   * - 0
+     - 20
+     - success
+   * - 0
+     - 21
+     - erasure overload
+   * - 0
+     - 22
+     - framing error
+   * - 0
+     - 48:32
+     - corrected-bit count
+   * - 1
+     - 16:0
+     - erasure count
+   * - 1
+     - 40:32
+     - failing row count
+   * - 1
+     - 56:48
+     - failing column count
+   * - 2
+     - 31:0
+     - engine enable count of the block
+   * - 3 to 6
+     - 63:0
+     - failing row map, row r in bit r mod 64 of beat 3 + r div 64
+   * - 7 to 10
+     - 63:0
+     - failing column map, column c in bit c mod 64 of beat 7 + c div 64
+
+Bits not listed are zero, and map bits beyond the block's lines are zero.
+The meaning of each field is given in the decoding rules, section Status.
+
+Encoder input
+-------------
+
+User data is packed as on the decoded output, in ceil(k_r k_c / 64) beats
+with `s_enc_tuser` on the first and `s_enc_tlast` on the last. The encoder
+starts a block only at a beat with `s_enc_tuser` set and takes the next
+encoder descriptor at that beat. It holds `s_enc_tready` low while the
+encoder queue is empty or no transposition buffer is free.
+
+.. list-table:: Encoder framing
+   :header-rows: 1
+
+   * - case
+     - handling
+   * - `tlast` before the expected last beat
+     - the block ends with that beat and its missing user bits are zero
+   * - `tuser` before the expected last beat
+     - the block ends before that beat, its missing user bits are zero, and
+       the marked beat starts the next block
+   * - no `tlast` on the expected last beat
+     - the block ends there, and later beats are dropped up to the next
+       `tuser`
+   * - beats without `tuser` between blocks, or after reset
+     - dropped, and no descriptor is taken for them
+
+Each of the first three cases sets ERROR.ENC_FRAMING and stores the block's
+tag in ENC_FRAMING_TAG. The block is still encoded and sent.
+
+Encoder output
+--------------
+
+The coded block leaves as n_c lines in channel order, line i being row
+(offset + stride i) mod n_c of the codeword array. A line has n_r/64 beats,
+and bit k of beat b of a line is position 64b+k. `m_enc_tuser` marks the
+first beat of a block and `m_enc_tlast` the last. Blocks leave in the order
+in which they started.
+
+Reset
+-----
+
+`rst_n` is asserted asynchronously and released through a two-flop
+synchronizer. While it is asserted, and until the second rising edge of
+`clk` after its release, every `tready` and `tvalid` output is low and
+`pready` is low, so no port accepts a transfer. A transfer that is started
+in the first cycle after release completes normally once the block is
+ready.
+
+A reset discards every block in flight in either direction, empties both
+descriptor queues, and clears the staging registers, statistics, error and
+interrupt bits and the last status record. A block that was partly sent on
+the decoded or encoder output is abandoned without `tlast`. The receiver
+recognises the next block by `tuser[0]`, and a first beat of a block always
+discards any unfinished block at the receiver. RAM contents are not reset
+and are never read before they are written for the current block.
+
+APB
+---
+
+The APB slave has no wait states once the block is ready. Reads of
+write-only registers return 0. Writes to read-only registers are ignored.
+An access to an address that is not in the map completes with `pslverr`
+and reads as 0.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - function
+   * - 0x000
+     - ID
+     - RO
+     - 0x5658_0100
+   * - 0x004
+     - CONFIG
+     - RO
+     - bits 7:0 number of engines (16), bits 11:8 queue depth (4)
+   * - 0x010
+     - DEC_DESC0
+     - RW
+     - decoder staging, modes and enables
+   * - 0x014
+     - DEC_DESC1
+     - RW
+     - decoder staging, interleave and tag
+   * - 0x018
+     - DEC_DESC2
+     - RW
+     - decoder staging, thresholds
+   * - 0x01C
+     - DEC_DESC3
+     - RW
+     - decoder staging, alpha table
+   * - 0x020
+     - DEC_DESC4
+     - RW
+     - decoder staging, beta table
+   * - 0x024
+     - DEC_PUSH
+     - WO
+     - any write pushes the decoder staging registers
+   * - 0x030
+     - ENC_DESC0
+     - RW
+     - encoder staging, modes
+   * - 0x034
+     - ENC_DESC1
+     - RW
+     - encoder staging, interleave and tag
+   * - 0x038
+     - ENC_PUSH
+     - WO
+     - any write pushes the encoder staging registers
+   * - 0x040
+     - QUEUE_LEVEL
+     - RO
+     - bits 2:0 decoder queue level, bits 10:8 encoder queue level
+   * - 0x044
+     - ERROR
+     - W1C
+     - sticky error bits
+   * - 0x048
+     - ENC_FRAMING_TAG
+     - RO
+     - tag of the last encoder block with a framing error
+   * - 0x050
+     - IRQ_STATUS
+     - W1C
+     - interrupt status
+   * - 0x054
+     - IRQ_ENABLE
+     - RW
+     - interrupt enables
+   * - 0x060
+     - STAT_DEC_BLOCKS
+     - RO
+     - decoded blocks sent
+   * - 0x064
+     - STAT_DEC_FAILED
+     - RO
+     - decoded blocks sent without success
+   * - 0x068
+     - STAT_ENC_BLOCKS
+     - RO
+     - encoded blocks sent
+   * - 0x06C
+     - STAT_HALF_ITERS
+     - RO
+     - sum of half-iterations run
+   * - 0x070
+     - STAT_CORRECTED
+     - RO
+     - sum of corrected-bit counts
+   * - 0x074
+     - STAT_DEC_FRAMING
+     - RO
+     - decoder blocks with a framing error
+   * - 0x078
+     - STAT_ENABLE_LO
+     - RO
+     - engine enable counter, bits 31:0
+   * - 0x07C
+     - STAT_ENABLE_HI
+     - RO
+     - engine enable counter, bits 63:32
+   * - 0x100 to 0x154
+     - LAST_STATUS0 to LAST_STATUS21
+     - RO
+     - last status record
+
+The statistics counters are 32 bits and stop at their maximum. The enable
+counter is 64 bits and adds, in every cycle, the number of engine stage
+clock enables that are on. A read of STAT_ENABLE_LO also copies bits 63:32
+into a holding register, which a later read of STAT_ENABLE_HI returns, so
+the two reads form one value.
+
+Decoder descriptor
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+   * - DEC_DESC0
+     - 1:0
+     - row code (0 (64,57), 1 (128,120), 2 (256,239), 3 reserved)
+   * - DEC_DESC0
+     - 3:2
+     - column code
+   * - DEC_DESC0
+     - 7:4
+     - maximum half-iterations, 0 to 8
+   * - DEC_DESC0
+     - 10:8
+     - p, 3 to 5
+   * - DEC_DESC0
+     - 14:12
+     - reduced p, 3 to p
+   * - DEC_DESC0
+     - 16
+     - early termination enable (early exit and zero-iteration exit)
+   * - DEC_DESC0
+     - 17
+     - line skipping enable
+   * - DEC_DESC0
+     - 18
+     - pattern reduction enable
+   * - DEC_DESC1
+     - 7:0
+     - interleave stride, odd
+   * - DEC_DESC1
+     - 15:8
+     - interleave offset
+   * - DEC_DESC1
+     - 31:16
+     - tag
+   * - DEC_DESC2
+     - 9:0
+     - pattern reduction threshold, in failing lines
+   * - DEC_DESC2
+     - 20:16
+     - skip threshold, in reliability
+   * - DEC_DESC3
+     - 4h+3:4h
+     - alpha of half-iteration h
+   * - DEC_DESC4
+     - 4h+3:4h
+     - beta of half-iteration h
+
+Other bits are ignored on push and read back as written.
+
+Encoder descriptor
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+   * - ENC_DESC0
+     - 1:0
+     - row code
+   * - ENC_DESC0
+     - 3:2
+     - column code
+   * - ENC_DESC1
+     - 7:0
+     - interleave stride, odd
+   * - ENC_DESC1
+     - 15:8
+     - interleave offset
+   * - ENC_DESC1
+     - 31:16
+     - tag
+
+Push and refusal
+~~~~~~~~~~~~~~~~
+
+A write to DEC_PUSH or ENC_PUSH copies the staging registers into the tail
+of the queue, which holds four descriptors. The staging registers keep their
+values. A push is refused, and leaves the queue unchanged, when the queue
+is full or a field is invalid:
+
+* a row or column code of 3,
+* p outside 3 to 5 (decoder),
+* reduced p outside 3 to p, whether or not reduction is enabled (decoder),
+* more than eight half-iterations (decoder),
+* an even stride.
+
+A refused push sets ERROR.DEC_FULL or ERROR.ENC_FULL when the queue was
+full, and ERROR.DEC_INVALID or ERROR.ENC_INVALID when a field was invalid.
+Both bits are set when both hold.
+
+.. list-table:: ERROR bits
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - DEC_FULL
+     - a decoder push found the queue full
+   * - 1
+     - DEC_INVALID
+     - a decoder push had an invalid field
+   * - 2
+     - ENC_FULL
+     - an encoder push found the queue full
+   * - 3
+     - ENC_INVALID
+     - an encoder push had an invalid field
+   * - 4
+     - ENC_FRAMING
+     - an encoder input block was short or long
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table:: IRQ_STATUS and IRQ_ENABLE bits
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - DEC_DONE
+     - the last status beat of a decoded block was sent
+   * - 1
+     - DEC_FAIL
+     - that block had no success
+   * - 2
+     - ENC_DONE
+     - the last beat of an encoded block was sent
+   * - 3
+     - ERROR
+     - a bit of ERROR was set
+
+`irq` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. A
+write of 1 clears a status bit. A bit that is set and cleared in the same
+cycle stays set.
+
+Last status record
+~~~~~~~~~~~~~~~~~~
+
+The register block keeps the status record of the last decoded block, in
+the layout of the status beats. LAST_STATUS(2w) holds bits 31:0 of status
+beat w and LAST_STATUS(2w+1) holds bits 63:32. The record is replaced when
+the last status beat of a block is sent, at the same time as STAT_DEC_BLOCKS
+counts it and IRQ_STATUS.DEC_DONE is set.
+
+Software reads the record starting at LAST_STATUS0. That read copies the
+whole record into a shadow and returns its first word, and reads of
+LAST_STATUS1 to LAST_STATUS21 return the shadow, so a record that is
+replaced during the reads cannot mix two blocks. A new block's record is
+seen at the next read of LAST_STATUS0.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - a push and the input unit taking a descriptor from the same queue in
+       one cycle
+     - both take effect. A push finds the queue full by its level before
+       that cycle's removal, so a push to a full queue is refused even when
+       a descriptor leaves in the same cycle
+   * - the decoder and encoder queues
+     - independent; the order between decoder and encoder blocks is free
+   * - a read of the last status record while it is replaced
+     - the shadow rule above decides. A read of LAST_STATUS0 in the cycle of
+       the replacement returns the old record
+   * - a read of a statistics counter while it counts
+     - returns the value before that cycle's count
+   * - a write of 1 to an IRQ_STATUS or ERROR bit while it is set
+     - the bit stays set
+   * - writes of a staging register and a push
+     - APB carries one transfer at a time, so they cannot meet

@@ -1,0 +1,365 @@
+Microarchitecture
+=================
+
+The decoder is a ring of three block buffers passed between four units. The
+input unit loads a block into the buffer in the LOAD role, the sixteen
+engines decode the buffer in the DECODE role under the iteration scheduler
+and the convergence controller, and the output unit unloads the buffer in
+the UNLOAD role. The encoder and the register block sit beside the decoder
+and share only the clock, the reset and the APB slave.
+
+.. code-block:: text
+
+                      +--------------------- APB ---------------------+
+                      |                                               |
+                 +----v-----+   descriptors   +-------------------+   |
+                 | vx_apb_  |---------------->| vx_job_queue (x2) |   |
+                 |   regs   |<--+             +----+----------+---+   |
+                 +----------+   | status,          |          |       |
+                                | counts           |          |       |
+   LLR in   +----------------+  |   +--------------v--+       |       |
+  --------->| vx_input_      |--+   | vx_iteration_   |       |       |
+            |   formatter    |----->|   scheduler     |       |       |
+            +-------+--------+ ring +---+-------+-----+       |       |
+                    |                   |       |             |       |
+                    | load       decode |       | half-iter   |       |
+            +-------v-------------------v--+  +-v----------+  |       |
+            |        vx_soft_array         |  | vx_converg-|  |       |
+            |  LLR, decision x3, ext x2    |  |  ence_ctrl |  |       |
+            +---+--------------^-----------+  +-^----------+  |       |
+                | regions      | regions        | reports,    |       |
+            +---v--------------+---+            | enables     |       |
+            |  vx_engine x16       |------------+             |       |
+            +----------------------+                          |       |
+                | unload                                      |       |
+            +---v-------------+   decoded out                 |       |
+            | vx_output_unit  |----------->                   |       |
+            +-----------------+                               |       |
+   encoder in  +----------------------+  encoder out          |       |
+  ------------>| vx_product_encoder   |<----------------------+       |
+               +----------------------+------------>                  |
+
+Buffer ring
+-----------
+
+The scheduler keeps the state of the three buffers (free, loading, loaded,
+decoding, decoded, unloading) and three ring pointers. Each unit takes the
+buffers in ring order 0, 1, 2, 0, so blocks leave in the order in which they
+were loaded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - load_ready, load_buffer
+     - scheduler
+     - the next buffer in ring order is free
+   * - load_start
+     - input unit
+     - a block starts loading into load_buffer
+   * - load_done, load_info
+     - input unit
+     - the block is loaded, with its descriptor and load results
+       (vx_pkg::load_info_t)
+   * - unload_ready, unload_buffer, unload_desc, unload_status
+     - scheduler
+     - the next buffer in ring order is decoded, with its descriptor and
+       status record
+   * - unload_done
+     - output unit
+     - the last status beat has been sent and the buffer is free
+
+Soft array
+----------
+
+Each store has sixteen banks of single-port RAM behind vx_ram_sp. Word j of
+row r lies in bank (r + 8j) mod 16 at address (r div 16)(n_r/8) + j. The
+array has three ports, each working on its own buffer, which is checked by
+assertion:
+
+* The load port writes one input beat per cycle, which is positions 16b to
+  16b+15 of one row, as words 2b and 2b+1 of the LLR and decision stores.
+* The decode port reads a region of LLRs and extrinsics and writes a region
+  of extrinsics and decisions in the same cycle. A row region (column = 0)
+  of group g and step s is rows 16g to 16g+15, word s, and engine e takes
+  row 16g+e. A column region (column = 1) is rows 8s to 8s+7, words 2g and
+  2g+1, and engine e takes the eight values of column 16g+e. Read data
+  appears ARRAY_READ_LATENCY cycles after the request. The extrinsic read is
+  disabled in half-iteration 0, where the array returns zero without reading
+  the RAM, and the extrinsic write is disabled in the last half-iteration
+  that the descriptor allows.
+* The unload port reads sixteen decisions of one row per cycle, with the
+  same latency.
+
+Bank enables are the request valids of each port, so banks that are not
+addressed are not clocked.
+
+Decoding schedule
+-----------------
+
+In every half-iteration the scheduler sends line_start and line_cfg to all
+sixteen engines together, once per slot of S = slot_cycles(code, p) cycles,
+and reads region (g, s) for s = 0 to n/8 - 1 in the first n/8 cycles of slot
+g. The engines return their output engine_latency(S) cycles after each line
+start, and the scheduler writes region (g, s) with the same step order.
+After the last write and the last report of the half-iteration the
+scheduler signals half_end and waits for the convergence controller's
+decision before it starts the next half-iteration or releases the buffer.
+
+Convergence controller
+----------------------
+
+The controller receives block_start with the load information of the block
+entering the DECODE role, half_start and half_end from the scheduler, every
+engine report, and every region write of decisions. It accumulates the
+syndromes and parity of each line of the other dimension from the written
+decisions, eight accumulators per cycle. After block_start and after every
+half_end it gives one decision: stop, or run the next half-iteration with p
+or the reduced p. When it stops, it gives the status record of the block.
+It also counts the engine stage enables: the popcount of the 64 enables is
+registered and then added to the block count and to the 64-bit global
+counter.
+
+Unit interfaces
+---------------
+
+Control signals are active high and single-cycle unless named as a level.
+Every interface below is checked by the assertions at the end of the
+module that drives or takes it.
+
+.. code-block:: systemverilog
+
+   module vx_input_formatter #(parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG) (
+     input  logic clk,
+     input  logic rst_n,
+     input  logic s_llr_tvalid,
+     output logic s_llr_tready,
+     input  logic [127:0] s_llr_tdata,
+     input  logic s_llr_tuser,
+     input  logic s_llr_tlast,
+     input  logic desc_valid,
+     input  vx_pkg::dec_desc_t desc,
+     output logic desc_pop,
+     input  logic load_ready,
+     input  logic [1:0] load_buffer,
+     output logic load_start,
+     output logic load_done,
+     output vx_pkg::load_info_t load_info,
+     output logic array_load_valid,
+     output logic [1:0] array_load_buffer,
+     output vx_pkg::code_e array_load_row_code,
+     output vx_pkg::pos_t array_load_row,
+     output logic [3:0] array_load_beat,
+     output logic [15:0][5:0] array_load_llr,
+     output logic [15:0] array_load_hard);
+
+   module vx_soft_array #(parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG) (
+     input  logic clk,
+     input  logic rst_n,
+     input  logic load_valid,
+     input  logic [1:0] load_buffer,
+     input  vx_pkg::code_e load_row_code,
+     input  vx_pkg::pos_t load_row,
+     input  logic [3:0] load_beat,
+     input  logic [15:0][5:0] load_llr,
+     input  logic [15:0] load_hard,
+     input  logic [1:0] decode_buffer,
+     input  vx_pkg::code_e decode_row_code,
+     input  logic read_valid,
+     input  vx_pkg::region_t read_region,
+     input  logic read_ext_enable,
+     input  logic read_ext_copy,
+     output vx_pkg::engine_in_t [15:0] read_data,
+     input  logic write_valid,
+     input  vx_pkg::region_t write_region,
+     input  logic write_ext_enable,
+     input  logic write_ext_copy,
+     input  vx_pkg::engine_out_t [15:0] write_data,
+     input  logic unload_valid,
+     input  logic [1:0] unload_buffer,
+     input  vx_pkg::code_e unload_row_code,
+     input  vx_pkg::pos_t unload_row,
+     input  logic [3:0] unload_beat,
+     output logic [15:0] unload_data);
+
+   module vx_iteration_scheduler #(parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG) (
+     input  logic clk,
+     input  logic rst_n,
+     output logic load_ready,
+     output logic [1:0] load_buffer,
+     input  logic load_start,
+     input  logic load_done,
+     input  vx_pkg::load_info_t load_info,
+     output logic unload_ready,
+     output logic [1:0] unload_buffer,
+     output vx_pkg::dec_desc_t unload_desc,
+     output vx_pkg::status_t unload_status,
+     input  logic unload_done,
+     output logic [1:0] decode_buffer,
+     output vx_pkg::code_e decode_row_code,
+     output logic read_valid,
+     output vx_pkg::region_t read_region,
+     output logic read_ext_enable,
+     output logic read_ext_copy,
+     output logic write_valid,
+     output vx_pkg::region_t write_region,
+     output logic write_ext_enable,
+     output logic write_ext_copy,
+     output logic line_start,
+     output vx_pkg::half_cfg_t line_cfg,
+     output logic engine_in_valid,
+     input  logic engine_out_valid,
+     input  logic [15:0] report_valid,
+     output logic block_start,
+     output vx_pkg::load_info_t block_info,
+     output logic half_start,
+     output logic [3:0] half_index,
+     output logic half_end,
+     input  logic decision_valid,
+     input  logic decision_stop,
+     input  logic decision_reduced,
+     input  logic block_done,
+     input  vx_pkg::status_t block_status);
+
+   module vx_convergence_ctrl #(parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG) (
+     input  logic clk,
+     input  logic rst_n,
+     input  logic block_start,
+     input  vx_pkg::load_info_t block_info,
+     input  logic half_start,
+     input  logic [3:0] half_index,
+     input  logic half_end,
+     output logic decision_valid,
+     output logic decision_stop,
+     output logic decision_reduced,
+     output logic block_done,
+     output vx_pkg::status_t block_status,
+     input  logic [15:0] report_valid,
+     input  vx_pkg::line_report_t [15:0] report,
+     input  logic write_valid,
+     input  vx_pkg::region_t write_region,
+     input  vx_pkg::engine_out_t [15:0] write_data,
+     input  logic [15:0][3:0] stage_enable,
+     output logic [63:0] enable_count);
+
+   module vx_output_unit #(parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG) (
+     input  logic clk,
+     input  logic rst_n,
+     input  logic unload_ready,
+     input  logic [1:0] unload_buffer,
+     input  vx_pkg::dec_desc_t unload_desc,
+     input  vx_pkg::status_t unload_status,
+     output logic unload_done,
+     output logic array_unload_valid,
+     output logic [1:0] array_unload_buffer,
+     output vx_pkg::code_e array_unload_row_code,
+     output vx_pkg::pos_t array_unload_row,
+     output logic [3:0] array_unload_beat,
+     input  logic [15:0] array_unload_data,
+     output logic m_dec_tvalid,
+     input  logic m_dec_tready,
+     output logic [63:0] m_dec_tdata,
+     output logic [1:0] m_dec_tuser,
+     output logic m_dec_tlast,
+     output logic status_sent,
+     output vx_pkg::status_t sent_status);
+
+   module vx_job_queue #(
+     parameter type T = vx_pkg::dec_desc_t,
+     parameter int unsigned DEPTH = vx_pkg::QUEUE_DEPTH
+   ) (
+     input  logic clk,
+     input  logic rst_n,
+     input  logic push,
+     input  T push_data,
+     output logic full,
+     output logic [2:0] level,
+     output logic valid,
+     output T head,
+     input  logic pop);
+
+   module vx_apb_regs #(parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG) (
+     input  logic clk,
+     input  logic rst_n,
+     input  logic ready,
+     input  logic psel,
+     input  logic penable,
+     input  logic pwrite,
+     input  logic [11:0] paddr,
+     input  logic [31:0] pwdata,
+     output logic [31:0] prdata,
+     output logic pready,
+     output logic pslverr,
+     output logic irq,
+     output logic dec_push,
+     output vx_pkg::dec_desc_t dec_push_desc,
+     input  logic dec_full,
+     input  logic [2:0] dec_level,
+     output logic enc_push,
+     output vx_pkg::enc_desc_t enc_push_desc,
+     input  logic enc_full,
+     input  logic [2:0] enc_level,
+     input  logic status_sent,
+     input  vx_pkg::status_t sent_status,
+     input  logic enc_block_sent,
+     input  logic enc_framing_error,
+     input  vx_pkg::tag_t enc_framing_tag,
+     input  logic [63:0] enable_count);
+
+   module vx_product_encoder #(parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG) (
+     input  logic clk,
+     input  logic rst_n,
+     input  logic s_enc_tvalid,
+     output logic s_enc_tready,
+     input  logic [63:0] s_enc_tdata,
+     input  logic s_enc_tuser,
+     input  logic s_enc_tlast,
+     output logic m_enc_tvalid,
+     input  logic m_enc_tready,
+     output logic [63:0] m_enc_tdata,
+     output logic m_enc_tuser,
+     output logic m_enc_tlast,
+     input  logic desc_valid,
+     input  vx_pkg::enc_desc_t desc,
+     output logic desc_pop,
+     output logic block_sent,
+     output logic framing_error,
+     output vx_pkg::tag_t framing_tag);
+
+The engine interface is given with the engine below. The top level vx_tpc
+holds the reset synchronizer, which releases every unit together, and
+drives the register block's ready input, which keeps pready low until the
+block is ready. The stream units keep their tready and tvalid outputs low
+while rst_n is low.
+
+Engine
+------
+
+.. code-block:: systemverilog
+
+   module vx_engine #(parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG) (
+     input  logic clk,
+     input  logic rst_n,
+     input  logic line_start,
+     input  vx_pkg::half_cfg_t line_cfg,
+     input  logic in_valid,
+     input  vx_pkg::engine_in_t in_beat,
+     output logic out_valid,
+     output vx_pkg::engine_out_t out_beat,
+     output logic report_valid,
+     output vx_pkg::line_report_t report,
+     output logic [3:0] stage_enable);
+
+A line enters as n/8 consecutive beats starting with line_start, and
+line_cfg is sampled with line_start. Line starts come at least S cycles
+apart. A line whose S differs from the previous line's starts only after
+that line's report. The first output beat of a line comes exactly
+engine_latency(S) = 3(S + 16) + 4 cycles after its line start, followed by
+the other n/8 - 1 beats on consecutive cycles, and report_valid pulses in
+the cycle after the last output beat. Stage X of a line is enabled in the
+window of S + 16 cycles that starts (S + 16) times the stage number after
+the line start, and stage_enable shows the union of these windows over the
+lines that use the stage. Stage B and C windows are left out for a skipped
+line.
