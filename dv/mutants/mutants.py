@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+"""One-line RTL faults: draw rows into table.tsv, or run the rows of the units in CI.
+
+draw: lines are drawn with shuf from a fixed random source, per unit, and each
+gets the first operator of OPERATORS that applies. Existing rows are kept and
+new rows are appended, so a later draw only adds rows.
+
+run: every row of a unit listed in units.txt is applied to a copy of the tree
+and run against its test. A row is killed when the test fails (an assertion, a
+mismatch or the testbench watchdog). A row whose copy does not build, or whose
+line no longer holds the old text, is reported and must leave the table.
+"""
+
+import argparse
+import concurrent.futures
+import glob
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+TABLE = HERE / "table.tsv"
+UNITS = HERE / "units.txt"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+
+SKIP = re.compile(
+    r"^\s*(//|logic\b|localparam\b|parameter\b|input\b|output\b|typedef\b|import\b|"
+    r"module\b|endmodule\b|genvar\b|for\s*\(|assert\b|assume\b|cover\b|\$)"
+)
+
+
+def read_units():
+    units = {}
+    for raw in UNITS.read_text().splitlines():
+        line = raw.split("#", 1)[0].split()
+        if line:
+            name, kind, quota, test, in_ci = line[:5]
+            units[name] = dict(kind=kind, quota=int(quota), test=test, in_ci=in_ci == "yes", globs=line[5:])
+    return units
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for raw in TABLE.read_text().splitlines()[1:]:
+        values = raw.split("\t")
+        rows.append(dict(zip(FIELDS, values + [""] * (len(FIELDS) - len(values)))))
+    return rows
+
+
+def write_table(rows):
+    lines = ["\t".join(FIELDS)] + ["\t".join(row[field] for field in FIELDS) for row in rows]
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def candidate_lines(patterns):
+    candidates = []
+    for pattern in patterns:
+        for name in sorted(glob.glob(str(ROOT / pattern))):
+            in_checks = False
+            for number, text in enumerate(Path(name).read_text().splitlines(), 1):
+                if text.strip().startswith("`ifndef SYNTHESIS"):
+                    in_checks = True
+                if in_checks:
+                    if text.strip().startswith("`endif"):
+                        in_checks = False
+                    continue
+                code = text.split("//", 1)[0]
+                if SKIP.match(code) or not pick_operator(code):
+                    continue
+                candidates.append(f"{Path(name).relative_to(ROOT)}:{number}")
+    return candidates
+
+
+def pick_operator(code):
+    for old, new in OPERATORS:
+        if old in code:
+            return old, new
+    return None
+
+
+def draw(args):
+    units = read_units()
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    random_source = Path(args.work) / "random_source"
+    random_source.parent.mkdir(parents=True, exist_ok=True)
+    random_source.write_bytes(b"vauxite-tpc mutants\n" * 65536)
+    for name, unit in units.items():
+        have = sum(1 for row in rows if row["unit"] == name)
+        if have >= unit["quota"]:
+            continue
+        candidates = [c for c in candidate_lines(unit["globs"]) if tuple(c.split(":")) not in taken]
+        if not candidates:
+            sys.exit(f"draw: unit {name} has no candidate line")
+        shuffled = subprocess.run(
+            ["shuf", f"--random-source={random_source}"],
+            input="\n".join(candidates) + "\n",
+            capture_output=True,
+            text=True,
+            check=True,
+        ).stdout.split()
+        for entry in shuffled[: unit["quota"] - have]:
+            file, line = entry.split(":")
+            code = (ROOT / file).read_text().splitlines()[int(line) - 1].split("//", 1)[0]
+            old, new = pick_operator(code)
+            rows.append(
+                dict(id=str(len(rows) + 1), unit=name, kind=unit["kind"], file=file, line=line,
+                     old=old, new=new, test=unit["test"], waiver="")
+            )
+    write_table(rows)
+    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+
+
+def run_row(row, args):
+    copy = Path(args.work) / f"m{row['id']}"
+    if copy.exists():
+        shutil.rmtree(copy)
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    for name in files:
+        source = ROOT / name
+        if source.is_file():
+            target = copy / name
+            target.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, target)
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index].split("//", 1)[0]:
+        return row, "gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    test_line = next((t for t in (copy / "dv/tests.txt").read_text().splitlines()
+                      if t.split() and t.split()[0] == row["test"]), None)
+    if test_line is None:
+        return row, "no test"
+    file_list, top = test_line.split()[1:3]
+    build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                            "--top-module", top, "-f", file_list],
+                           cwd=copy, capture_output=True, text=True)
+    if build.returncode != 0:
+        return row, "does not build"
+    result = subprocess.run(["make", "test-one", f"T={row['test']}", "JOBS=1", "BUILD=build",
+                             "KNOWN_FAILURES=/dev/null"],
+                            cwd=copy, capture_output=True, text=True)
+    (copy / "result.log").write_text(result.stdout + result.stderr)
+    return row, "killed" if result.returncode != 0 else "survived"
+
+
+def run(args):
+    units = read_units()
+    rows = [row for row in read_table() if units.get(row["unit"], {}).get("in_ci")]
+    if not rows:
+        sys.exit("mutants: no row of a unit in CI")
+    outcome = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, result in pool.map(lambda r: run_row(r, args), rows):
+            outcome[row["id"]] = result
+            print(f"{row['id']:>3} {row['unit']:<12} {row['file']}:{row['line']} "
+                  f"'{row['old'].strip()}' -> '{row['new'].strip()}' {row['test']}: {result}", flush=True)
+    killed = [i for i, r in outcome.items() if r == "killed"]
+    waived = [row["id"] for row in rows if outcome[row["id"]] == "survived" and row["waiver"]]
+    bad = [i for i, r in outcome.items() if r not in ("killed",) and i not in waived]
+    print(f"mutants: {len(killed)} killed, {len(waived)} waived, {len(bad)} not killed of {len(rows)}")
+    print(f"{len(killed) + len(waived)} passed, {len(bad)} failed")
+    return 1 if bad or len(waived) > 2 else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    return draw(args) if args.action == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
