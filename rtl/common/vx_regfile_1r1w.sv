@@ -1,0 +1,202 @@
+module vx_regfile_1r1w #(
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              write_enable,
+    input  logic [ADDR_W-1:0] write_addr,
+    input  logic [ WIDTH-1:0] write_data,
+    input  logic              read_enable,
+    input  logic [ADDR_W-1:0] read_addr,
+    output logic [ WIDTH-1:0] read_data
+);
+
+  // arrays of this size and above map to macros
+  localparam int unsigned FLOP_LIMIT_BITS = 4096;
+
+  // macro shapes
+  localparam int unsigned NUM_SHAPES = 3;
+  localparam int unsigned HALO_NM = 2000;
+
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned size_x_nm;
+    int unsigned size_y_nm;
+  } shape_t;
+
+  function automatic shape_t macro_shape(int unsigned index);
+    case (index)
+      0: return '{depth: 32, width: 46, size_x_nm: 6080, size_y_nm: 16800};
+      1: return '{depth: 64, width: 64, size_x_nm: 8360, size_y_nm: 28000};
+      default: return '{depth: 128, width: 64, size_x_nm: 8360, size_y_nm: 33600};
+    endcase
+  endfunction
+
+  function automatic longint unsigned tiling_cost(int unsigned index);
+    shape_t shape;
+    int unsigned tiles;
+    longint unsigned area;
+    shape = macro_shape(index);
+    tiles = ((DEPTH + shape.depth - 1) / shape.depth) * ((WIDTH + shape.width - 1) / shape.width);
+    area  = 64'(shape.size_x_nm + 2 * HALO_NM) * 64'(shape.size_y_nm + 2 * HALO_NM);
+    return 64'(tiles) * area;
+  endfunction
+
+  function automatic int unsigned best_shape();
+    int unsigned best;
+    best = 0;
+    for (int unsigned i = 1; i < NUM_SHAPES; i++) begin
+      if (tiling_cost(i) < tiling_cost(best)) begin
+        best = i;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam bit USE_MACRO = DEPTH * WIDTH >= FLOP_LIMIT_BITS;
+
+  // a read of the word being written returns the old word
+  if (USE_MACRO) begin : g_macro
+    localparam int unsigned SHAPE = best_shape();
+    localparam shape_t MACRO = macro_shape(SHAPE);
+    localparam int unsigned MACRO_DEPTH = MACRO.depth;
+    localparam int unsigned MACRO_WIDTH = MACRO.width;
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned TILE_ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int unsigned TILE_COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned ROW_W = (TILE_ROWS > 1) ? $clog2(TILE_ROWS) : 1;
+    localparam int unsigned ROW_SLOTS = (TILE_ROWS > 1) ? (1 << ROW_W) : 1;
+    localparam int unsigned PADDED_W = TILE_COLS * MACRO_WIDTH;
+
+    logic [MACRO_ADDR_W-1:0] macro_write_addr;
+    logic [MACRO_ADDR_W-1:0] macro_read_addr;
+    logic [PADDED_W-1:0] padded_write_data;
+    logic [TILE_ROWS-1:0] row_write_enable;
+    logic [TILE_ROWS-1:0] row_read_enable;
+    logic [PADDED_W-1:0] tile_read_data[TILE_ROWS];
+    logic [WIDTH-1:0] row_read_data[ROW_SLOTS];
+
+    assign macro_write_addr  = MACRO_ADDR_W'(write_addr);
+    assign macro_read_addr   = MACRO_ADDR_W'(read_addr);
+    assign padded_write_data = PADDED_W'(write_data);
+
+    // row select, with read_data held until the next read as in the flop array
+    if (TILE_ROWS > 1) begin : g_rows
+      logic [ROW_W-1:0] write_row;
+      logic [ROW_W-1:0] read_row;
+      logic [ROW_W-1:0] read_row_q;
+
+      assign write_row = ROW_W'(write_addr >> MACRO_ADDR_W);
+      assign read_row  = ROW_W'(read_addr >> MACRO_ADDR_W);
+
+      always_comb begin
+        row_write_enable = '0;
+        row_write_enable[write_row] = write_enable;
+        row_read_enable = '0;
+        row_read_enable[read_row] = read_enable;
+      end
+
+      always_ff @(posedge clk) begin
+        if (read_enable) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      for (genvar r = TILE_ROWS; r < ROW_SLOTS; r++) begin : g_unused_row
+        assign row_read_data[r] = '0;
+      end
+
+      assign read_data = row_read_data[read_row_q];
+    end else begin : g_single_row
+      assign row_write_enable = write_enable;
+      assign row_read_enable = read_enable;
+      assign read_data = row_read_data[0];
+    end
+
+    // macro array
+    for (genvar r = 0; r < TILE_ROWS; r++) begin : g_row
+      assign row_read_data[r] = tile_read_data[r][WIDTH-1:0];
+
+      for (genvar c = 0; c < TILE_COLS; c++) begin : g_col
+        logic [MACRO_WIDTH-1:0] macro_write_data;
+        logic [MACRO_WIDTH-1:0] macro_read_data;
+
+        assign macro_write_data = padded_write_data[c*MACRO_WIDTH+:MACRO_WIDTH];
+        assign tile_read_data[r][c*MACRO_WIDTH+:MACRO_WIDTH] = macro_read_data;
+
+        case (SHAPE)
+          0: begin : g_32x46
+            fakeregfile_32x46 macro (
+                .wclk(clk),
+                .wen_in(row_write_enable[r]),
+                .waddr_in(macro_write_addr),
+                .wdata_in(macro_write_data),
+                .wmask_in({MACRO_WIDTH{1'b1}}),
+                .rclk(clk),
+                .ren_in(row_read_enable[r]),
+                .raddr_in(macro_read_addr),
+                .rdata_out(macro_read_data)
+            );
+          end
+          1: begin : g_64x64
+            fakeregfile_64x64 macro (
+                .wclk(clk),
+                .wen_in(row_write_enable[r]),
+                .waddr_in(macro_write_addr),
+                .wdata_in(macro_write_data),
+                .wmask_in({MACRO_WIDTH{1'b1}}),
+                .rclk(clk),
+                .ren_in(row_read_enable[r]),
+                .raddr_in(macro_read_addr),
+                .rdata_out(macro_read_data)
+            );
+          end
+          default:
+          begin : g_128x64
+            fakeregfile_128x64 macro (
+                .wclk(clk),
+                .wen_in(row_write_enable[r]),
+                .waddr_in(macro_write_addr),
+                .wdata_in(macro_write_data),
+                .wmask_in({MACRO_WIDTH{1'b1}}),
+                .rclk(clk),
+                .ren_in(row_read_enable[r]),
+                .raddr_in(macro_read_addr),
+                .rdata_out(macro_read_data)
+            );
+          end
+        endcase
+      end
+    end
+
+  end else begin : g_flops
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (write_enable) begin
+        memory[write_addr] <= write_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_data <= memory[read_addr];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  if (DEPTH < (1 << ADDR_W)) begin : g_range_check
+    write_address_in_range :
+    assert property (@(posedge clk) write_enable |-> write_addr < ADDR_W'(DEPTH))
+    else $error("vx_regfile_1r1w: write address %0d beyond depth %0d", write_addr, DEPTH);
+
+    read_address_in_range :
+    assert property (@(posedge clk) read_enable |-> read_addr < ADDR_W'(DEPTH))
+    else $error("vx_regfile_1r1w: read address %0d beyond depth %0d", read_addr, DEPTH);
+  end
+`endif
+
+endmodule

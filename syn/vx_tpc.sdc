@@ -1,0 +1,24 @@
+current_design vx_tpc
+
+# clock, in picoseconds
+set clock_period 2350
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Every port is registered on both sides, so the neighbouring logic is given
+# 700 ps of the cycle on each side and must hold for 50 ps after the edge.
+set input_delay_max 700
+set input_delay_min 50
+set output_delay_max 700
+set output_delay_min -50
+
+# inputs
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $input_delay_max -clock clk $data_inputs
+set_input_delay -min $input_delay_min -clock clk $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# outputs
+set_output_delay -max $output_delay_max -clock clk [all_outputs]
+set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_load 2.0 [all_outputs]
