@@ -23,7 +23,17 @@ VERILATOR_TEST_COMMAND = verilator --binary --timing --assert -Wno-fatal \
 	&& {work}/obj/V{top} +verilator+rand+reset+2 +verilator+seed+{seed} \
 	+verilator+coverage+file+{work}/coverage.dat {plusargs}
 
-.PHONY: ci lint test test-one elab coverage synth formal mutants pnr versions clean
+.PHONY: ci lint test test-one elab coverage synth formal mutants pnr versions clean vectors
+
+# generated test inputs, rebuilt on fixed seeds before every test run
+CASES = $(BUILD)/cases
+VECTORS = $(CASES)/encoder_blocks.hex
+
+vectors: $(VECTORS)
+
+$(CASES)/encoder_blocks.hex: dv/encoder/encoder_vectors.py
+	mkdir -p $(CASES)
+	$(PYTHON) $< --seed 1 --out $@
 
 ci: lint test elab
 
@@ -38,10 +48,10 @@ lint:
 	done; \
 	exit $$failed
 
-test:
+test: vectors
 	$(RUN_TESTS) --command '$(SIM_TEST_COMMAND)'
 
-test-one:
+test-one: vectors
 	@if [[ -z "$(T)" ]]; then echo "test-one: give the test as T=<name>" >&2; exit 1; fi
 	$(RUN_TESTS) --only $(T) --command '$(SIM_TEST_COMMAND)'
 
@@ -50,7 +60,7 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(ELAB_COMMAND) 2>&1 | tee $(BUILD)/elab/elab.log
 
-coverage:
+coverage: vectors
 	rm -rf $(BUILD)/coverage
 	$(RUN_TESTS) --command '$(VERILATOR_TEST_COMMAND)'
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/*/coverage.dat

@@ -287,6 +287,12 @@ encoder queue is empty or no transposition buffer is free.
    * - beats without `tuser` between blocks, or after reset
      - dropped, and no descriptor is taken for them
 
+The encoder takes a beat every cycle only while its input buffer has room,
+and it sends at most one output beat every four cycles, which is well above
+the rate of the decoder. Between blocks `s_enc_tready` stays low until a
+descriptor is queued and a transposition buffer is free, also for beats that
+will be dropped.
+
 Each of the first three cases sets ERROR.ENC_FRAMING and stores the block's
 tag in ENC_FRAMING_TAG. The block is still encoded and sent.
 
@@ -622,7 +628,8 @@ Concurrent requests
        the replacement returns the old record
    * - a read of a statistics counter while it counts
      - returns the value before that cycle's count
-   * - a write of 1 to an IRQ_STATUS or ERROR bit while it is set
+   * - a write of 1 to an IRQ_STATUS or ERROR bit in the cycle in which
+       the bit is set again
      - the bit stays set
    * - writes of a staging register and a push
      - APB carries one transfer at a time, so they cannot meet

@@ -1,0 +1,654 @@
+module tb_apb_regs;
+
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+
+  localparam logic [11:0] ID = 12'h000;
+  localparam logic [11:0] CONFIG = 12'h004;
+  localparam logic [11:0] DEC_DESC0 = 12'h010;
+  localparam logic [11:0] DEC_DESC1 = 12'h014;
+  localparam logic [11:0] DEC_DESC2 = 12'h018;
+  localparam logic [11:0] DEC_DESC3 = 12'h01C;
+  localparam logic [11:0] DEC_DESC4 = 12'h020;
+  localparam logic [11:0] DEC_PUSH = 12'h024;
+  localparam logic [11:0] ENC_DESC0 = 12'h030;
+  localparam logic [11:0] ENC_DESC1 = 12'h034;
+  localparam logic [11:0] ENC_PUSH = 12'h038;
+  localparam logic [11:0] QUEUE_LEVEL = 12'h040;
+  localparam logic [11:0] ERROR = 12'h044;
+  localparam logic [11:0] ENC_FRAMING_TAG = 12'h048;
+  localparam logic [11:0] IRQ_STATUS = 12'h050;
+  localparam logic [11:0] IRQ_ENABLE = 12'h054;
+  localparam logic [11:0] STAT_DEC_BLOCKS = 12'h060;
+  localparam logic [11:0] STAT_DEC_FAILED = 12'h064;
+  localparam logic [11:0] STAT_ENC_BLOCKS = 12'h068;
+  localparam logic [11:0] STAT_HALF_ITERS = 12'h06C;
+  localparam logic [11:0] STAT_CORRECTED = 12'h070;
+  localparam logic [11:0] STAT_DEC_FRAMING = 12'h074;
+  localparam logic [11:0] STAT_ENABLE_LO = 12'h078;
+  localparam logic [11:0] STAT_ENABLE_HI = 12'h07C;
+  localparam logic [11:0] LAST_STATUS0 = 12'h100;
+
+  localparam logic [31:0] ERR_DEC_FULL = 32'h01;
+  localparam logic [31:0] ERR_DEC_INVALID = 32'h02;
+  localparam logic [31:0] ERR_ENC_FULL = 32'h04;
+  localparam logic [31:0] ERR_ENC_INVALID = 32'h08;
+  localparam logic [31:0] ERR_ENC_FRAMING = 32'h10;
+  localparam logic [31:0] IRQ_DEC_DONE = 32'h1;
+  localparam logic [31:0] IRQ_DEC_FAIL = 32'h2;
+  localparam logic [31:0] IRQ_ENC_DONE = 32'h4;
+  localparam logic [31:0] IRQ_ERROR = 32'h8;
+
+  // a valid decoder descriptor: codes 2 and 1, 6 half-iterations, p 4, reduced p 3
+  localparam logic [31:0] DEC0_VALID = 32'h0007_3461;
+
+  logic clk;
+  logic rst_n;
+  logic ready;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+  logic dec_push;
+  vx_pkg::dec_desc_t dec_push_desc;
+  logic dec_full;
+  logic [2:0] dec_level;
+  logic dec_valid;
+  vx_pkg::dec_desc_t dec_head;
+  logic dec_pop;
+  logic enc_push;
+  vx_pkg::enc_desc_t enc_push_desc;
+  logic enc_full;
+  logic [2:0] enc_level;
+  logic enc_valid;
+  vx_pkg::enc_desc_t enc_head;
+  logic enc_pop;
+  logic status_sent;
+  vx_pkg::status_t sent_status;
+  logic enc_block_sent;
+  logic enc_framing_error;
+  vx_pkg::tag_t enc_framing_tag;
+  logic [63:0] enable_count;
+
+  vx_apb_regs dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready(ready),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .dec_push(dec_push),
+      .dec_push_desc(dec_push_desc),
+      .dec_full(dec_full),
+      .dec_level(dec_level),
+      .enc_push(enc_push),
+      .enc_push_desc(enc_push_desc),
+      .enc_full(enc_full),
+      .enc_level(enc_level),
+      .status_sent(status_sent),
+      .sent_status(sent_status),
+      .enc_block_sent(enc_block_sent),
+      .enc_framing_error(enc_framing_error),
+      .enc_framing_tag(enc_framing_tag),
+      .enable_count(enable_count)
+  );
+
+  vx_job_queue #(
+      .T(vx_pkg::dec_desc_t)
+  ) dec_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(dec_push),
+      .push_data(dec_push_desc),
+      .full(dec_full),
+      .level(dec_level),
+      .valid(dec_valid),
+      .head(dec_head),
+      .pop(dec_pop)
+  );
+
+  vx_job_queue #(
+      .T(vx_pkg::enc_desc_t)
+  ) enc_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(enc_push),
+      .push_data(enc_push_desc),
+      .full(enc_full),
+      .level(enc_level),
+      .valid(enc_valid),
+      .head(enc_head),
+      .pop(enc_pop)
+  );
+
+  string test_name;
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // ready follows reset through two flops, as at the top level
+  logic [1:0] ready_pipe;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_pipe <= '0;
+    else ready_pipe <= {ready_pipe[0], 1'b1};
+  end
+  assign ready = ready_pipe[1];
+
+  // events placed in the access cycle of the next transfer
+  logic pop_dec_in_access;
+  logic pop_enc_in_access;
+  logic sent_in_access;
+  logic framing_in_access;
+  logic enc_sent_in_access;
+  logic access_cycle;
+  logic status_pulse;
+  logic enc_sent_pulse;
+  logic framing_pulse;
+
+  assign access_cycle = psel && penable && pready;
+  logic drain;
+
+  assign dec_pop = (pop_dec_in_access && access_cycle) || (drain && dec_valid);
+  assign enc_pop = (pop_enc_in_access && access_cycle) || (drain && enc_valid);
+  assign status_sent = status_pulse || (sent_in_access && access_cycle);
+  assign enc_block_sent = enc_sent_pulse || (enc_sent_in_access && access_cycle);
+  assign enc_framing_error = framing_pulse || (framing_in_access && access_cycle);
+
+  // transfer monitor
+  logic done_seen;
+  logic [31:0] done_rdata;
+  logic done_error;
+  int unsigned done_cycle;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    done_seen <= access_cycle;
+    if (access_cycle) begin
+      done_rdata <= prdata;
+      done_error <= pslverr;
+      done_cycle <= cycle;
+    end
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED %s watchdog", test_name);
+      $fatal(1);
+    end
+  end
+
+  task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] data,
+                          output logic [31:0] read_data, output logic error);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    @(negedge clk);
+    penable = 1'b1;
+    do @(negedge clk); while (!done_seen);
+    psel = 1'b0;
+    penable = 1'b0;
+    read_data = done_rdata;
+    error = done_error;
+  endtask
+
+  task automatic check(input string what, input logic [31:0] got, input logic [31:0] expected);
+    checks++;
+    if (got !== expected) begin
+      errors++;
+      $display("TEST FAILED %s %s: got %h, expected %h", test_name, what, got, expected);
+    end
+  endtask
+
+  task automatic write_reg(input logic [11:0] address, input logic [31:0] data);
+    logic [31:0] unused;
+    logic error;
+    transfer(1'b1, address, data, unused, error);
+    check($sformatf("pslverr of write to %h", address), 32'(error), 32'(0));
+  endtask
+
+  task automatic read_check(input logic [11:0] address, input logic [31:0] expected);
+    logic [31:0] data;
+    logic error;
+    transfer(1'b0, address, 32'h0, data, error);
+    check($sformatf("pslverr of read of %h", address), 32'(error), 32'(0));
+    check($sformatf("read of %h", address), data, expected);
+  endtask
+
+  task automatic read_value(input logic [11:0] address, output logic [31:0] data);
+    logic error;
+    transfer(1'b0, address, 32'h0, data, error);
+  endtask
+
+  task automatic pulse_status(input vx_pkg::status_t status);
+    @(negedge clk);
+    sent_status  = status;
+    status_pulse = 1'b1;
+    @(negedge clk);
+    status_pulse = 1'b0;
+  endtask
+
+  function automatic logic [31:0] record_word(vx_pkg::status_t s, int unsigned index);
+    logic [63:0] beat;
+    int unsigned b;
+    b = index / 2;
+    beat = '0;
+    case (b)
+      0:
+      beat = {
+        15'd0,
+        s.corrected_bits,
+        9'd0,
+        s.framing_error,
+        s.erasure_overload,
+        s.success,
+        s.half_iters,
+        s.tag
+      };
+      1: beat = {7'd0, s.fail_col_count, 7'd0, s.fail_row_count, 15'd0, s.erasure_count};
+      2: beat = {32'd0, s.enable_cycles};
+      3, 4, 5, 6: beat = s.fail_row_map[64*(b-3)+:64];
+      default: beat = s.fail_col_map[64*(b-7)+:64];
+    endcase
+    return (index % 2 == 1) ? beat[63:32] : beat[31:0];
+  endfunction
+
+  function automatic vx_pkg::status_t random_status();
+    vx_pkg::status_t s;
+    s.tag = 16'($urandom);
+    s.half_iters = 4'($urandom_range(8));
+    s.success = 1'($urandom);
+    s.erasure_overload = 1'($urandom);
+    s.framing_error = 1'($urandom);
+    s.corrected_bits = 17'($urandom);
+    s.erasure_count = 17'($urandom);
+    s.fail_row_count = 9'($urandom);
+    s.fail_col_count = 9'($urandom);
+    s.enable_cycles = $urandom;
+    for (int unsigned i = 0; i < 8; i++) begin
+      s.fail_row_map[32*i+:32] = $urandom;
+      s.fail_col_map[32*i+:32] = $urandom;
+    end
+    return s;
+  endfunction
+
+  task automatic dec_push_expect(input logic [31:0] desc0, input logic [31:0] desc1,
+                                 input logic [31:0] expected_error, input string what);
+    logic [31:0] level_before;
+    read_value(QUEUE_LEVEL, level_before);
+    write_reg(DEC_DESC0, desc0);
+    write_reg(DEC_DESC1, desc1);
+    write_reg(DEC_PUSH, 32'h0);
+    read_check(ERROR, expected_error);
+    read_check(QUEUE_LEVEL, (expected_error == 0) ? level_before + 1 : level_before);
+    if (expected_error != 0) begin
+      write_reg(ERROR, expected_error);
+      read_check(ERROR, 32'h0);
+    end
+    $display("checked decoder push: %s", what);
+  endtask
+
+  task automatic drain_queues();
+    @(negedge clk);
+    drain = 1'b1;
+    repeat (vx_pkg::QUEUE_DEPTH) @(negedge clk);
+    drain = 1'b0;
+  endtask
+
+  initial begin
+    logic [31:0] data;
+    logic [31:0] high;
+    logic error;
+    vx_pkg::status_t status_a;
+    vx_pkg::status_t status_b;
+    vx_pkg::status_t status_c;
+    int unsigned start_cycle;
+    vx_pkg::dec_desc_t expected_desc;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "apb_regs";
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pop_dec_in_access = 1'b0;
+    pop_enc_in_access = 1'b0;
+    drain = 1'b0;
+    sent_in_access = 1'b0;
+    framing_in_access = 1'b0;
+    enc_sent_in_access = 1'b0;
+    status_pulse = 1'b0;
+    enc_sent_pulse = 1'b0;
+    framing_pulse = 1'b0;
+    sent_status = '0;
+    enc_framing_tag = '0;
+    enable_count = '0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+
+    // access in the first cycle after reset
+    rst_n = 1'b1;
+    start_cycle = cycle;
+    psel = 1'b1;
+    pwrite = 1'b0;
+    paddr = ID;
+    @(negedge clk);
+    penable = 1'b1;
+    do @(negedge clk); while (!done_seen);
+    psel = 1'b0;
+    penable = 1'b0;
+    check("ID read in the first cycle after reset", done_rdata, 32'h5658_0100);
+    check("first access waits for ready", 32'(done_cycle - start_cycle >= 2), 32'd1);
+
+    // identification
+    read_check(CONFIG, 32'h0000_0410);
+    write_reg(ID, 32'hffff_ffff);
+    read_check(ID, 32'h5658_0100);
+
+    // staging registers keep every bit
+    for (int unsigned i = 0; i < 7; i++) begin
+      logic [11:0] address;
+      address = (i < 5) ? DEC_DESC0 + 12'(4 * i) : ENC_DESC0 + 12'(4 * (i - 5));
+      data = $urandom;
+      write_reg(address, data);
+      read_check(address, data);
+    end
+    read_check(DEC_PUSH, 32'h0);
+    read_check(ENC_PUSH, 32'h0);
+
+    // valid decoder push lands in the queue as staged
+    write_reg(DEC_DESC2, 32'h0015_0123);
+    write_reg(DEC_DESC3, 32'h8765_4321);
+    write_reg(DEC_DESC4, 32'h1234_5678);
+    dec_push_expect(DEC0_VALID, 32'hbeef_2a07, 32'h0, "valid");
+    expected_desc = '{
+        beta_table: 32'h1234_5678,
+        alpha_table: 32'h8765_4321,
+        skip_threshold: 5'h15,
+        reduce_threshold: 10'h123,
+        tag: 16'hbeef,
+        offset: 8'h2a,
+        stride: 8'h07,
+        reduce_en: 1'b1,
+        skip_en: 1'b1,
+        early_term_en: 1'b1,
+        reduced_p: 3'd3,
+        p: 3'd4,
+        max_half_iters: 4'd6,
+        col_code: vx_pkg::CODE_N64,
+        row_code: vx_pkg::CODE_N128
+    };
+    check("queued descriptor", 32'(dec_head == expected_desc), 32'd1);
+
+    // every refused field
+    dec_push_expect((DEC0_VALID & ~32'h3) | 32'h3, 32'h1, ERR_DEC_INVALID, "reserved row code");
+    dec_push_expect((DEC0_VALID & ~32'hc) | 32'hc, 32'h1, ERR_DEC_INVALID, "reserved column code");
+    dec_push_expect((DEC0_VALID & ~32'h700) | 32'h200, 32'h1, ERR_DEC_INVALID, "p of 2");
+    dec_push_expect((DEC0_VALID & ~32'h700) | 32'h600, 32'h1, ERR_DEC_INVALID, "p of 6");
+    dec_push_expect((DEC0_VALID & ~32'h7700) | 32'h0000, 32'h1, ERR_DEC_INVALID, "p of 0");
+    dec_push_expect((DEC0_VALID & ~32'h7000) | 32'h2000, 32'h1, ERR_DEC_INVALID, "reduced p of 2");
+    dec_push_expect((DEC0_VALID & ~32'h7000) | 32'h5000, 32'h1, ERR_DEC_INVALID,
+                    "reduced p above p");
+    dec_push_expect((DEC0_VALID & ~32'h7000 & ~32'h4_0000) | 32'h7000, 32'h1, ERR_DEC_INVALID,
+                    "reduced p of 7 with reduction off");
+    dec_push_expect((DEC0_VALID & ~32'hf0) | 32'h90, 32'h1, ERR_DEC_INVALID,
+                    "nine half-iterations");
+    dec_push_expect((DEC0_VALID & ~32'hf0) | 32'hf0, 32'h1, ERR_DEC_INVALID,
+                    "fifteen half-iterations");
+    dec_push_expect(DEC0_VALID, 32'h2, ERR_DEC_INVALID, "even stride");
+    dec_push_expect((DEC0_VALID & ~32'h77f0) | 32'h5580, 32'h3, 32'h0,
+                    "p 5, reduced p 5, 8 half-iterations");
+    dec_push_expect((DEC0_VALID & ~32'h77f0) | 32'h3300, 32'hff, 32'h0,
+                    "p 3, reduced p 3, 0 half-iterations");
+
+    // full queue, then full and invalid together
+    dec_push_expect(DEC0_VALID, 32'h1, 32'h0, "fourth entry");
+    dec_push_expect(DEC0_VALID, 32'h1, ERR_DEC_FULL, "full queue");
+    dec_push_expect(DEC0_VALID, 32'h0, ERR_DEC_FULL | ERR_DEC_INVALID,
+                    "full queue and even stride");
+
+    // a push to a full queue is refused even when an entry leaves in that cycle
+    write_reg(DEC_DESC1, 32'h1);
+    pop_dec_in_access = 1'b1;
+    write_reg(DEC_PUSH, 32'h0);
+    pop_dec_in_access = 1'b0;
+    read_check(ERROR, ERR_DEC_FULL);
+    read_check(QUEUE_LEVEL, 32'd3);
+    write_reg(ERROR, 32'hffff_ffff);
+
+    // push and pop in one cycle below full
+    write_reg(DEC_DESC1, 32'h7777_0001);
+    pop_dec_in_access = 1'b1;
+    write_reg(DEC_PUSH, 32'h0);
+    pop_dec_in_access = 1'b0;
+    read_check(ERROR, 32'h0);
+    read_check(QUEUE_LEVEL, 32'd3);
+    drain_queues();
+    read_check(QUEUE_LEVEL, 32'd0);
+
+    // encoder pushes
+    write_reg(ENC_DESC0, 32'h0000_0009);
+    write_reg(ENC_DESC1, 32'h1234_0503);
+    write_reg(ENC_PUSH, 32'h0);
+    read_check(QUEUE_LEVEL, 32'h100);
+    check("queued encoder descriptor",
+          32'(enc_head == vx_pkg::enc_desc_t'({16'h1234, 8'h05, 8'h03, 2'd2, 2'd1})), 32'd1);
+    write_reg(ENC_DESC0, 32'h0000_0003);
+    write_reg(ENC_PUSH, 32'h0);
+    read_check(ERROR, ERR_ENC_INVALID);
+    write_reg(ENC_DESC0, 32'h0000_000c);
+    write_reg(ENC_PUSH, 32'h0);
+    write_reg(ENC_DESC0, 32'h0000_0009);
+    write_reg(ENC_DESC1, 32'h1234_0504);
+    write_reg(ENC_PUSH, 32'h0);
+    read_check(QUEUE_LEVEL, 32'h100);
+    write_reg(ERROR, ERR_ENC_INVALID);
+    write_reg(ENC_DESC1, 32'h1234_0501);
+    for (int unsigned i = 0; i < 3; i++) write_reg(ENC_PUSH, 32'h0);
+    read_check(QUEUE_LEVEL, 32'h400);
+    read_check(ERROR, 32'h0);
+    write_reg(ENC_PUSH, 32'h0);
+    read_check(ERROR, ERR_ENC_FULL);
+    read_check(QUEUE_LEVEL, 32'h400);
+    drain_queues();
+
+    // write-one-to-clear, and a set in the cycle of the clear
+    write_reg(ERROR, 32'hffff_ffff);
+    write_reg(IRQ_STATUS, 32'hffff_ffff);
+    @(negedge clk);
+    enc_framing_tag = 16'h4242;
+    framing_pulse   = 1'b1;
+    @(negedge clk);
+    framing_pulse = 1'b0;
+    read_check(ERROR, ERR_ENC_FRAMING);
+    read_check(ENC_FRAMING_TAG, 32'h4242);
+    read_check(IRQ_STATUS, IRQ_ERROR);
+    write_reg(ERROR, 32'h0);
+    read_check(ERROR, ERR_ENC_FRAMING);
+    enc_framing_tag   = 16'h5151;
+    framing_in_access = 1'b1;
+    write_reg(ERROR, ERR_ENC_FRAMING);
+    framing_in_access = 1'b0;
+    read_check(ERROR, ERR_ENC_FRAMING);
+    read_check(ENC_FRAMING_TAG, 32'h5151);
+    write_reg(ERROR, ERR_ENC_FRAMING);
+    read_check(ERROR, 32'h0);
+    enc_sent_in_access = 1'b1;
+    write_reg(IRQ_STATUS, IRQ_ENC_DONE | IRQ_ERROR);
+    enc_sent_in_access = 1'b0;
+    read_check(IRQ_STATUS, IRQ_ENC_DONE);
+    write_reg(IRQ_STATUS, IRQ_ENC_DONE);
+    read_check(IRQ_STATUS, 32'h0);
+
+    // interrupt output
+    write_reg(IRQ_ENABLE, 32'hffff_fff4);
+    read_check(IRQ_ENABLE, 32'h4);
+    check("irq idle", 32'(irq), 32'd0);
+    status_a = random_status();
+    status_a.success = 1'b0;
+    pulse_status(status_a);
+    read_check(IRQ_STATUS, IRQ_DEC_DONE | IRQ_DEC_FAIL);
+    check("irq with masked status", 32'(irq), 32'd0);
+    write_reg(IRQ_ENABLE, IRQ_DEC_FAIL);
+    check("irq with enabled status", 32'(irq), 32'd1);
+    write_reg(IRQ_STATUS, IRQ_DEC_FAIL);
+    check("irq after clear", 32'(irq), 32'd0);
+    @(negedge clk);
+    enc_sent_pulse = 1'b1;
+    @(negedge clk);
+    enc_sent_pulse = 1'b0;
+    write_reg(IRQ_ENABLE, IRQ_ENC_DONE);
+    check("irq of an encoded block", 32'(irq), 32'd1);
+    write_reg(IRQ_STATUS, 32'hf);
+    write_reg(IRQ_ENABLE, 32'h0);
+
+    // last status record and its shadow
+    read_check(LAST_STATUS0, record_word(status_a, 0));
+    status_b = random_status();
+    pulse_status(status_b);
+    for (int unsigned w = 1; w < 22; w++) begin
+      read_check(LAST_STATUS0 + 12'(4 * w), record_word(status_a, w));
+    end
+    read_check(LAST_STATUS0, record_word(status_b, 0));
+    for (int unsigned w = 1; w < 22; w++) begin
+      read_check(LAST_STATUS0 + 12'(4 * w), record_word(status_b, w));
+    end
+    status_c = random_status();
+    sent_status = status_c;
+    sent_in_access = 1'b1;
+    read_check(LAST_STATUS0, record_word(status_b, 0));
+    sent_in_access = 1'b0;
+    read_check(LAST_STATUS0 + 12'h4, record_word(status_b, 1));
+    read_check(LAST_STATUS0, record_word(status_c, 0));
+    read_check(LAST_STATUS0 + 12'h54, record_word(status_c, 21));
+
+    // enable counter halves
+    enable_count = 64'h1111_2222_3333_4444;
+    read_check(STAT_ENABLE_LO, 32'h3333_4444);
+    enable_count = 64'h5555_6666_7777_8888;
+    read_check(STAT_ENABLE_HI, 32'h1111_2222);
+    read_check(STAT_ENABLE_LO, 32'h7777_8888);
+    read_check(STAT_ENABLE_HI, 32'h5555_6666);
+
+    // unmapped addresses
+    for (int unsigned i = 0; i < 10; i++) begin
+      logic [11:0] address;
+      case (i)
+        0: address = 12'h008;
+        1: address = 12'h00C;
+        2: address = 12'h028;
+        3: address = 12'h03C;
+        4: address = 12'h04C;
+        5: address = 12'h058;
+        6: address = 12'h080;
+        7: address = 12'h0FC;
+        8: address = 12'h158;
+        default: address = 12'hFFC;
+      endcase
+      transfer(1'b0, address, 32'h0, data, error);
+      check($sformatf("pslverr of read of %h", address), 32'(error), 32'd1);
+      check($sformatf("read of %h", address), data, 32'h0);
+      transfer(1'b1, address, 32'hffff_ffff, data, error);
+      check($sformatf("pslverr of write to %h", address), 32'(error), 32'd1);
+    end
+    read_check(IRQ_ENABLE, 32'h0);
+    read_check(ERROR, 32'h0);
+
+    // statistics, counted before the read and saturating
+    read_check(STAT_DEC_BLOCKS, 32'd3);
+    read_check(STAT_DEC_FAILED, 32'd1 + 32'(!status_b.success) + 32'(!status_c.success));
+    read_check(STAT_ENC_BLOCKS, 32'd2);
+    read_check(STAT_HALF_ITERS,
+               32'(status_a.half_iters) + 32'(status_b.half_iters) + 32'(status_c.half_iters));
+    read_check(
+        STAT_CORRECTED,
+        32'(status_a.corrected_bits) + 32'(status_b.corrected_bits) + 32'(status_c.corrected_bits));
+    read_check(
+        STAT_DEC_FRAMING,
+        32'(status_a.framing_error) + 32'(status_b.framing_error) + 32'(status_c.framing_error));
+    @(negedge clk);
+    sent_status = '0;
+    sent_status.corrected_bits = '1;
+    sent_status.half_iters = 4'd8;
+    sent_status.success = 1'b1;
+    sent_status.framing_error = 1'b1;
+    status_pulse = 1'b1;
+    repeat (32770) @(negedge clk);
+    status_pulse = 1'b0;
+    read_check(STAT_CORRECTED, 32'hffff_ffff);
+    read_check(STAT_DEC_BLOCKS, 32'd32773);
+    read_check(STAT_DEC_FAILED, 32'd1 + 32'(!status_b.success) + 32'(!status_c.success));
+    read_check(STAT_DEC_FRAMING,
+               32'd32770 + 32'(status_a.framing_error) +
+               32'(status_b.framing_error) + 32'(status_c.framing_error));
+    read_check(STAT_HALF_ITERS,
+               32'd8 * 32'd32770 + 32'(status_a.half_iters) +
+               32'(status_b.half_iters) + 32'(status_c.half_iters));
+
+    // reset in the middle of a transfer clears everything
+    write_reg(DEC_DESC0, DEC0_VALID);
+    write_reg(DEC_DESC1, 32'h1);
+    write_reg(DEC_PUSH, 32'h0);
+    write_reg(IRQ_ENABLE, 32'hf);
+    write_reg(ENC_DESC1, 32'h2);
+    write_reg(ENC_PUSH, 32'h0);
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = DEC_DESC2;
+    pwdata = 32'hdead_beef;
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b0;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    @(negedge clk);
+    rst_n  = 1'b1;
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = STAT_DEC_BLOCKS;
+    @(negedge clk);
+    penable = 1'b1;
+    do @(negedge clk); while (!done_seen);
+    psel = 1'b0;
+    penable = 1'b0;
+    check("counter read in the first cycle after reset", done_rdata, 32'h0);
+    read_check(DEC_DESC0, 32'h0);
+    read_check(DEC_DESC2, 32'h0);
+    read_check(ENC_DESC1, 32'h0);
+    read_check(QUEUE_LEVEL, 32'h0);
+    read_check(ERROR, 32'h0);
+    read_check(IRQ_STATUS, 32'h0);
+    read_check(IRQ_ENABLE, 32'h0);
+    read_check(STAT_CORRECTED, 32'h0);
+    read_check(STAT_ENABLE_HI, 32'h0);
+    for (int unsigned w = 0; w < 22; w++) read_check(LAST_STATUS0 + 12'(4 * w), 32'h0);
+    check("irq after reset", 32'(irq), 32'd0);
+
+    if (errors == 0 && checks != 0) begin
+      $display("apb registers: %0d checks", checks);
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s %0d of %0d checks failed", test_name, errors, checks);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,206 @@
+module vx_encoder_column (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             start,
+    input  vx_pkg::code_e    row_code,
+    input  vx_pkg::code_e    col_code,
+    output vx_pkg::bit_req_t req,
+    input  vx_pkg::bit_rsp_t rsp,
+    output logic             done
+);
+
+  localparam int unsigned NUM_LANES = vx_pkg::NUM_BANKS;
+  localparam int unsigned ROWS = vx_pkg::LANES;
+  localparam int unsigned GROUP_W = 4;
+  localparam int unsigned STEP_W = 5;
+
+  typedef enum logic [1:0] {
+    IDLE,
+    READ,
+    DRAIN,
+    WRITE
+  } column_state_e;
+
+  column_state_e state_q;
+  logic [GROUP_W-1:0] group_q;
+  logic [STEP_W-1:0] step_q;
+  logic read_valid_q;
+  logic [STEP_W-1:0] read_step_q;
+  logic [NUM_LANES-1:0][15:0] remainder_q;
+  logic [NUM_LANES-1:0] data_parity_q;
+
+  logic [GROUP_W-1:0] last_group;
+  logic [STEP_W-1:0] last_read_step;
+  logic [STEP_W-1:0] first_write_step;
+  logic [STEP_W-1:0] last_write_step;
+  logic [vx_pkg::POS_W-1:0] code_k;
+  logic [ROWS-1:0] row_valid;
+  logic [NUM_LANES-1:0][ROWS-1:0] lane_bits;
+  logic [NUM_LANES-1:0][15:0] remainder_next;
+  logic [NUM_LANES-1:0][31:0] tail;
+  vx_pkg::bank_addr_t region_base;
+
+  // region s holds rows 8s to 8s+7 of columns 16g to 16g+15
+  always_comb begin
+    case (row_code)
+      vx_pkg::CODE_N64: last_group = GROUP_W'(3);
+      vx_pkg::CODE_N128: last_group = GROUP_W'(7);
+      default: last_group = GROUP_W'(15);
+    endcase
+    case (col_code)
+      vx_pkg::CODE_N64: begin
+        code_k = vx_pkg::POS_W'(57);
+        last_read_step = STEP_W'(7);
+        first_write_step = STEP_W'(7);
+        last_write_step = STEP_W'(7);
+      end
+      vx_pkg::CODE_N128: begin
+        code_k = vx_pkg::POS_W'(120);
+        last_read_step = STEP_W'(14);
+        first_write_step = STEP_W'(15);
+        last_write_step = STEP_W'(15);
+      end
+      default: begin
+        code_k = vx_pkg::POS_W'(239);
+        last_read_step = STEP_W'(29);
+        first_write_step = STEP_W'(29);
+        last_write_step = STEP_W'(31);
+      end
+    endcase
+  end
+
+  // sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= IDLE;
+      group_q <= '0;
+      step_q <= '0;
+      read_valid_q <= 1'b0;
+      read_step_q <= '0;
+    end else begin
+      read_valid_q <= state_q == READ;
+      read_step_q  <= step_q;
+      case (state_q)
+        IDLE: begin
+          if (start) begin
+            state_q <= READ;
+            group_q <= '0;
+            step_q  <= '0;
+          end
+        end
+        READ: begin
+          if (step_q == last_read_step) begin
+            state_q <= DRAIN;
+          end else begin
+            step_q <= step_q + 1'b1;
+          end
+        end
+        DRAIN: begin
+          state_q <= WRITE;
+          step_q  <= first_write_step;
+        end
+        default: begin
+          if (step_q == last_write_step) begin
+            step_q <= '0;
+            if (group_q == last_group) begin
+              state_q <= IDLE;
+            end else begin
+              state_q <= READ;
+              group_q <= group_q + 1'b1;
+            end
+          end else begin
+            step_q <= step_q + 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign done = (state_q == WRITE) && (step_q == last_write_step) && (group_q == last_group);
+
+  // lane select of the region, rows past k_c are stale and skipped
+  always_comb begin
+    for (int unsigned i = 0; i < ROWS; i++) begin
+      row_valid[i] = {1'b0, read_step_q, 3'(i)} < {1'b0, code_k};
+      for (int unsigned w = 0; w < 2; w++) begin
+        for (int unsigned b = 0; b < 8; b++) begin
+          lane_bits[8*w+b][i] = rsp.rdata[i+8*(w^32'(read_step_q[0]))][b];
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    logic [15:0] remainder_in;
+
+    assign remainder_in = (read_step_q == '0) ? '0 : remainder_q[l];
+
+    vx_encoder_divider #(
+        .DATA_W(ROWS)
+    ) divider (
+        .code(col_code),
+        .state_in(remainder_in),
+        .data(lane_bits[l]),
+        .data_valid(row_valid),
+        .state_out(remainder_next[l])
+    );
+
+    vx_encoder_parity_tail parity_tail (
+        .code(col_code),
+        .remainder(remainder_q[l]),
+        .data_parity(data_parity_q[l]),
+        .tail(tail[l])
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        remainder_q[l]   <= '0;
+        data_parity_q[l] <= 1'b0;
+      end else if (read_valid_q) begin
+        remainder_q[l] <= remainder_next[l];
+        data_parity_q[l] <= ((read_step_q == '0) ? 1'b0 : data_parity_q[l]) ^
+            (^(lane_bits[l] & row_valid));
+      end
+    end
+  end
+
+  // region requests
+  always_comb begin
+    case (row_code)
+      vx_pkg::CODE_N64: region_base = vx_pkg::bank_addr_t'({step_q[4:1], 3'b000});
+      vx_pkg::CODE_N128: region_base = vx_pkg::bank_addr_t'({step_q[4:1], 4'b0000});
+      default: region_base = vx_pkg::bank_addr_t'({step_q[4:1], 5'b00000});
+    endcase
+    req = '0;
+    req.write = state_q == WRITE;
+    for (int unsigned b = 0; b < vx_pkg::NUM_BANKS; b++) begin
+      logic [2:0] row;
+      logic word;
+      logic [vx_pkg::POS_W-1:0] line_row;
+      row = 3'(b);
+      word = 1'(b >> 3) ^ step_q[0];
+      line_row = {step_q, row};
+      req.addr[b] = region_base + vx_pkg::bank_addr_t'({group_q, word});
+      case (state_q)
+        READ: req.enable[b] = 1'b1;
+        WRITE: req.enable[b] = line_row >= code_k;
+        default: req.enable[b] = 1'b0;
+      endcase
+      for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
+        req.wdata[b][bit_index] = tail[8*word+bit_index][{step_q[1:0], row}];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> state_q == IDLE)
+  else $error("vx_encoder_column: start while busy");
+
+  parity_rows_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == WRITE |-> step_q >= first_write_step && step_q <= last_write_step)
+  else $error("vx_encoder_column: write outside the parity rows");
+`endif
+
+endmodule

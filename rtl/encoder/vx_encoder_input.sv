@@ -1,0 +1,239 @@
+module vx_encoder_input (
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 s_enc_tvalid,
+    output logic                 s_enc_tready,
+    input  logic          [63:0] s_enc_tdata,
+    input  logic                 s_enc_tuser,
+    input  logic                 s_enc_tlast,
+    input  logic                 desc_valid,
+    input  vx_pkg::code_e        row_code,
+    input  vx_pkg::code_e        col_code,
+    input  vx_pkg::tag_t         tag,
+    output logic                 desc_pop,
+    input  logic                 buffer_free,
+    output logic          [15:0] fifo_bits,
+    output logic          [ 6:0] fifo_count,
+    input  logic          [ 4:0] take,
+    output logic                 framing_error,
+    output vx_pkg::tag_t         framing_tag
+);
+
+  localparam int unsigned BEAT_W = 64;
+  localparam int unsigned FIFO_W = BEAT_W + 16;
+  localparam int unsigned COUNT_W = 7;
+  localparam int unsigned BITS_W = 17;
+
+  typedef enum logic [1:0] {
+    WAIT_START,
+    IN_BLOCK,
+    FILL
+  } input_state_e;
+
+  function automatic logic [BITS_W-1:0] block_bits(vx_pkg::code_e row, vx_pkg::code_e column);
+    case ({
+      row, column
+    })
+      {vx_pkg::CODE_N64, vx_pkg::CODE_N64} : return BITS_W'(57 * 57);
+      {
+        vx_pkg::CODE_N64, vx_pkg::CODE_N128
+      }, {
+        vx_pkg::CODE_N128, vx_pkg::CODE_N64
+      } :
+      return BITS_W'(57 * 120);
+      {vx_pkg::CODE_N128, vx_pkg::CODE_N128} : return BITS_W'(120 * 120);
+      {
+        vx_pkg::CODE_N64, vx_pkg::CODE_N256
+      }, {
+        vx_pkg::CODE_N256, vx_pkg::CODE_N64
+      } :
+      return BITS_W'(57 * 239);
+      {
+        vx_pkg::CODE_N128, vx_pkg::CODE_N256
+      }, {
+        vx_pkg::CODE_N256, vx_pkg::CODE_N128
+      } :
+      return BITS_W'(120 * 239);
+      default: return BITS_W'(239 * 239);
+    endcase
+  endfunction
+
+  input_state_e state_q;
+  logic running_q;
+  logic pending_valid_q;
+  logic [BEAT_W-1:0] pending_data_q;
+  logic pending_last_q;
+  logic [BITS_W-1:0] remaining_q;
+  vx_pkg::tag_t tag_q;
+  logic [FIFO_W-1:0] bits_q;
+  logic [COUNT_W-1:0] count_q;
+
+  logic space;
+  logic start_allowed;
+  logic beat_valid;
+  logic [BEAT_W-1:0] beat_data;
+  logic beat_user;
+  logic beat_last;
+  logic accept;
+  logic start;
+  logic data_beat;
+  logic fill_beat;
+  logic [BITS_W-1:0] beat_remaining;
+  logic expected_last;
+  logic [COUNT_W-1:0] append_count;
+  logic [BEAT_W-1:0] append_mask;
+  logic [BEAT_W-1:0] append_data;
+  logic append;
+  logic [COUNT_W-1:0] kept_count;
+  logic short_block;
+  logic long_block;
+  logic early_start;
+
+  // bit fifo room for a whole beat after this cycle's take
+  assign kept_count = count_q - COUNT_W'(take);
+  assign space = kept_count <= COUNT_W'(16);
+  assign start_allowed = desc_valid && buffer_free && space;
+
+  // a start beat held back from a cut block goes first
+  assign beat_valid = pending_valid_q || s_enc_tvalid;
+  assign beat_data = pending_valid_q ? pending_data_q : s_enc_tdata;
+  assign beat_user = pending_valid_q || s_enc_tuser;
+  assign beat_last = pending_valid_q ? pending_last_q : s_enc_tlast;
+
+  always_comb begin
+    s_enc_tready = 1'b0;
+    if (running_q && !pending_valid_q) begin
+      case (state_q)
+        WAIT_START: s_enc_tready = start_allowed;
+        IN_BLOCK: s_enc_tready = space;
+        default: s_enc_tready = 1'b0;
+      endcase
+    end
+  end
+
+  assign accept = beat_valid && (pending_valid_q ? start_allowed : s_enc_tready);
+  assign start = accept && (state_q == WAIT_START) && beat_user;
+  assign early_start = accept && (state_q == IN_BLOCK) && beat_user;
+  assign data_beat = start || (accept && (state_q == IN_BLOCK) && !beat_user);
+  assign fill_beat = (state_q == FILL) && space;
+  assign desc_pop = start;
+
+  // bits of this beat that belong to the block
+  assign beat_remaining = (state_q == WAIT_START) ? block_bits(row_code, col_code) : remaining_q;
+  assign expected_last = beat_remaining <= BITS_W'(BEAT_W);
+  assign append_count = expected_last ? COUNT_W'(beat_remaining) : COUNT_W'(BEAT_W);
+  assign append_mask = expected_last ? BEAT_W'((65'd1 << append_count) - 65'd1) : '1;
+  assign append_data = data_beat ? (beat_data & append_mask) : '0;
+  assign append = data_beat || fill_beat;
+
+  assign long_block = data_beat && expected_last && !beat_last;
+  assign short_block = data_beat && !expected_last && beat_last;
+
+  // framing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      state_q <= WAIT_START;
+      pending_valid_q <= 1'b0;
+      pending_last_q <= 1'b0;
+      pending_data_q <= '0;
+      remaining_q <= '0;
+      tag_q <= '0;
+      framing_error <= 1'b0;
+      framing_tag <= '0;
+    end else begin
+      running_q <= 1'b1;
+      framing_error <= early_start || long_block || short_block;
+      if (early_start || long_block || short_block) begin
+        framing_tag <= start ? tag : tag_q;
+      end
+
+      if (start) begin
+        tag_q <= tag;
+      end
+
+      if (accept && pending_valid_q) begin
+        pending_valid_q <= 1'b0;
+      end else if (early_start) begin
+        pending_valid_q <= 1'b1;
+        pending_data_q  <= s_enc_tdata;
+        pending_last_q  <= s_enc_tlast;
+      end
+
+      if (append) begin
+        remaining_q <= beat_remaining - BITS_W'(append_count);
+      end
+
+      case (state_q)
+        WAIT_START: begin
+          if (start) begin
+            if (expected_last) begin
+              state_q <= WAIT_START;
+            end else if (beat_last) begin
+              state_q <= FILL;
+            end else begin
+              state_q <= IN_BLOCK;
+            end
+          end
+        end
+        IN_BLOCK: begin
+          if (early_start || short_block) begin
+            state_q <= FILL;
+          end else if (data_beat && expected_last) begin
+            state_q <= WAIT_START;
+          end
+        end
+        default: begin
+          if (fill_beat && expected_last) begin
+            state_q <= WAIT_START;
+          end
+        end
+      endcase
+    end
+  end
+
+  // bit fifo
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bits_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (append) begin
+        bits_q  <= (bits_q >> take) | (FIFO_W'(append_data) << kept_count);
+        count_q <= kept_count + append_count;
+      end else begin
+        bits_q  <= bits_q >> take;
+        count_q <= kept_count;
+      end
+    end
+  end
+
+  assign fifo_bits  = bits_q[15:0];
+  assign fifo_count = count_q;
+
+`ifndef SYNTHESIS
+  take_within_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(take) <= count_q)
+  else $error("vx_encoder_input: take of %0d bits from %0d", take, count_q);
+
+  fifo_within_width :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(FIFO_W))
+  else $error("vx_encoder_input: bit fifo overflow");
+
+  pending_only_between_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_valid_q |-> state_q != IN_BLOCK)
+  else $error("vx_encoder_input: held start beat inside a block");
+
+  pop_with_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid && buffer_free)
+  else $error("vx_encoder_input: block started without a descriptor or buffer");
+
+  input_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_enc_tvalid && !s_enc_tready |=> s_enc_tvalid && $stable(
+      {s_enc_tdata, s_enc_tuser, s_enc_tlast}
+  ))
+  else $error("vx_encoder_input: input beat withdrawn or changed while stalled");
+`endif
+
+endmodule

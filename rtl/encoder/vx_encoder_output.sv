@@ -1,0 +1,209 @@
+module vx_encoder_output (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    start,
+    input  vx_pkg::code_e           row_code,
+    input  vx_pkg::code_e           col_code,
+    input  logic             [ 7:0] stride,
+    input  logic             [ 7:0] offset,
+    output vx_pkg::bit_req_t        req,
+    input  vx_pkg::bit_rsp_t        rsp,
+    output logic                    done,
+    output logic                    m_enc_tvalid,
+    input  logic                    m_enc_tready,
+    output logic             [63:0] m_enc_tdata,
+    output logic                    m_enc_tuser,
+    output logic                    m_enc_tlast,
+    output logic                    block_sent
+);
+
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned CHUNK_INDEX_W = 4;
+
+  typedef struct packed {
+    logic [63:0] data;
+    logic user;
+    logic last;
+  } beat_t;
+
+  logic active_q;
+  logic [vx_pkg::POS_W-1:0] line_q;
+  logic [vx_pkg::POS_W-1:0] row_q;
+  logic [CHUNK_INDEX_W-1:0] chunk_q;
+  vx_pkg::code_e row_code_q;
+  vx_pkg::code_e col_code_q;
+  logic [vx_pkg::POS_W-1:0] stride_q;
+
+  logic read_valid_q;
+  logic [3:0] read_row_q;
+  logic [1:0] read_slot_q;
+  logic read_first_q;
+  logic read_last_q;
+  logic [47:0] assembly_q;
+  logic assembly_user_q;
+
+  logic [CHUNK_INDEX_W-1:0] last_chunk;
+  logic [vx_pkg::POS_W-1:0] row_mask;
+  logic [vx_pkg::POS_W-1:0] last_line;
+  logic push;
+  logic issue;
+  logic block_end;
+  logic [15:0] read_bits;
+  beat_t push_beat;
+  beat_t out_beat;
+  logic fifo_ready;
+  logic [LEVEL_W-1:0] fifo_level;
+
+  always_comb begin
+    case (row_code_q)
+      vx_pkg::CODE_N64: last_chunk = CHUNK_INDEX_W'(3);
+      vx_pkg::CODE_N128: last_chunk = CHUNK_INDEX_W'(7);
+      default: last_chunk = CHUNK_INDEX_W'(15);
+    endcase
+    case (col_code_q)
+      vx_pkg::CODE_N64: row_mask = vx_pkg::POS_W'(63);
+      vx_pkg::CODE_N128: row_mask = vx_pkg::POS_W'(127);
+      default: row_mask = vx_pkg::POS_W'(255);
+    endcase
+    last_line = row_mask;
+  end
+
+  // a beat is four reads, so its fifo entry is reserved before its first read
+  assign push = read_valid_q && (read_slot_q == 2'd3);
+  assign issue = active_q && ((chunk_q[1:0] != 2'd0) || (32'(fifo_level) + 32'(push) < FIFO_DEPTH));
+  assign block_end = issue && (chunk_q == last_chunk) && (line_q == last_line);
+
+  // line i is row (offset + stride i) mod n_c
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      line_q <= '0;
+      row_q <= '0;
+      chunk_q <= '0;
+      row_code_q <= vx_pkg::CODE_N64;
+      col_code_q <= vx_pkg::CODE_N64;
+      stride_q <= '0;
+    end else if (start) begin
+      active_q <= 1'b1;
+      line_q <= '0;
+      chunk_q <= '0;
+      row_code_q <= row_code;
+      col_code_q <= col_code;
+      stride_q <= stride;
+      case (col_code)
+        vx_pkg::CODE_N64: row_q <= offset & vx_pkg::POS_W'(63);
+        vx_pkg::CODE_N128: row_q <= offset & vx_pkg::POS_W'(127);
+        default: row_q <= offset;
+      endcase
+    end else if (issue) begin
+      if (chunk_q == last_chunk) begin
+        chunk_q <= '0;
+        line_q  <= line_q + 1'b1;
+        row_q   <= (row_q + stride_q) & row_mask;
+        if (line_q == last_line) begin
+          active_q <= 1'b0;
+        end
+      end else begin
+        chunk_q <= chunk_q + 1'b1;
+      end
+    end
+  end
+
+  // words 2c and 2c+1 of the row sit in banks r and r+8
+  always_comb begin
+    logic [3:0] even_bank;
+    logic [3:0] odd_bank;
+    vx_pkg::bank_addr_t base;
+    even_bank = row_q[3:0];
+    odd_bank  = row_q[3:0] + 4'd8;
+    case (row_code_q)
+      vx_pkg::CODE_N64: base = vx_pkg::bank_addr_t'({row_q[7:4], 3'b000});
+      vx_pkg::CODE_N128: base = vx_pkg::bank_addr_t'({row_q[7:4], 4'b0000});
+      default: base = vx_pkg::bank_addr_t'({row_q[7:4], 5'b00000});
+    endcase
+    req = '0;
+    req.enable[even_bank] = issue;
+    req.enable[odd_bank] = issue;
+    req.addr[even_bank] = base + vx_pkg::bank_addr_t'({chunk_q, 1'b0});
+    req.addr[odd_bank] = base + vx_pkg::bank_addr_t'({chunk_q, 1'b1});
+  end
+
+  // beat assembly
+  assign read_bits = {rsp.rdata[read_row_q+4'd8], rsp.rdata[read_row_q]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_row_q <= '0;
+      read_slot_q <= '0;
+      read_first_q <= 1'b0;
+      read_last_q <= 1'b0;
+      assembly_q <= '0;
+      assembly_user_q <= 1'b0;
+    end else begin
+      read_valid_q <= issue;
+      read_last_q  <= block_end;
+      if (issue) begin
+        read_row_q   <= row_q[3:0];
+        read_slot_q  <= chunk_q[1:0];
+        read_first_q <= (line_q == '0) && (chunk_q == '0);
+      end
+      if (read_valid_q) begin
+        case (read_slot_q)
+          2'd0: begin
+            assembly_q[15:0] <= read_bits;
+            assembly_user_q  <= read_first_q;
+          end
+          2'd1: assembly_q[31:16] <= read_bits;
+          2'd2: assembly_q[47:32] <= read_bits;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign done = read_valid_q && read_last_q;
+
+  assign push_beat.data = {read_bits, assembly_q};
+  assign push_beat.user = assembly_user_q;
+  assign push_beat.last = read_last_q;
+
+  vx_sync_fifo #(
+      .T(beat_t),
+      .DEPTH(FIFO_DEPTH)
+  ) beat_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(push),
+      .in_ready(fifo_ready),
+      .in_data(push_beat),
+      .out_valid(m_enc_tvalid),
+      .out_ready(m_enc_tready),
+      .out_data(out_beat),
+      .level(fifo_level)
+  );
+
+  assign m_enc_tdata = out_beat.data;
+  assign m_enc_tuser = out_beat.user;
+  assign m_enc_tlast = out_beat.last;
+  assign block_sent  = m_enc_tvalid && m_enc_tready && out_beat.last;
+
+`ifndef SYNTHESIS
+  reserved_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> fifo_ready)
+  else $error("vx_encoder_output: beat pushed into a full fifo");
+
+  start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !active_q)
+  else $error("vx_encoder_output: start while busy");
+
+  output_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_enc_tvalid && !m_enc_tready |=> m_enc_tvalid && $stable(
+      {m_enc_tdata, m_enc_tuser, m_enc_tlast}
+  ))
+  else $error("vx_encoder_output: output beat withdrawn or changed while stalled");
+`endif
+
+endmodule

@@ -1,0 +1,241 @@
+module vx_product_encoder #(
+    parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     s_enc_tvalid,
+    output logic                     s_enc_tready,
+    input  logic              [63:0] s_enc_tdata,
+    input  logic                     s_enc_tuser,
+    input  logic                     s_enc_tlast,
+    output logic                     m_enc_tvalid,
+    input  logic                     m_enc_tready,
+    output logic              [63:0] m_enc_tdata,
+    output logic                     m_enc_tuser,
+    output logic                     m_enc_tlast,
+    input  logic                     desc_valid,
+    input  vx_pkg::enc_desc_t        desc,
+    output logic                     desc_pop,
+    output logic                     block_sent,
+    output logic                     framing_error,
+    output vx_pkg::tag_t             framing_tag
+);
+
+  localparam int unsigned NUM_TRANSPOSE_BUFFERS = 2;
+
+  typedef enum logic [1:0] {
+    BUFFER_FREE,
+    BUFFER_FILL,
+    BUFFER_READY
+  } buffer_state_e;
+
+  typedef enum logic [1:0] {
+    BACK_IDLE,
+    BACK_COLUMN,
+    BACK_OUTPUT
+  } back_state_e;
+
+  buffer_state_e buffer_state_q[NUM_TRANSPOSE_BUFFERS];
+  vx_pkg::enc_desc_t buffer_desc_q[NUM_TRANSPOSE_BUFFERS];
+  logic alloc_pointer_q;
+  logic row_pointer_q;
+  logic back_pointer_q;
+  back_state_e back_state_q;
+
+  logic buffer_free;
+  logic [15:0] fifo_bits;
+  logic [6:0] fifo_count;
+  logic [4:0] take;
+  logic row_active;
+  logic block_issued;
+  logic block_written;
+  logic write_buffer;
+  vx_pkg::bit_req_t fill_req;
+  logic column_start;
+  logic column_done;
+  logic output_start;
+  logic output_done;
+  vx_pkg::bit_req_t column_req;
+  vx_pkg::bit_req_t output_req;
+  vx_pkg::bit_req_t back_req;
+  vx_pkg::bit_rsp_t back_rsp;
+  vx_pkg::code_e row_code;
+  vx_pkg::code_e col_code;
+  vx_pkg::code_e back_row_code;
+  vx_pkg::code_e back_col_code;
+  logic [vx_pkg::POS_W-1:0] back_stride;
+  logic [vx_pkg::POS_W-1:0] back_offset;
+
+  assign buffer_free = buffer_state_q[alloc_pointer_q] == BUFFER_FREE;
+  assign row_active = buffer_state_q[row_pointer_q] == BUFFER_FILL;
+  assign row_code = buffer_desc_q[row_pointer_q].row_code;
+  assign col_code = buffer_desc_q[row_pointer_q].col_code;
+  assign back_row_code = buffer_desc_q[back_pointer_q].row_code;
+  assign back_col_code = buffer_desc_q[back_pointer_q].col_code;
+  assign back_stride = buffer_desc_q[back_pointer_q].stride;
+  assign back_offset = buffer_desc_q[back_pointer_q].offset;
+
+  vx_encoder_input input_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_enc_tvalid(s_enc_tvalid),
+      .s_enc_tready(s_enc_tready),
+      .s_enc_tdata(s_enc_tdata),
+      .s_enc_tuser(s_enc_tuser),
+      .s_enc_tlast(s_enc_tlast),
+      .desc_valid(desc_valid),
+      .row_code(desc.row_code),
+      .col_code(desc.col_code),
+      .tag(desc.tag),
+      .desc_pop(desc_pop),
+      .buffer_free(buffer_free),
+      .fifo_bits(fifo_bits),
+      .fifo_count(fifo_count),
+      .take(take),
+      .framing_error(framing_error),
+      .framing_tag(framing_tag)
+  );
+
+  vx_encoder_row row_encoder (
+      .clk(clk),
+      .rst_n(rst_n),
+      .active(row_active),
+      .buffer(row_pointer_q),
+      .row_code(row_code),
+      .col_code(col_code),
+      .fifo_bits(fifo_bits),
+      .fifo_count(fifo_count),
+      .take(take),
+      .block_issued(block_issued),
+      .block_written(block_written),
+      .write_buffer(write_buffer),
+      .write_req(fill_req)
+  );
+
+  vx_encoder_column column_encoder (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(column_start),
+      .row_code(back_row_code),
+      .col_code(back_col_code),
+      .req(column_req),
+      .rsp(back_rsp),
+      .done(column_done)
+  );
+
+  vx_encoder_output output_pass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(output_start),
+      .row_code(back_row_code),
+      .col_code(back_col_code),
+      .stride(back_stride),
+      .offset(back_offset),
+      .req(output_req),
+      .rsp(back_rsp),
+      .done(output_done),
+      .m_enc_tvalid(m_enc_tvalid),
+      .m_enc_tready(m_enc_tready),
+      .m_enc_tdata(m_enc_tdata),
+      .m_enc_tuser(m_enc_tuser),
+      .m_enc_tlast(m_enc_tlast),
+      .block_sent(block_sent)
+  );
+
+  assign back_req = (back_state_q == BACK_COLUMN) ? column_req : output_req;
+
+  vx_encoder_buffer transpose_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fill_buffer(write_buffer),
+      .fill_req(fill_req),
+      .back_buffer(back_pointer_q),
+      .back_req(back_req),
+      .back_rsp(back_rsp)
+  );
+
+  // back end runs the column pass, then the output pass
+  assign column_start = (back_state_q == BACK_IDLE) &&
+      (buffer_state_q[back_pointer_q] == BUFFER_READY);
+  assign output_start = (back_state_q == BACK_COLUMN) && column_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_state_q <= BACK_IDLE;
+    end else begin
+      case (back_state_q)
+        BACK_IDLE: begin
+          if (column_start) begin
+            back_state_q <= BACK_COLUMN;
+          end
+        end
+        BACK_COLUMN: begin
+          if (column_done) begin
+            back_state_q <= BACK_OUTPUT;
+          end
+        end
+        default: begin
+          if (output_done) begin
+            back_state_q <= BACK_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // buffer ring
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_pointer_q <= 1'b0;
+      row_pointer_q   <= 1'b0;
+      back_pointer_q  <= 1'b0;
+      for (int unsigned b = 0; b < NUM_TRANSPOSE_BUFFERS; b++) begin
+        buffer_state_q[b] <= BUFFER_FREE;
+        buffer_desc_q[b]  <= '0;
+      end
+    end else begin
+      if (desc_pop) begin
+        buffer_state_q[alloc_pointer_q] <= BUFFER_FILL;
+        buffer_desc_q[alloc_pointer_q] <= desc;
+        alloc_pointer_q <= !alloc_pointer_q;
+      end
+      if (block_issued) begin
+        row_pointer_q <= !row_pointer_q;
+      end
+      if (block_written) begin
+        buffer_state_q[write_buffer] <= BUFFER_READY;
+      end
+      if ((back_state_q == BACK_OUTPUT) && output_done) begin
+        buffer_state_q[back_pointer_q] <= BUFFER_FREE;
+        back_pointer_q <= !back_pointer_q;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  supported_configuration :
+  assert property (@(posedge clk) CFG.max_n == vx_pkg::MAX_N && CFG.bank_addr_w == vx_pkg::BANK_ADDR_W)
+  else $error("vx_product_encoder: configuration outside the built geometry");
+
+  fill_and_back_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|fill_req.enable) && (back_state_q != BACK_IDLE) |-> write_buffer != back_pointer_q)
+  else $error("vx_product_encoder: row pass and back end share a buffer");
+
+  allocate_free_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_pop |-> buffer_state_q[alloc_pointer_q] == BUFFER_FREE)
+  else $error("vx_product_encoder: block started in a busy buffer");
+
+  written_buffer_filling :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    block_written |-> buffer_state_q[write_buffer] == BUFFER_FILL)
+  else $error("vx_product_encoder: rows finished in a buffer that was not filling");
+
+  output_handshake_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_enc_tvalid && !m_enc_tready |=> m_enc_tvalid)
+  else $error("vx_product_encoder: m_enc_tvalid dropped without a transfer");
+`endif
+
+endmodule

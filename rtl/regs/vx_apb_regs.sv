@@ -1,0 +1,365 @@
+module vx_apb_regs #(
+    parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     ready,
+    input  logic                     psel,
+    input  logic                     penable,
+    input  logic                     pwrite,
+    input  logic              [11:0] paddr,
+    input  logic              [31:0] pwdata,
+    output logic              [31:0] prdata,
+    output logic                     pready,
+    output logic                     pslverr,
+    output logic                     irq,
+    output logic                     dec_push,
+    output vx_pkg::dec_desc_t        dec_push_desc,
+    input  logic                     dec_full,
+    input  logic              [ 2:0] dec_level,
+    output logic                     enc_push,
+    output vx_pkg::enc_desc_t        enc_push_desc,
+    input  logic                     enc_full,
+    input  logic              [ 2:0] enc_level,
+    input  logic                     status_sent,
+    input  vx_pkg::status_t          sent_status,
+    input  logic                     enc_block_sent,
+    input  logic                     enc_framing_error,
+    input  vx_pkg::tag_t             enc_framing_tag,
+    input  logic              [63:0] enable_count
+);
+
+  localparam int unsigned WORD_W = 10;
+  localparam int unsigned STATUS_WORDS = 2 * vx_pkg::STATUS_BEATS;
+  localparam int unsigned ERROR_W = 5;
+  localparam int unsigned IRQ_W = 4;
+  localparam logic [31:0] ID_VALUE = 32'h5658_0100;
+  localparam logic [31:0] COUNTER_MAX = '1;
+
+  // word addresses
+  localparam logic [WORD_W-1:0] ADDR_ID = WORD_W'('h000 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_CONFIG = WORD_W'('h004 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_DEC_DESC0 = WORD_W'('h010 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_DEC_DESC1 = WORD_W'('h014 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_DEC_DESC2 = WORD_W'('h018 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_DEC_DESC3 = WORD_W'('h01C >> 2);
+  localparam logic [WORD_W-1:0] ADDR_DEC_DESC4 = WORD_W'('h020 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_DEC_PUSH = WORD_W'('h024 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_ENC_DESC0 = WORD_W'('h030 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_ENC_DESC1 = WORD_W'('h034 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_ENC_PUSH = WORD_W'('h038 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_QUEUE_LEVEL = WORD_W'('h040 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_ERROR = WORD_W'('h044 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_ENC_FRAMING_TAG = WORD_W'('h048 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_IRQ_STATUS = WORD_W'('h050 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_IRQ_ENABLE = WORD_W'('h054 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_STAT_DEC_BLOCKS = WORD_W'('h060 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_STAT_DEC_FAILED = WORD_W'('h064 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_STAT_ENC_BLOCKS = WORD_W'('h068 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_STAT_HALF_ITERS = WORD_W'('h06C >> 2);
+  localparam logic [WORD_W-1:0] ADDR_STAT_CORRECTED = WORD_W'('h070 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_STAT_DEC_FRAMING = WORD_W'('h074 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_STAT_ENABLE_LO = WORD_W'('h078 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_STAT_ENABLE_HI = WORD_W'('h07C >> 2);
+  localparam logic [WORD_W-1:0] ADDR_LAST_STATUS0 = WORD_W'('h100 >> 2);
+
+  // ERROR and IRQ_STATUS bits
+  localparam int unsigned ERROR_DEC_FULL = 0;
+  localparam int unsigned ERROR_DEC_INVALID = 1;
+  localparam int unsigned ERROR_ENC_FULL = 2;
+  localparam int unsigned ERROR_ENC_INVALID = 3;
+  localparam int unsigned ERROR_ENC_FRAMING = 4;
+  localparam int unsigned IRQ_DEC_DONE = 0;
+  localparam int unsigned IRQ_DEC_FAIL = 1;
+  localparam int unsigned IRQ_ENC_DONE = 2;
+  localparam int unsigned IRQ_ERROR = 3;
+
+  typedef enum logic [2:0] {
+    STAT_DEC_BLOCKS,
+    STAT_DEC_FAILED,
+    STAT_ENC_BLOCKS,
+    STAT_HALF_ITERS,
+    STAT_CORRECTED,
+    STAT_DEC_FRAMING
+  } stat_e;
+
+  localparam int unsigned NUM_STATS = 6;
+
+  logic [31:0] dec_staging_q[5];
+  logic [31:0] enc_staging_q[2];
+  logic [ERROR_W-1:0] error_q;
+  vx_pkg::tag_t framing_tag_q;
+  logic [IRQ_W-1:0] irq_status_q;
+  logic [IRQ_W-1:0] irq_enable_q;
+  logic [31:0] stat_q[NUM_STATS];
+  logic [31:0] enable_high_q;
+  vx_pkg::status_t record_q;
+  vx_pkg::status_t shadow_q;
+
+  logic [WORD_W-1:0] word;
+  logic access;
+  logic write_access;
+  logic read_access;
+  logic mapped;
+  logic last_status_word;
+  logic dec_push_write;
+  logic enc_push_write;
+  logic dec_invalid;
+  logic enc_invalid;
+  logic [ERROR_W-1:0] error_set;
+  logic [ERROR_W-1:0] error_clear;
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
+  logic [31:0] stat_increment[NUM_STATS];
+  logic [31:0] read_data;
+
+  function automatic logic [31:0] saturating_add(logic [31:0] value, logic [31:0] increment);
+    logic [32:0] sum;
+    sum = {1'b0, value} + {1'b0, increment};
+    return sum[32] ? COUNTER_MAX : sum[31:0];
+  endfunction
+
+  function automatic logic [31:0] status_word(vx_pkg::status_t status, logic [4:0] index);
+    logic [15:0][63:0] beats;
+    beats = '0;
+    beats[0][15:0] = status.tag;
+    beats[0][19:16] = status.half_iters;
+    beats[0][20] = status.success;
+    beats[0][21] = status.erasure_overload;
+    beats[0][22] = status.framing_error;
+    beats[0][48:32] = status.corrected_bits;
+    beats[1][16:0] = status.erasure_count;
+    beats[1][40:32] = status.fail_row_count;
+    beats[1][56:48] = status.fail_col_count;
+    beats[2][31:0] = status.enable_cycles;
+    for (int unsigned b = 0; b < 4; b++) begin
+      beats[3+b] = status.fail_row_map[64*b+:64];
+      beats[7+b] = status.fail_col_map[64*b+:64];
+    end
+    return beats[index[4:1]][32*index[0]+:32];
+  endfunction
+
+  // apb access
+  assign pready = ready;
+  assign word = paddr[11:2];
+  assign access = psel && penable && ready;
+  assign write_access = access && pwrite;
+  assign read_access = access && !pwrite;
+  assign last_status_word = (word >= ADDR_LAST_STATUS0) &&
+      (word < ADDR_LAST_STATUS0 + WORD_W'(STATUS_WORDS));
+
+  always_comb begin
+    case (word)
+      ADDR_ID, ADDR_CONFIG, ADDR_DEC_DESC0, ADDR_DEC_DESC1, ADDR_DEC_DESC2, ADDR_DEC_DESC3,
+      ADDR_DEC_DESC4, ADDR_DEC_PUSH, ADDR_ENC_DESC0, ADDR_ENC_DESC1, ADDR_ENC_PUSH,
+      ADDR_QUEUE_LEVEL, ADDR_ERROR, ADDR_ENC_FRAMING_TAG, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE,
+      ADDR_STAT_DEC_BLOCKS, ADDR_STAT_DEC_FAILED, ADDR_STAT_ENC_BLOCKS, ADDR_STAT_HALF_ITERS,
+      ADDR_STAT_CORRECTED, ADDR_STAT_DEC_FRAMING, ADDR_STAT_ENABLE_LO, ADDR_STAT_ENABLE_HI:
+      mapped = 1'b1;
+      default: mapped = last_status_word;
+    endcase
+  end
+
+  assign pslverr = psel && penable && !mapped;
+
+  // descriptor pushes
+  assign dec_push_desc = '{
+          beta_table: dec_staging_q[4],
+          alpha_table: dec_staging_q[3],
+          skip_threshold: dec_staging_q[2][20:16],
+          reduce_threshold: dec_staging_q[2][9:0],
+          tag: dec_staging_q[1][31:16],
+          offset: dec_staging_q[1][15:8],
+          stride: dec_staging_q[1][7:0],
+          reduce_en: dec_staging_q[0][18],
+          skip_en: dec_staging_q[0][17],
+          early_term_en: dec_staging_q[0][16],
+          reduced_p: dec_staging_q[0][14:12],
+          p: dec_staging_q[0][10:8],
+          max_half_iters: dec_staging_q[0][7:4],
+          col_code: vx_pkg::code_e'(dec_staging_q[0][3:2]),
+          row_code: vx_pkg::code_e'(dec_staging_q[0][1:0])
+      };
+  assign enc_push_desc = '{
+          tag: enc_staging_q[1][31:16],
+          offset: enc_staging_q[1][15:8],
+          stride: enc_staging_q[1][7:0],
+          col_code: vx_pkg::code_e'(enc_staging_q[0][3:2]),
+          row_code: vx_pkg::code_e'(enc_staging_q[0][1:0])
+      };
+
+  assign dec_invalid = (dec_push_desc.row_code == vx_pkg::CODE_RESERVED) ||
+      (dec_push_desc.col_code == vx_pkg::CODE_RESERVED) ||
+      (dec_push_desc.p < vx_pkg::P_W'(vx_pkg::MIN_P)) ||
+      (dec_push_desc.p > vx_pkg::P_W'(vx_pkg::MAX_LRP)) ||
+      (dec_push_desc.reduced_p < vx_pkg::P_W'(vx_pkg::MIN_P)) ||
+      (dec_push_desc.reduced_p > dec_push_desc.p) ||
+      (dec_push_desc.max_half_iters > vx_pkg::HALF_ITER_W'(vx_pkg::MAX_HALF_ITERS)) ||
+      !dec_push_desc.stride[0];
+  assign enc_invalid = (enc_push_desc.row_code == vx_pkg::CODE_RESERVED) ||
+      (enc_push_desc.col_code == vx_pkg::CODE_RESERVED) || !enc_push_desc.stride[0];
+
+  assign dec_push_write = write_access && (word == ADDR_DEC_PUSH);
+  assign enc_push_write = write_access && (word == ADDR_ENC_PUSH);
+  assign dec_push = dec_push_write && !dec_invalid && !dec_full;
+  assign enc_push = enc_push_write && !enc_invalid && !enc_full;
+
+  // error and interrupt events, where a set wins over a clear
+  always_comb begin
+    error_set = '0;
+    error_set[ERROR_DEC_FULL] = dec_push_write && dec_full;
+    error_set[ERROR_DEC_INVALID] = dec_push_write && dec_invalid;
+    error_set[ERROR_ENC_FULL] = enc_push_write && enc_full;
+    error_set[ERROR_ENC_INVALID] = enc_push_write && enc_invalid;
+    error_set[ERROR_ENC_FRAMING] = enc_framing_error;
+    irq_set = '0;
+    irq_set[IRQ_DEC_DONE] = status_sent;
+    irq_set[IRQ_DEC_FAIL] = status_sent && !sent_status.success;
+    irq_set[IRQ_ENC_DONE] = enc_block_sent;
+    irq_set[IRQ_ERROR] = |error_set;
+  end
+
+  assign error_clear = (write_access && (word == ADDR_ERROR)) ? pwdata[ERROR_W-1:0] : '0;
+  assign irq_clear   = (write_access && (word == ADDR_IRQ_STATUS)) ? pwdata[IRQ_W-1:0] : '0;
+
+  // statistics
+  always_comb begin
+    stat_increment[STAT_DEC_BLOCKS]  = 32'(status_sent);
+    stat_increment[STAT_DEC_FAILED]  = 32'(status_sent && !sent_status.success);
+    stat_increment[STAT_ENC_BLOCKS]  = 32'(enc_block_sent);
+    stat_increment[STAT_HALF_ITERS]  = status_sent ? 32'(sent_status.half_iters) : '0;
+    stat_increment[STAT_CORRECTED]   = status_sent ? 32'(sent_status.corrected_bits) : '0;
+    stat_increment[STAT_DEC_FRAMING] = 32'(status_sent && sent_status.framing_error);
+  end
+
+  // registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < 5; i++) dec_staging_q[i] <= '0;
+      for (int unsigned i = 0; i < 2; i++) enc_staging_q[i] <= '0;
+      for (int unsigned i = 0; i < NUM_STATS; i++) stat_q[i] <= '0;
+      error_q <= '0;
+      framing_tag_q <= '0;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      enable_high_q <= '0;
+      record_q <= '0;
+      shadow_q <= '0;
+    end else begin
+      if (write_access) begin
+        case (word)
+          ADDR_DEC_DESC0: dec_staging_q[0] <= pwdata;
+          ADDR_DEC_DESC1: dec_staging_q[1] <= pwdata;
+          ADDR_DEC_DESC2: dec_staging_q[2] <= pwdata;
+          ADDR_DEC_DESC3: dec_staging_q[3] <= pwdata;
+          ADDR_DEC_DESC4: dec_staging_q[4] <= pwdata;
+          ADDR_ENC_DESC0: enc_staging_q[0] <= pwdata;
+          ADDR_ENC_DESC1: enc_staging_q[1] <= pwdata;
+          ADDR_IRQ_ENABLE: irq_enable_q <= pwdata[IRQ_W-1:0];
+          default: ;
+        endcase
+      end
+
+      error_q <= (error_q & ~error_clear) | error_set;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      if (enc_framing_error) begin
+        framing_tag_q <= enc_framing_tag;
+      end
+
+      for (int unsigned i = 0; i < NUM_STATS; i++) begin
+        stat_q[i] <= saturating_add(stat_q[i], stat_increment[i]);
+      end
+
+      // two-word reads
+      if (read_access && (word == ADDR_STAT_ENABLE_LO)) begin
+        enable_high_q <= enable_count[63:32];
+      end
+      if (read_access && (word == ADDR_LAST_STATUS0)) begin
+        shadow_q <= record_q;
+      end
+      if (status_sent) begin
+        record_q <= sent_status;
+      end
+    end
+  end
+
+  // read data
+  always_comb begin
+    logic [4:0] status_index;
+    status_index = 5'(word - ADDR_LAST_STATUS0);
+    read_data = '0;
+    case (word)
+      ADDR_ID: read_data = ID_VALUE;
+      ADDR_CONFIG: read_data = {20'd0, 4'(CFG.queue_depth), 8'(CFG.num_engines)};
+      ADDR_DEC_DESC0: read_data = dec_staging_q[0];
+      ADDR_DEC_DESC1: read_data = dec_staging_q[1];
+      ADDR_DEC_DESC2: read_data = dec_staging_q[2];
+      ADDR_DEC_DESC3: read_data = dec_staging_q[3];
+      ADDR_DEC_DESC4: read_data = dec_staging_q[4];
+      ADDR_ENC_DESC0: read_data = enc_staging_q[0];
+      ADDR_ENC_DESC1: read_data = enc_staging_q[1];
+      ADDR_QUEUE_LEVEL: read_data = {21'd0, enc_level, 5'd0, dec_level};
+      ADDR_ERROR: read_data = 32'(error_q);
+      ADDR_ENC_FRAMING_TAG: read_data = 32'(framing_tag_q);
+      ADDR_IRQ_STATUS: read_data = 32'(irq_status_q);
+      ADDR_IRQ_ENABLE: read_data = 32'(irq_enable_q);
+      ADDR_STAT_DEC_BLOCKS: read_data = stat_q[STAT_DEC_BLOCKS];
+      ADDR_STAT_DEC_FAILED: read_data = stat_q[STAT_DEC_FAILED];
+      ADDR_STAT_ENC_BLOCKS: read_data = stat_q[STAT_ENC_BLOCKS];
+      ADDR_STAT_HALF_ITERS: read_data = stat_q[STAT_HALF_ITERS];
+      ADDR_STAT_CORRECTED: read_data = stat_q[STAT_CORRECTED];
+      ADDR_STAT_DEC_FRAMING: read_data = stat_q[STAT_DEC_FRAMING];
+      ADDR_STAT_ENABLE_LO: read_data = enable_count[31:0];
+      ADDR_STAT_ENABLE_HI: read_data = enable_high_q;
+      ADDR_LAST_STATUS0: read_data = status_word(record_q, 5'd0);
+      default: begin
+        if (last_status_word) begin
+          read_data = status_word(shadow_q, status_index);
+        end
+      end
+    endcase
+  end
+
+  assign prdata = (psel && !pwrite) ? read_data : '0;
+  assign irq = |(irq_status_q & irq_enable_q);
+
+`ifndef SYNTHESIS
+  enable_within_select :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel)
+  else $error("vx_apb_regs: penable without psel");
+
+  access_follows_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
+  else $error("vx_apb_regs: setup phase not followed by an access phase");
+
+  setup_held :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> $stable(
+      {paddr, pwrite, pwdata}
+  ))
+  else $error("vx_apb_regs: transfer changed between setup and access");
+
+  access_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && !pready |=> psel && penable && $stable(
+      {paddr, pwrite, pwdata}
+  ))
+  else $error("vx_apb_regs: transfer changed while waiting");
+
+  no_ready_before_block :
+  assert property (@(posedge clk) !ready |-> !pready)
+  else $error("vx_apb_regs: pready while the block is not ready");
+
+  error_only_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable)
+  else $error("vx_apb_regs: pslverr outside an access phase");
+
+  push_only_when_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dec_push && dec_full) && !(enc_push && enc_full))
+  else $error("vx_apb_regs: push into a full queue");
+
+  irq_follows_status :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q))
+  else $error("vx_apb_regs: irq out of step with status and enable");
+`endif
+
+endmodule
