@@ -1,0 +1,336 @@
+module vx_formatter_checks (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  vx_pkg::code_e                             row_code,
+    input  vx_pkg::code_e                             col_code,
+    input  logic                                      beat_valid,
+    input  logic          [                      3:0] beat_index,
+    input  vx_pkg::pos_t                              beat_row,
+    input  logic                                      beat_first_line,
+    input  logic                                      beat_line_first,
+    input  logic                                      beat_line_last,
+    input  logic                                      beat_block_first,
+    input  logic                                      beat_block_last,
+    input  logic          [                     15:0] beat_hard,
+    input  logic          [                     15:0] beat_erased,
+    output logic                                      checks_done,
+    output logic          [vx_pkg::BLOCK_COUNT_W-1:0] erasure_count,
+    output logic                                      erasure_overload,
+    output logic          [        vx_pkg::MAX_N-1:0] row_valid,
+    output logic          [        vx_pkg::MAX_N-1:0] col_valid,
+    output logic          [        vx_pkg::MAX_N-1:0] heavy_rows,
+    output logic          [        vx_pkg::MAX_N-1:0] stuck_cols
+);
+
+  import vx_pkg::*;
+
+  localparam int unsigned LANES_IN = 16;
+  localparam int unsigned GF_W = 8;
+  localparam int unsigned LANE_COUNT_W = 5;
+  localparam int unsigned HEAVY_W = 3;
+  localparam int unsigned GROUP_COUNT_W = 5;
+  localparam int unsigned NUM_GROUPS = MAX_N / LANES_IN;
+
+  typedef logic [GF_W-1:0] element_t;
+  typedef element_t [LANES_IN-1:0] lane_table_t;
+  typedef logic [2*GF_W-1:0] element_pair_t;
+  typedef element_pair_t [MAX_N-1:0] column_table_t;
+
+  // row syndrome constants
+  // lane k of a beat adds alpha^(14-k) (cubed for s3), and the running sum is
+  // multiplied by alpha^16 (alpha^48) per beat, so lane 15 of an inner beat
+  // takes alpha^-1
+  function automatic lane_table_t build_lane_table(int unsigned m, int unsigned power);
+    lane_table_t table_out;
+    int unsigned order;
+    order = (1 << m) - 1;
+    for (int unsigned k = 0; k < LANES_IN; k++) begin
+      table_out[k] = gf_alpha_pow(power * (14 + order - k), m);
+    end
+    return table_out;
+  endfunction
+
+  // X(r) and X(r)^3 of every row in the column code, zero for row n-1
+  function automatic column_table_t build_column_table(code_e code);
+    column_table_t table_out;
+    element_t value;
+    int unsigned m;
+    m = code_m(code);
+    table_out = '0;
+    value = 8'd1;
+    for (int r = int'(code_n(code)) - 2; r >= 0; r--) begin
+      table_out[r] = {gf_mul(gf_mul(value, value, m), value, m), value};
+      value = gf_mul_x(value, m);
+    end
+    return table_out;
+  endfunction
+
+  function automatic logic [MAX_N-1:0] line_mask(code_e code);
+    logic [MAX_N-1:0] mask;
+    mask = '0;
+    for (int unsigned i = 0; i < MAX_N; i++) begin
+      mask[i] = i < code_n(code);
+    end
+    return mask;
+  endfunction
+
+  localparam lane_table_t LaneS1M6 = build_lane_table(6, 1);
+  localparam lane_table_t LaneS1M7 = build_lane_table(7, 1);
+  localparam lane_table_t LaneS1M8 = build_lane_table(8, 1);
+  localparam lane_table_t LaneS3M8 = build_lane_table(8, 3);
+  localparam element_t StepS1M6 = gf_alpha_pow(16, 6);
+  localparam element_t StepS1M7 = gf_alpha_pow(16, 7);
+  localparam element_t StepS1M8 = gf_alpha_pow(16, 8);
+  localparam element_t StepS3M8 = gf_alpha_pow(48, 8);
+  localparam column_table_t ColumnN64 = build_column_table(CODE_N64);
+  localparam column_table_t ColumnN128 = build_column_table(CODE_N128);
+  localparam column_table_t ColumnN256 = build_column_table(CODE_N256);
+
+  // row syndromes
+  lane_table_t lane_s1;
+  lane_table_t lane_s3;
+  element_t beat_s1;
+  element_t beat_s3;
+  element_t carried_s1;
+  element_t carried_s3;
+  element_t row_s1_q;
+  element_t row_s3_q;
+  logic row_parity_q;
+
+  always_comb begin
+    case (row_code)
+      CODE_N64: begin
+        lane_s1 = LaneS1M6;
+        carried_s1 = gf_mul(row_s1_q, StepS1M6, 6);
+      end
+      CODE_N128: begin
+        lane_s1 = LaneS1M7;
+        carried_s1 = gf_mul(row_s1_q, StepS1M7, 7);
+      end
+      default: begin
+        lane_s1 = LaneS1M8;
+        carried_s1 = gf_mul(row_s1_q, StepS1M8, 8);
+      end
+    endcase
+    lane_s3 = LaneS3M8;
+    carried_s3 = gf_mul(row_s3_q, StepS3M8, 8);
+
+    beat_s1 = '0;
+    beat_s3 = '0;
+    for (int k = 0; k < LANES_IN; k++) begin
+      if (beat_hard[k] && !(k == LANES_IN - 1 && beat_line_last)) begin
+        beat_s1 = beat_s1 ^ lane_s1[k];
+        beat_s3 = beat_s3 ^ lane_s3[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid) begin
+      row_s1_q <= beat_s1 ^ (beat_line_first ? '0 : carried_s1);
+      row_s3_q <= beat_s3 ^ (beat_line_first ? '0 : carried_s3);
+      row_parity_q <= (^beat_hard) ^ (beat_line_first ? 1'b0 : row_parity_q);
+    end
+  end
+
+  // erasure counts of the line
+  logic [LANE_COUNT_W-1:0] beat_erasures;
+  logic [COUNT_W-1:0] line_erasures_q;
+  logic [LANE_COUNT_W-1:0] beat_erasures_q;
+  logic [MAX_N-1:0] line_bitmap_q;
+
+  always_comb begin
+    beat_erasures = '0;
+    for (int k = 0; k < LANES_IN; k++) begin
+      beat_erasures = beat_erasures + LANE_COUNT_W'(beat_erased[k]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid) begin
+      line_erasures_q <= COUNT_W'(beat_erasures) + (beat_line_first ? '0 : line_erasures_q);
+      beat_erasures_q <= beat_erasures;
+      line_bitmap_q[beat_index*LANES_IN+:LANES_IN] <= beat_erased;
+    end
+  end
+
+  // column syndromes
+  element_pair_t column_entry;
+
+  always_comb begin
+    case (col_code)
+      CODE_N64:  column_entry = ColumnN64[beat_row];
+      CODE_N128: column_entry = ColumnN128[beat_row];
+      default:   column_entry = ColumnN256[beat_row];
+    endcase
+  end
+
+  element_t [MAX_N-1:0] col_s1_q;
+  element_t [MAX_N-1:0] col_s3_q;
+  logic [MAX_N-1:0] col_parity_q;
+
+  for (genvar c = 0; c < MAX_N; c++) begin : g_column
+    always_ff @(posedge clk) begin
+      if (beat_valid && beat_index == 4'(c / LANES_IN)) begin
+        col_s1_q[c] <= (beat_hard[c%LANES_IN] ? column_entry[GF_W-1:0] : '0)
+            ^ (beat_first_line ? '0 : col_s1_q[c]);
+        col_s3_q[c] <= (beat_hard[c%LANES_IN] ? column_entry[2*GF_W-1:GF_W] : '0)
+            ^ (beat_first_line ? '0 : col_s3_q[c]);
+        col_parity_q[c] <= beat_hard[c%LANES_IN] ^ (beat_first_line ? 1'b0 : col_parity_q[c]);
+      end
+    end
+  end
+
+  // line end
+  logic line_end_q;
+  logic line_end_first_q;
+  logic block_step_valid_q;
+  logic block_step_first_q;
+  logic block_step_last_q;
+  pos_t line_end_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_end_q <= 1'b0;
+      block_step_valid_q <= 1'b0;
+    end else begin
+      line_end_q <= beat_valid && beat_line_last;
+      block_step_valid_q <= beat_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid) begin
+      line_end_first_q <= beat_first_line;
+      line_end_row_q <= beat_row;
+      block_step_first_q <= beat_block_first;
+      block_step_last_q <= beat_block_last;
+    end
+  end
+
+  logic row_code_t2;
+  logic col_code_t2;
+  logic [COUNT_W-1:0] row_distance;
+  logic [HEAVY_W-1:0] col_distance;
+  logic [MAX_N-1:0] row_mask;
+  logic [MAX_N-1:0] column_mask;
+  logic line_heavy;
+  logic line_codeword;
+
+  assign row_code_t2 = row_code == CODE_N256;
+  assign col_code_t2 = col_code == CODE_N256;
+  assign row_distance = COUNT_W'(code_d(row_code));
+  assign col_distance = HEAVY_W'(code_d(col_code));
+  assign row_mask = line_mask(col_code);
+  assign column_mask = line_mask(row_code);
+  assign line_heavy = line_erasures_q >= row_distance;
+  assign line_codeword = row_s1_q == '0 && (!row_code_t2 || row_s3_q == '0) && !row_parity_q;
+
+  logic [MAX_N-1:0] row_valid_q;
+  logic [MAX_N-1:0] heavy_rows_q;
+  logic [MAX_N-1:0][HEAVY_W-1:0] heavy_count_q;
+  logic [BLOCK_COUNT_W-1:0] block_erasures_q;
+
+  always_ff @(posedge clk) begin
+    if (line_end_q) begin
+      row_valid_q[line_end_row_q]  <= line_codeword;
+      heavy_rows_q[line_end_row_q] <= line_heavy;
+    end
+    if (block_step_valid_q) begin
+      block_erasures_q <= BLOCK_COUNT_W'(beat_erasures_q)
+          + (block_step_first_q ? '0 : block_erasures_q);
+    end
+  end
+
+  // h(c) counts erasures of heavy rows only and saturates above every distance
+  for (genvar c = 0; c < MAX_N; c++) begin : g_heavy
+    logic [HEAVY_W-1:0] base;
+    logic add;
+
+    assign base = line_end_first_q ? '0 : heavy_count_q[c];
+    assign add  = line_heavy && line_bitmap_q[c] && column_mask[c];
+
+    always_ff @(posedge clk) begin
+      if (line_end_q) begin
+        heavy_count_q[c] <= (add && base != '1) ? base + 1'b1 : base;
+      end
+    end
+  end
+
+  // block results
+  logic final_q;
+  logic count_q;
+  logic sum_q;
+  logic done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_q <= 1'b0;
+      count_q <= 1'b0;
+      sum_q   <= 1'b0;
+      done_q  <= 1'b0;
+    end else begin
+      final_q <= block_step_valid_q && block_step_last_q;
+      count_q <= final_q;
+      sum_q   <= count_q;
+      done_q  <= sum_q;
+    end
+  end
+
+  logic [MAX_N-1:0] stuck_q;
+  logic [MAX_N-1:0] col_valid_q;
+  logic [MAX_N-1:0] row_valid_out_q;
+  logic [MAX_N-1:0] heavy_out_q;
+  logic [BLOCK_COUNT_W-1:0] erasure_count_q;
+
+  always_ff @(posedge clk) begin
+    if (final_q) begin
+      for (int c = 0; c < MAX_N; c++) begin
+        stuck_q[c] <= column_mask[c] && heavy_count_q[c] >= col_distance;
+        col_valid_q[c] <= column_mask[c] && col_s1_q[c] == '0
+            && (!col_code_t2 || col_s3_q[c] == '0) && !col_parity_q[c];
+      end
+      row_valid_out_q <= row_valid_q & row_mask;
+      heavy_out_q <= heavy_rows_q & row_mask;
+      erasure_count_q <= block_erasures_q;
+    end
+  end
+
+  // stuck column count
+  logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
+  logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] group_count_q;
+  logic [COUNT_W-1:0] stuck_total;
+  logic overload_q;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_count[g] = '0;
+      for (int k = 0; k < LANES_IN; k++) begin
+        group_count[g] = group_count[g] + GROUP_COUNT_W'(stuck_q[g*LANES_IN+k]);
+      end
+    end
+
+    stuck_total = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      stuck_total = stuck_total + COUNT_W'(group_count_q[g]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (count_q) begin
+      group_count_q <= group_count;
+    end
+    if (sum_q) begin
+      overload_q <= stuck_total >= COUNT_W'(code_d(row_code));
+    end
+  end
+
+  assign checks_done = done_q;
+  assign erasure_count = erasure_count_q;
+  assign erasure_overload = overload_q;
+  assign row_valid = row_valid_out_q;
+  assign col_valid = col_valid_q;
+  assign heavy_rows = heavy_out_q;
+  assign stuck_cols = stuck_q;
+
+endmodule

@@ -1,0 +1,361 @@
+module vx_input_formatter #(
+    parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            s_llr_tvalid,
+    output logic                            s_llr_tready,
+    input  logic               [127:0]      s_llr_tdata,
+    input  logic                            s_llr_tuser,
+    input  logic                            s_llr_tlast,
+    input  logic                            desc_valid,
+    input  vx_pkg::dec_desc_t               desc,
+    output logic                            desc_pop,
+    input  logic                            load_ready,
+    input  logic               [  1:0]      load_buffer,
+    output logic                            load_start,
+    output logic                            load_done,
+    output vx_pkg::load_info_t              load_info,
+    output logic                            array_load_valid,
+    output logic               [  1:0]      array_load_buffer,
+    output vx_pkg::code_e                   array_load_row_code,
+    output vx_pkg::pos_t                    array_load_row,
+    output logic               [  3:0]      array_load_beat,
+    output logic               [ 15:0][5:0] array_load_llr,
+    output logic               [ 15:0]      array_load_hard
+);
+
+  import vx_pkg::*;
+
+  localparam int unsigned LANES_IN = 16;
+  localparam int unsigned BEAT_W = 4;
+  localparam logic signed [IN_SOFT_W-1:0] SoftLimit = IN_SOFT_W'(LLR_MAX);
+
+  if (CFG.max_n != MAX_N) begin : g_size_check
+    $error("vx_input_formatter: configured line length %0d differs from MAX_N", CFG.max_n);
+  end
+
+  typedef enum logic [2:0] {
+    INTAKE_RESET,
+    INTAKE_WAIT_START,
+    INTAKE_BLOCK,
+    INTAKE_FILL,
+    INTAKE_FINISH
+  } intake_state_e;
+
+  function automatic llr_t lane_llr(logic erased, logic signed [IN_SOFT_W-1:0] value);
+    if (erased) begin
+      return '0;
+    end
+    if (value > SoftLimit) begin
+      return llr_t'(SoftLimit);
+    end
+    if (value < -SoftLimit) begin
+      return llr_t'(-SoftLimit);
+    end
+    return llr_t'(value);
+  endfunction
+
+  intake_state_e state_q;
+  intake_state_e state_next;
+  dec_desc_t block_desc_q;
+  logic [1:0] buffer_q;
+  logic [BEAT_W-1:0] beat_q;
+  pos_t line_q;
+  pos_t row_q;
+  logic framing_error_q;
+  logic checks_done;
+
+  // intake decisions
+  logic can_start;
+  logic start_beat;
+  logic block_beat;
+  logic marker_cut;
+  logic fill_beat;
+  logic advance;
+
+  assign can_start = desc_valid && load_ready;
+  assign start_beat = state_q == INTAKE_WAIT_START && s_llr_tvalid && s_llr_tuser && can_start;
+  assign block_beat = state_q == INTAKE_BLOCK && s_llr_tvalid && !s_llr_tuser;
+  assign marker_cut = state_q == INTAKE_BLOCK && s_llr_tvalid && s_llr_tuser;
+  assign fill_beat = state_q == INTAKE_FILL;
+  assign advance = start_beat || block_beat || fill_beat;
+
+  // a marked beat inside a block is left on the bus, because it opens the
+  // next block once the current one has been completed
+  always_comb begin
+    case (state_q)
+      INTAKE_WAIT_START: s_llr_tready = can_start;
+      INTAKE_BLOCK: s_llr_tready = !s_llr_tuser;
+      default: s_llr_tready = 1'b0;
+    endcase
+  end
+
+  assign desc_pop   = start_beat;
+  assign load_start = start_beat;
+
+  // position of the beat
+  code_e current_row_code;
+  code_e current_col_code;
+  pos_t current_stride;
+  pos_t current_row_limit;
+  logic [BEAT_W-1:0] current_beat;
+  pos_t current_line;
+  pos_t current_row;
+  logic line_last;
+  logic block_last;
+
+  always_comb begin
+    if (start_beat) begin
+      current_row_code = desc.row_code;
+      current_col_code = desc.col_code;
+      current_stride   = desc.stride;
+    end else begin
+      current_row_code = block_desc_q.row_code;
+      current_col_code = block_desc_q.col_code;
+      current_stride   = block_desc_q.stride;
+    end
+    current_row_limit = pos_t'(code_n(current_col_code) - 1);
+
+    current_beat = start_beat ? '0 : beat_q;
+    current_line = start_beat ? '0 : line_q;
+    current_row = start_beat ? (desc.offset & current_row_limit) : row_q;
+    line_last = current_beat == BEAT_W'(code_n(current_row_code) / LANES_IN - 1);
+    block_last = line_last && current_line == current_row_limit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_beat) begin
+      block_desc_q <= desc;
+      buffer_q <= load_buffer;
+    end
+    if (advance) begin
+      if (line_last) begin
+        beat_q <= '0;
+        line_q <= current_line + 1'b1;
+        row_q  <= (current_row + current_stride) & current_row_limit;
+      end else begin
+        beat_q <= current_beat + 1'b1;
+        line_q <= current_line;
+        row_q  <= current_row;
+      end
+    end
+  end
+
+  // framing
+  always_comb begin
+    state_next = state_q;
+    case (state_q)
+      INTAKE_RESET: state_next = INTAKE_WAIT_START;
+      INTAKE_WAIT_START: begin
+        if (start_beat) begin
+          state_next = s_llr_tlast ? INTAKE_FILL : INTAKE_BLOCK;
+        end
+      end
+      INTAKE_BLOCK: begin
+        if (marker_cut) begin
+          state_next = INTAKE_FILL;
+        end else if (block_beat && block_last) begin
+          state_next = INTAKE_FINISH;
+        end else if (block_beat && s_llr_tlast) begin
+          state_next = INTAKE_FILL;
+        end
+      end
+      INTAKE_FILL: begin
+        if (block_last) begin
+          state_next = INTAKE_FINISH;
+        end
+      end
+      // the next block starts only after load_done, so the checks need one
+      // set of state
+      INTAKE_FINISH: begin
+        if (checks_done) begin
+          state_next = INTAKE_WAIT_START;
+        end
+      end
+      default: state_next = INTAKE_WAIT_START;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= INTAKE_RESET;
+      framing_error_q <= 1'b0;
+    end else begin
+      state_q <= state_next;
+      if (start_beat) begin
+        framing_error_q <= s_llr_tlast;
+      end else if (marker_cut || (block_beat && (s_llr_tlast != block_last))) begin
+        framing_error_q <= 1'b1;
+      end
+    end
+  end
+
+  // lane conversion
+  llr_t [LANES_IN-1:0] beat_llr;
+  logic [LANES_IN-1:0] beat_erased;
+  logic [LANES_IN-1:0] beat_hard;
+
+  always_comb begin
+    for (int k = 0; k < LANES_IN; k++) begin
+      beat_erased[k] = fill_beat || s_llr_tdata[IN_LANE_W*k+IN_SOFT_W];
+      beat_llr[k] = lane_llr(beat_erased[k], s_llr_tdata[IN_LANE_W*k+:IN_SOFT_W]);
+      beat_hard[k] = beat_llr[k][LLR_W-1];
+    end
+  end
+
+  // array write
+  logic write_valid_q;
+  logic [BEAT_W-1:0] write_beat_q;
+  pos_t write_row_q;
+  llr_t [LANES_IN-1:0] write_llr_q;
+  logic [LANES_IN-1:0] write_hard_q;
+  logic [LANES_IN-1:0] write_erased_q;
+  logic write_first_line_q;
+  logic write_line_first_q;
+  logic write_line_last_q;
+  logic write_block_first_q;
+  logic write_block_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= advance;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      write_beat_q <= current_beat;
+      write_row_q <= current_row;
+      write_llr_q <= beat_llr;
+      write_hard_q <= beat_hard;
+      write_erased_q <= beat_erased;
+      write_first_line_q <= current_line == '0;
+      write_line_first_q <= current_beat == '0;
+      write_line_last_q <= line_last;
+      write_block_first_q <= start_beat;
+      write_block_last_q <= block_last;
+    end
+  end
+
+  assign array_load_valid = write_valid_q;
+  assign array_load_buffer = buffer_q;
+  assign array_load_row_code = block_desc_q.row_code;
+  assign array_load_row = write_row_q;
+  assign array_load_beat = write_beat_q;
+  assign array_load_llr = write_llr_q;
+  assign array_load_hard = write_hard_q;
+
+  // load-time checks
+  vx_formatter_checks u_checks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .row_code(block_desc_q.row_code),
+      .col_code(block_desc_q.col_code),
+      .beat_valid(write_valid_q),
+      .beat_index(write_beat_q),
+      .beat_row(write_row_q),
+      .beat_first_line(write_first_line_q),
+      .beat_line_first(write_line_first_q),
+      .beat_line_last(write_line_last_q),
+      .beat_block_first(write_block_first_q),
+      .beat_block_last(write_block_last_q),
+      .beat_hard(write_hard_q),
+      .beat_erased(write_erased_q),
+      .checks_done(checks_done),
+      .erasure_count(load_info.erasure_count),
+      .erasure_overload(load_info.erasure_overload),
+      .row_valid(load_info.row_valid),
+      .col_valid(load_info.col_valid),
+      .heavy_rows(load_info.heavy_rows),
+      .stuck_cols(load_info.stuck_cols)
+  );
+
+  assign load_done = checks_done;
+  assign load_info.desc = block_desc_q;
+  assign load_info.framing_error = framing_error_q;
+
+`ifndef SYNTHESIS
+  logic loading_q;
+  logic [BLOCK_COUNT_W-1:0] written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loading_q <= 1'b0;
+      written_q <= '0;
+    end else begin
+      if (load_start) begin
+        loading_q <= 1'b1;
+      end else if (load_done) begin
+        loading_q <= 1'b0;
+      end
+      if (write_valid_q) begin
+        written_q <= write_block_first_q ? BLOCK_COUNT_W'(1) : written_q + 1'b1;
+      end
+    end
+  end
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_llr_tready);
+
+  a_input_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_llr_tvalid && !s_llr_tready |=> s_llr_tvalid && $stable(
+      s_llr_tdata
+  ) && $stable(
+      s_llr_tuser
+  ) && $stable(
+      s_llr_tlast
+  ))
+  else $error("vx_input_formatter: LLR beat withdrawn or changed while stalled");
+
+  a_pop_needs_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid);
+
+  a_start_needs_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> load_ready);
+
+  a_start_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> !loading_q);
+
+  a_done_only_when_loading :
+  assert property (@(posedge clk) disable iff (!rst_n) load_done |-> loading_q);
+
+  a_descriptor_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_pop |-> desc.stride[0] && desc.row_code != CODE_RESERVED
+      && desc.col_code != CODE_RESERVED);
+
+  a_write_only_when_loading :
+  assert property (@(posedge clk) disable iff (!rst_n) array_load_valid |-> loading_q);
+
+  a_row_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_load_valid |-> 32'(array_load_row) < code_n(
+      block_desc_q.col_code
+  ));
+
+  a_beat_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_load_valid |-> 32'(array_load_beat) < code_n(
+      array_load_row_code
+  ) / LANES_IN);
+
+  a_block_fully_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid_q && write_block_last_q
+      |-> 32'(written_q) + 1 == code_n(
+      block_desc_q.row_code
+  ) * code_n(
+      block_desc_q.col_code
+  ) / LANES_IN)
+  else $error("vx_input_formatter: block of %0d beats", written_q + 1'b1);
+
+  a_done_follows_last_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid_q && write_block_last_q |-> ##5 load_done);
+`endif
+
+endmodule

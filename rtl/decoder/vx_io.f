@@ -1,0 +1,4 @@
+rtl/vx_pkg.sv
+rtl/decoder/vx_formatter_checks.sv
+rtl/decoder/vx_input_formatter.sv
+rtl/decoder/vx_output_unit.sv

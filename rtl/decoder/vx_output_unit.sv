@@ -1,0 +1,442 @@
+module vx_output_unit #(
+    parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     unload_ready,
+    input  logic              [ 1:0] unload_buffer,
+    // only the two codes of the descriptor shape the unload
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  vx_pkg::dec_desc_t        unload_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  vx_pkg::status_t          unload_status,
+    output logic                     unload_done,
+    output logic                     array_unload_valid,
+    output logic              [ 1:0] array_unload_buffer,
+    output vx_pkg::code_e            array_unload_row_code,
+    output vx_pkg::pos_t             array_unload_row,
+    output logic              [ 3:0] array_unload_beat,
+    input  logic              [15:0] array_unload_data,
+    output logic                     m_dec_tvalid,
+    input  logic                     m_dec_tready,
+    output logic              [63:0] m_dec_tdata,
+    output logic              [ 1:0] m_dec_tuser,
+    output logic                     m_dec_tlast,
+    output logic                     status_sent,
+    output vx_pkg::status_t          sent_status
+);
+
+  import vx_pkg::*;
+
+  localparam int unsigned DEPTH = CFG.out_fifo_depth;
+  localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
+  localparam int unsigned READ_W = 16;
+  localparam int unsigned BITS_W = 5;
+  localparam int unsigned BEAT_W = 4;
+  localparam int unsigned FILL_W = 7;
+  localparam int unsigned ACCUM_W = AXIS_OUT_W + READ_W;
+  localparam int unsigned STATUS_INDEX_W = 4;
+  localparam int unsigned MAP_BEATS = MAX_N / AXIS_OUT_W;
+  localparam int unsigned FIRST_ROW_MAP_BEAT = 3;
+  localparam int unsigned FIRST_COL_MAP_BEAT = FIRST_ROW_MAP_BEAT + MAP_BEATS;
+  localparam int unsigned PIPE_STAGES = ARRAY_READ_LATENCY + 1;
+  localparam int unsigned INFLIGHT_W = $clog2(PIPE_STAGES + 2);
+  localparam int unsigned CREDIT_W = LEVEL_W + 1;
+
+  if (CFG.max_n != MAX_N) begin : g_size_check
+    $error("vx_output_unit: configured line length %0d differs from MAX_N", CFG.max_n);
+  end
+
+  if (DEPTH < PIPE_STAGES + 2) begin : g_depth_check
+    $error("vx_output_unit: output fifo of %0d beats cannot keep the read pipeline busy", DEPTH);
+  end
+
+  typedef enum logic [2:0] {
+    UNLOAD_IDLE,
+    UNLOAD_READ,
+    UNLOAD_FLUSH,
+    UNLOAD_STATUS,
+    UNLOAD_DRAIN,
+    UNLOAD_RELEASE
+  } unload_state_e;
+
+  typedef enum logic [1:0] {
+    TOKEN_READ,
+    TOKEN_FLUSH,
+    TOKEN_STATUS
+  } token_kind_e;
+
+  typedef struct packed {
+    token_kind_e kind;
+    logic [BITS_W-1:0] bits;
+    logic [STATUS_INDEX_W-1:0] status_index;
+  } token_t;
+
+  typedef struct packed {
+    logic [AXIS_OUT_W-1:0] data;
+    logic [OUT_USER_W-1:0] user;
+    logic last;
+  } out_beat_t;
+
+  unload_state_e state_q;
+  logic [1:0] buffer_q;
+  code_e row_code_q;
+  code_e col_code_q;
+  status_t status_q;
+  pos_t row_q;
+  logic [BEAT_W-1:0] beat_q;
+  logic [STATUS_INDEX_W-1:0] status_index_q;
+
+  // block geometry
+  logic [BEAT_W-1:0] last_beat;
+  logic [BITS_W-1:0] last_beat_bits;
+  pos_t last_row;
+
+  always_comb begin
+    last_beat = BEAT_W'((code_k(row_code_q) - 1) / READ_W);
+    last_beat_bits = BITS_W'(code_k(row_code_q) - READ_W * ((code_k(row_code_q) - 1) / READ_W));
+    last_row = pos_t'(code_k(col_code_q) - 1);
+  end
+
+  // credit
+  // every token pushes at most one beat, so a token is issued only while the
+  // fifo has room for it and for every token still in the read pipeline
+  logic [LEVEL_W-1:0] fifo_level;
+  logic [INFLIGHT_W-1:0] inflight;
+  logic credit_ok;
+  logic issue;
+  logic start;
+
+  assign credit_ok = CREDIT_W'(fifo_level) + CREDIT_W'(inflight) < CREDIT_W'(DEPTH);
+  assign start = state_q == UNLOAD_IDLE && unload_ready;
+  assign issue = credit_ok
+      && (state_q == UNLOAD_READ || state_q == UNLOAD_FLUSH || state_q == UNLOAD_STATUS);
+
+  // token issue
+  token_t issue_token;
+  logic   sent_last;
+
+  always_comb begin
+    issue_token.kind = TOKEN_READ;
+    issue_token.bits = (beat_q == last_beat) ? last_beat_bits : BITS_W'(READ_W);
+    issue_token.status_index = status_index_q;
+    if (state_q == UNLOAD_FLUSH) begin
+      issue_token.kind = TOKEN_FLUSH;
+    end else if (state_q == UNLOAD_STATUS) begin
+      issue_token.kind = TOKEN_STATUS;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= UNLOAD_IDLE;
+      row_q <= '0;
+      beat_q <= '0;
+      status_index_q <= '0;
+    end else begin
+      case (state_q)
+        UNLOAD_IDLE: begin
+          if (start) begin
+            state_q <= UNLOAD_READ;
+            row_q <= '0;
+            beat_q <= '0;
+            status_index_q <= '0;
+          end
+        end
+        UNLOAD_READ: begin
+          if (issue) begin
+            if (beat_q != last_beat) begin
+              beat_q <= beat_q + 1'b1;
+            end else begin
+              beat_q <= '0;
+              row_q  <= row_q + 1'b1;
+              if (row_q == last_row) begin
+                state_q <= UNLOAD_FLUSH;
+              end
+            end
+          end
+        end
+        UNLOAD_FLUSH: begin
+          if (issue) begin
+            state_q <= UNLOAD_STATUS;
+          end
+        end
+        UNLOAD_STATUS: begin
+          if (issue) begin
+            status_index_q <= status_index_q + 1'b1;
+            if (status_index_q == STATUS_INDEX_W'(STATUS_BEATS - 1)) begin
+              state_q <= UNLOAD_DRAIN;
+            end
+          end
+        end
+        UNLOAD_DRAIN: begin
+          if (sent_last) begin
+            state_q <= UNLOAD_RELEASE;
+          end
+        end
+        default: state_q <= UNLOAD_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      buffer_q   <= unload_buffer;
+      row_code_q <= unload_desc.row_code;
+      col_code_q <= unload_desc.col_code;
+      status_q   <= unload_status;
+    end
+  end
+
+  // read pipeline
+  logic [PIPE_STAGES-1:0] pipe_valid_q;
+  token_t [PIPE_STAGES-1:0] pipe_token_q;
+  pos_t request_row_q;
+  logic [BEAT_W-1:0] request_beat_q;
+  logic pack_valid_q;
+  token_t pack_token_q;
+  logic [READ_W-1:0] pack_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_q <= '0;
+      pack_valid_q <= 1'b0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[PIPE_STAGES-2:0], issue};
+      pack_valid_q <= pipe_valid_q[PIPE_STAGES-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_token_q <= {pipe_token_q[PIPE_STAGES-2:0], issue_token};
+    if (issue) begin
+      request_row_q  <= row_q;
+      request_beat_q <= beat_q;
+    end
+    if (pipe_valid_q[PIPE_STAGES-1]) begin
+      pack_token_q <= pipe_token_q[PIPE_STAGES-1];
+      pack_data_q  <= array_unload_data;
+    end
+  end
+
+  always_comb begin
+    inflight = INFLIGHT_W'(pack_valid_q);
+    for (int s = 0; s < PIPE_STAGES; s++) begin
+      inflight = inflight + INFLIGHT_W'(pipe_valid_q[s]);
+    end
+  end
+
+  assign array_unload_valid = pipe_valid_q[0] && pipe_token_q[0].kind == TOKEN_READ;
+  assign array_unload_buffer = buffer_q;
+  assign array_unload_row_code = row_code_q;
+  assign array_unload_row = request_row_q;
+  assign array_unload_beat = request_beat_q;
+
+  // status beats, padded to a power of two for the select
+  logic [(1<<STATUS_INDEX_W)-1:0][AXIS_OUT_W-1:0] status_beat;
+
+  always_comb begin
+    status_beat = '0;
+    status_beat[0][15:0] = status_q.tag;
+    status_beat[0][19:16] = status_q.half_iters;
+    status_beat[0][20] = status_q.success;
+    status_beat[0][21] = status_q.erasure_overload;
+    status_beat[0][22] = status_q.framing_error;
+    status_beat[0][48:32] = status_q.corrected_bits;
+    status_beat[1][16:0] = status_q.erasure_count;
+    status_beat[1][40:32] = status_q.fail_row_count;
+    status_beat[1][56:48] = status_q.fail_col_count;
+    status_beat[2][31:0] = status_q.enable_cycles;
+    for (int w = 0; w < MAP_BEATS; w++) begin
+      status_beat[FIRST_ROW_MAP_BEAT+w] = status_q.fail_row_map[AXIS_OUT_W*w+:AXIS_OUT_W];
+      status_beat[FIRST_COL_MAP_BEAT+w] = status_q.fail_col_map[AXIS_OUT_W*w+:AXIS_OUT_W];
+    end
+  end
+
+  // bit packing
+  // bits above the fill level of the accumulator are kept at zero, so new
+  // bits are merged with an OR and the last data beat comes out padded
+  logic [ACCUM_W-1:0] accum_q;
+  logic [FILL_W-1:0] fill_q;
+  logic first_data_q;
+  logic [READ_W-1:0] read_bits;
+  logic [ACCUM_W-1:0] merged;
+  logic [FILL_W-1:0] fill_sum;
+  logic push;
+  out_beat_t push_beat;
+  logic [ACCUM_W-1:0] accum_next;
+  logic [FILL_W-1:0] fill_next;
+
+  always_comb begin
+    read_bits = pack_data_q & READ_W'((32'd1 << pack_token_q.bits) - 1);
+    merged = accum_q | (ACCUM_W'(read_bits) << fill_q);
+    fill_sum = fill_q + FILL_W'(pack_token_q.bits);
+
+    push = 1'b0;
+    push_beat.data = merged[AXIS_OUT_W-1:0];
+    push_beat.user = {1'b0, first_data_q};
+    push_beat.last = 1'b0;
+    accum_next = accum_q;
+    fill_next = fill_q;
+
+    if (pack_valid_q) begin
+      case (pack_token_q.kind)
+        TOKEN_READ: begin
+          if (fill_sum >= FILL_W'(AXIS_OUT_W)) begin
+            push = 1'b1;
+            accum_next = merged >> AXIS_OUT_W;
+            fill_next = fill_sum - FILL_W'(AXIS_OUT_W);
+          end else begin
+            accum_next = merged;
+            fill_next  = fill_sum;
+          end
+        end
+        TOKEN_FLUSH: begin
+          push = fill_q != '0;
+          push_beat.data = accum_q[AXIS_OUT_W-1:0];
+          accum_next = '0;
+          fill_next = '0;
+        end
+        default: begin
+          push = 1'b1;
+          push_beat.data = status_beat[pack_token_q.status_index];
+          push_beat.user = 2'b10;
+          push_beat.last = pack_token_q.status_index == STATUS_INDEX_W'(STATUS_BEATS - 1);
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= '0;
+      first_data_q <= 1'b0;
+    end else if (start) begin
+      fill_q <= '0;
+      first_data_q <= 1'b1;
+    end else begin
+      fill_q <= fill_next;
+      if (push && !push_beat.user[1]) begin
+        first_data_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      accum_q <= '0;
+    end else begin
+      accum_q <= accum_next;
+    end
+  end
+
+  // output fifo
+  logic fifo_in_ready;
+  out_beat_t fifo_out;
+
+  vx_sync_fifo #(
+      .T(out_beat_t),
+      .DEPTH(DEPTH)
+  ) u_out_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(push),
+      .in_ready(fifo_in_ready),
+      .in_data(push_beat),
+      .out_valid(m_dec_tvalid),
+      .out_ready(m_dec_tready),
+      .out_data(fifo_out),
+      .level(fifo_level)
+  );
+
+  assign m_dec_tdata = fifo_out.data;
+  assign m_dec_tuser = fifo_out.user;
+  assign m_dec_tlast = fifo_out.last;
+
+  // block release
+  logic done_q;
+
+  assign sent_last = m_dec_tvalid && m_dec_tready && m_dec_tlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= sent_last;
+    end
+  end
+
+  assign unload_done = done_q;
+  assign status_sent = done_q;
+  assign sent_status = status_q;
+
+`ifndef SYNTHESIS
+  logic busy;
+  logic [BLOCK_COUNT_W-1:0] data_beats_q;
+  logic [BLOCK_COUNT_W-1:0] expected_data_beats;
+
+  assign busy = state_q != UNLOAD_IDLE && state_q != UNLOAD_RELEASE;
+  assign expected_data_beats = BLOCK_COUNT_W'((code_k(row_code_q) * code_k(col_code_q) + 63) / 64);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_beats_q <= '0;
+    end else if (start) begin
+      data_beats_q <= '0;
+    end else if (push && !push_beat.user[1]) begin
+      data_beats_q <= data_beats_q + 1'b1;
+    end
+  end
+
+  a_valid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_dec_tvalid);
+
+  a_output_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dec_tvalid && !m_dec_tready |=> m_dec_tvalid && $stable(
+      m_dec_tdata
+  ) && $stable(
+      m_dec_tuser
+  ) && $stable(
+      m_dec_tlast
+  ))
+  else $error("vx_output_unit: output beat withdrawn or changed while stalled");
+
+  a_push_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> fifo_in_ready)
+  else $error("vx_output_unit: beat pushed without credit");
+
+  a_ready_held_while_unloading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy |-> unload_ready && unload_buffer == buffer_q);
+
+  a_status_maps_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> (unload_status.fail_row_map >> code_n(
+      unload_desc.col_code
+  )) == '0 && (unload_status.fail_col_map >> code_n(
+      unload_desc.row_code
+  )) == '0);
+
+  a_read_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_unload_valid |-> array_unload_row <= last_row && array_unload_beat <= last_beat);
+
+  a_fill_below_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_q < FILL_W'(AXIS_OUT_W));
+
+  a_data_beat_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push && push_beat.user[1] && pack_token_q.status_index == '0
+      |-> data_beats_q == expected_data_beats)
+  else $error("vx_output_unit: %0d data beats, %0d expected", data_beats_q, expected_data_beats);
+
+  a_first_beat_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push && !push_beat.user[1] |-> push_beat.user[0] == (data_beats_q == '0));
+
+  a_done_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) unload_done |-> state_q == UNLOAD_RELEASE);
+`endif
+
+endmodule
