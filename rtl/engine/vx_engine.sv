@@ -1,0 +1,367 @@
+module vx_engine
+  import vx_pkg::*;
+  import vx_engine_pkg::*;
+#(
+    parameter vx_cfg_t CFG = VX_CFG,
+    parameter int unsigned SORTER_LATENCY = 3,
+    parameter int unsigned BASE_LATENCY = 2,
+    parameter int unsigned SOLVER_LATENCY = 7
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               line_start,
+    input  half_cfg_t          line_cfg,
+    input  logic               in_valid,
+    input  engine_in_t         in_beat,
+    output logic               out_valid,
+    output engine_out_t        out_beat,
+    output logic               report_valid,
+    output line_report_t       report,
+    output logic         [3:0] stage_enable
+);
+
+  localparam int unsigned STAGE_A = 0;
+  localparam int unsigned STAGE_B = 1;
+  localparam int unsigned STAGE_C = 2;
+  localparam int unsigned STAGE_D = 3;
+
+  // every result must land inside the window of its stage
+  localparam int unsigned SORTER_LATENCY_LIMIT = 6;
+  localparam int unsigned BASE_LATENCY_LIMIT = 10;
+  localparam int unsigned SOLVER_LATENCY_LIMIT = 10;
+
+  if (CFG.max_n != MAX_N) begin : g_size_check
+    $error("vx_engine: line buffers are sized for lines of %0d positions", MAX_N);
+  end
+
+  if (SORTER_LATENCY > SORTER_LATENCY_LIMIT || BASE_LATENCY > BASE_LATENCY_LIMIT
+      || SOLVER_LATENCY > SOLVER_LATENCY_LIMIT) begin : g_latency_check
+    $error("vx_engine: sorter or pattern decoder latency beyond its stage window");
+  end
+
+  // line control and stage windows
+  line_info_t info_a;
+  line_info_t info_b;
+  line_info_t info_c;
+  line_info_t info_d;
+  logic start_b;
+  logic start_c;
+  logic start_d;
+  line_tag_t skip_tag;
+  intake_result_t skip_result;
+
+  vx_engine_control u_control (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .line_start  (line_start),
+      .line_cfg    (line_cfg),
+      .info_a      (info_a),
+      .skip_tag    (skip_tag),
+      .skip_result (skip_result),
+      .start_b     (start_b),
+      .info_b      (info_b),
+      .start_c     (start_c),
+      .info_c      (info_c),
+      .start_d     (start_d),
+      .info_d      (info_d),
+      .stage_enable(stage_enable)
+  );
+
+  // stage clocks
+  // The stage clocks also run while rst_n is low, so that the assertions of
+  // every stage see the reset and drop the checks that it cut short. The
+  // pattern decoder works in stages A and B, so it runs on their union.
+  logic [3:0] gate_enable;
+  logic clk_a;
+  logic clk_b;
+  logic clk_c;
+  logic clk_d;
+  logic clk_ab;
+
+  assign gate_enable = stage_enable | {4{!rst_n}};
+
+  vx_clock_gate u_gate_a (
+      .clk        (clk),
+      .enable     (gate_enable[STAGE_A]),
+      .test_enable(1'b0),
+      .gated_clk  (clk_a)
+  );
+
+  vx_clock_gate u_gate_b (
+      .clk        (clk),
+      .enable     (gate_enable[STAGE_B]),
+      .test_enable(1'b0),
+      .gated_clk  (clk_b)
+  );
+
+  vx_clock_gate u_gate_c (
+      .clk        (clk),
+      .enable     (gate_enable[STAGE_C]),
+      .test_enable(1'b0),
+      .gated_clk  (clk_c)
+  );
+
+  vx_clock_gate u_gate_d (
+      .clk        (clk),
+      .enable     (gate_enable[STAGE_D]),
+      .test_enable(1'b0),
+      .gated_clk  (clk_d)
+  );
+
+  vx_clock_gate u_gate_ab (
+      .clk        (clk),
+      .enable     (gate_enable[STAGE_A] || gate_enable[STAGE_B]),
+      .test_enable(1'b0),
+      .gated_clk  (clk_ab)
+  );
+
+  // stage A: intake
+  logic feed_valid;
+  logic feed_first;
+  logic feed_last;
+  logic [BEAT_W-1:0] feed_beat;
+  code_e feed_code;
+  rel_t [LANES-1:0] feed_rel;
+  logic [LANES-1:0] feed_hard;
+  logic soft_write;
+  logic [SOFT_RING_W-LANE_W-1:0] soft_write_addr;
+  logic [LANES*(LLR_W+1)-1:0] soft_write_data;
+  logic rel_write;
+  logic [REL_RING_W-LANE_W-1:0] rel_write_addr;
+  logic [LANES*REL_W-1:0] rel_write_data;
+  logic sorter_valid;
+  pos_t [MAX_LRP-1:0] sorter_pos;
+  rel_t [MAX_LRP-1:0] sorter_rel;
+  logic base_valid;
+  syndrome_t base_syndrome;
+  intake_result_t intake_b;
+  intake_result_t intake_c;
+
+  vx_engine_intake u_intake (
+      .clk          (clk_a),
+      .rst_n        (rst_n),
+      .line_start   (line_start),
+      .info         (info_a),
+      .in_valid     (in_valid),
+      .in_beat      (in_beat),
+      .feed_valid   (feed_valid),
+      .feed_first   (feed_first),
+      .feed_last    (feed_last),
+      .feed_beat    (feed_beat),
+      .feed_code    (feed_code),
+      .feed_rel     (feed_rel),
+      .feed_hard    (feed_hard),
+      .soft_write   (soft_write),
+      .soft_addr    (soft_write_addr),
+      .soft_data    (soft_write_data),
+      .rel_write    (rel_write),
+      .rel_addr     (rel_write_addr),
+      .rel_data     (rel_write_data),
+      .sorter_valid (sorter_valid),
+      .sorter_pos   (sorter_pos),
+      .sorter_rel   (sorter_rel),
+      .base_valid   (base_valid),
+      .base_syndrome(base_syndrome),
+      .skip_tag     (skip_tag),
+      .skip_result  (skip_result),
+      .issue_tag    (info_b.tag),
+      .issue_result (intake_b),
+      .scan_tag     (info_c.tag),
+      .scan_result  (intake_c)
+  );
+
+  vx_reliability_sorter u_sorter (
+      .clk      (clk_a),
+      .rst_n    (rst_n),
+      .in_valid (feed_valid),
+      .in_first (feed_first),
+      .in_last  (feed_last),
+      .in_beat  (feed_beat),
+      .in_rel   (feed_rel),
+      .out_valid(sorter_valid),
+      .out_pos  (sorter_pos),
+      .out_rel  (sorter_rel)
+  );
+
+  logic pattern_start;
+  code_e pattern_code;
+  logic [P_W-1:0] pattern_p;
+  syndrome_t pattern_base;
+  pos_t [MAX_LRP-1:0] pattern_lrp;
+  logic result_valid;
+  pattern_result_t result;
+
+  vx_tp_decoder u_tp_decoder (
+      .clk          (clk_ab),
+      .rst_n        (rst_n),
+      .in_valid     (feed_valid),
+      .in_first     (feed_first),
+      .in_last      (feed_last),
+      .in_beat      (feed_beat),
+      .in_code      (feed_code),
+      .in_hard      (feed_hard),
+      .base_valid   (base_valid),
+      .base_syndrome(base_syndrome),
+      .pattern_start(pattern_start),
+      .pattern_code (pattern_code),
+      .pattern_p    (pattern_p),
+      .pattern_base (pattern_base),
+      .pattern_lrp  (pattern_lrp),
+      .result_valid (result_valid),
+      .result       (result)
+  );
+
+  // line buffers
+  // The reliabilities are read at two correction positions per cycle, so
+  // they are kept twice.
+  logic [1:0] lookup_enable;
+  logic [1:0][REL_RING_W-LANE_W-1:0] lookup_addr;
+  logic [1:0][LANES*REL_W-1:0] lookup_data;
+  logic soft_read;
+  logic [SOFT_RING_W-LANE_W-1:0] soft_read_addr;
+  logic [LANES*(LLR_W+1)-1:0] soft_read_data;
+
+  for (genvar c = 0; c < 2; c++) begin : g_rel_buffer
+    vx_regfile_1r1w #(
+        .DEPTH(REL_WORDS),
+        .WIDTH(LANES * REL_W)
+    ) u_rel_buffer (
+        .clk         (clk),
+        .write_enable(rel_write),
+        .write_addr  (rel_write_addr),
+        .write_data  (rel_write_data),
+        .read_enable (lookup_enable[c]),
+        .read_addr   (lookup_addr[c]),
+        .read_data   (lookup_data[c])
+    );
+  end
+
+  vx_regfile_1r1w #(
+      .DEPTH(SOFT_WORDS),
+      .WIDTH(LANES * (LLR_W + 1))
+  ) u_soft_buffer (
+      .clk         (clk),
+      .write_enable(soft_write),
+      .write_addr  (soft_write_addr),
+      .write_data  (soft_write_data),
+      .read_enable (soft_read),
+      .read_addr   (soft_read_addr),
+      .read_data   (soft_read_data)
+  );
+
+  // stages B, C and D
+  vx_metric_unit u_metric (
+      .clk          (clk),
+      .clk_b        (clk_b),
+      .clk_c        (clk_c),
+      .clk_d        (clk_d),
+      .rst_n        (rst_n),
+      .start_b      (start_b),
+      .info_b       (info_b),
+      .intake_b     (intake_b),
+      .start_c      (start_c),
+      .info_c       (info_c),
+      .intake_c     (intake_c),
+      .start_d      (start_d),
+      .info_d       (info_d),
+      .pattern_start(pattern_start),
+      .pattern_code (pattern_code),
+      .pattern_p    (pattern_p),
+      .pattern_base (pattern_base),
+      .pattern_lrp  (pattern_lrp),
+      .result_valid (result_valid),
+      .result       (result),
+      .lookup_enable(lookup_enable),
+      .lookup_addr  (lookup_addr),
+      .lookup_data  (lookup_data),
+      .soft_read    (soft_read),
+      .soft_addr    (soft_read_addr),
+      .soft_data    (soft_read_data),
+      .out_valid    (out_valid),
+      .out_beat     (out_beat),
+      .report_valid (report_valid),
+      .report       (report)
+  );
+
+`ifndef SYNTHESIS
+  // output timing of every code and p
+  for (genvar c = 0; c < 3; c++) begin : g_code
+    for (genvar p = MIN_P; p <= MAX_LRP; p++) begin : g_p
+      localparam int unsigned SLOT = slot_cycles(code_e'(c), P_W'(p));
+      localparam int unsigned LATENCY = engine_latency(SLOT);
+      localparam int unsigned BEATS = code_n(code_e'(c)) / LANES;
+
+      a_output_timing :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          line_start && line_cfg.code == code_e'(c) && line_cfg.p == P_W'(p)
+          |-> ##LATENCY out_valid [* BEATS] ##1 report_valid)
+      else $error("vx_engine: output of a line off its latency of %0d cycles", LATENCY);
+    end
+  end
+
+  // nothing leaves that was not started
+  logic [ COUNT_W+3:0] beats_due;
+  logic [LINE_TAG_W:0] reports_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_due   <= '0;
+      reports_due <= '0;
+    end else begin
+      beats_due <= beats_due + (line_start ? (COUNT_W + 4)'(code_n(
+          line_cfg.code
+      ) / LANES) : '0) - (COUNT_W + 4)'(out_valid);
+      reports_due <= reports_due + (LINE_TAG_W + 1)'(line_start) - (LINE_TAG_W + 1)'(report_valid);
+    end
+  end
+
+  a_output_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> beats_due != '0)
+  else $error("vx_engine: output beat of no line");
+
+  // a line of another slot length starts only after the report of the line before
+  logic [SLOT_W:0] last_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_slot <= '0;
+    end else if (line_start) begin
+      last_slot <= (SLOT_W + 1)'(slot_cycles(line_cfg.code, line_cfg.p));
+    end
+  end
+
+  a_slot_change_after_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_start && last_slot != '0 && last_slot != (SLOT_W + 1)'(slot_cycles(
+      line_cfg.code, line_cfg.p
+  )) |-> reports_due == '0)
+  else $error("vx_engine: line of another slot length before the previous report");
+
+  a_report_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> reports_due != '0)
+  else $error("vx_engine: report of no line");
+
+  a_report_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> report.diff_count <= COUNT_W'(MAX_N));
+
+  // sorter and pattern decoder latencies
+  a_sorter_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      feed_valid && feed_last |-> ##SORTER_LATENCY sorter_valid)
+  else $error("vx_engine: sorter latency differs from %0d", SORTER_LATENCY);
+
+  a_base_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      feed_valid && feed_last |-> ##BASE_LATENCY base_valid)
+  else $error("vx_engine: base syndrome latency differs from %0d", BASE_LATENCY);
+
+  a_solver_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pattern_start |-> ##SOLVER_LATENCY result_valid && result.index == '0)
+  else $error("vx_engine: solver latency differs from %0d", SOLVER_LATENCY);
+
+  a_no_reserved_code :
+  assert property (@(posedge clk) disable iff (!rst_n) line_start |-> line_cfg.code != CODE_RESERVED);
+`endif
+
+endmodule

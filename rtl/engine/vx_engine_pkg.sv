@@ -1,0 +1,105 @@
+package vx_engine_pkg;
+
+  import vx_pkg::*;
+
+  // line tags and per-line state
+  localparam int unsigned LINE_TAG_W = 4;
+  localparam int unsigned NUM_LINE_TAGS = 1 << LINE_TAG_W;
+  localparam int unsigned DECISION_TAG_W = 3;
+  localparam int unsigned SCAN_TAG_W = 2;
+  localparam int unsigned WINDOW_W = 6;
+  localparam int unsigned TIME_W = 8;
+
+  // line buffer rings, in positions
+  // Every line takes n positions of each ring and keeps them from its intake
+  // to its last read. With lines S apart that is at most six lines of 256 in
+  // the soft ring (read in stage D), three in the reliability ring (read in
+  // stage B) and three in the competitor ring (stage C to stage D).
+  localparam int unsigned SOFT_RING_W = 11;
+  localparam int unsigned REL_RING_W = 10;
+  localparam int unsigned COMPETITOR_RING_W = 10;
+  localparam int unsigned LANE_W = 3;
+  localparam int unsigned BEAT_W = POS_W - LANE_W;
+  localparam int unsigned SOFT_WORDS = 1 << (SOFT_RING_W - LANE_W);
+  localparam int unsigned REL_WORDS = 1 << (REL_RING_W - LANE_W);
+  localparam int unsigned COMPETITOR_WORDS = 1 << (COMPETITOR_RING_W - LANE_W);
+
+  // candidate ring, at most three lines of 32 patterns from stage B to the scan in stage C
+  localparam int unsigned CANDIDATE_RING_W = 7;
+  localparam int unsigned CANDIDATE_DEPTH = 1 << CANDIDATE_RING_W;
+
+  // minimum table, a ring of groups of 64 positions
+  // A line holds its groups from its clear at the start of stage B to its
+  // transfer in stage C, which is at most three lines of 256 positions.
+  localparam int unsigned GROUP_POS_W = 6;
+  localparam int unsigned GROUP_SIZE = 1 << GROUP_POS_W;
+  localparam int unsigned NUM_GROUPS = 12;
+  localparam int unsigned GROUP_W = 4;
+  localparam int unsigned TABLE_ENTRIES = NUM_GROUPS * GROUP_SIZE;
+  localparam int unsigned TABLE_ADDR_W = GROUP_W + GROUP_POS_W;
+
+  // competitor scan slots: L0..L4, the extension position, two corrections
+  localparam int unsigned SCAN_SLOTS = 8;
+  localparam int unsigned SLOT_EXT = MAX_LRP;
+  localparam int unsigned SLOT_CORRECTION = MAX_LRP + 1;
+
+  // no candidate or no competitor, above every metric
+  localparam metric_t NO_METRIC = '1;
+  localparam int unsigned METRIC_LIMIT = MAX_CHANGED * LLR_MAX;
+
+  typedef logic [LINE_TAG_W-1:0] line_tag_t;
+  typedef logic [WINDOW_W-1:0] window_t;
+
+  // settings and ring bases of a line, fixed at its start
+  typedef struct packed {
+    line_tag_t tag;
+    half_cfg_t cfg;
+    window_t window;
+    logic [SOFT_RING_W-1:0] pos_base;
+    logic [CANDIDATE_RING_W-1:0] candidate_base;
+    logic [GROUP_W-1:0] group_base;
+    logic skip_eligible;
+    logic skipped;
+  } line_info_t;
+
+  // intake results of a line
+  typedef struct packed {
+    pos_t [MAX_LRP-1:0] lrp_pos;
+    rel_t [MAX_LRP-1:0] lrp_rel;
+    syndrome_t syndrome;
+    rel_t ext_rel;
+  } intake_result_t;
+
+  // stored candidate
+  typedef struct packed {
+    logic ok;
+    metric_t metric;
+    logic [1:0] corr_valid;
+    logic [1:0][POS_W-1:0] corr_pos;
+    logic ext_changed;
+  } candidate_t;
+
+  // best candidate of a line
+  typedef struct packed {
+    logic found;
+    logic [PATTERN_W-1:0] index;
+    candidate_t candidate;
+  } decision_t;
+
+  // scanned competitors of a line
+  typedef struct packed {
+    logic [SCAN_SLOTS-1:0] valid;
+    logic [SCAN_SLOTS-1:0] changed;
+    pos_t [SCAN_SLOTS-1:0] pos;
+    metric_t [SCAN_SLOTS-1:0] metric;
+  } scan_result_t;
+
+  function automatic window_t line_window(code_e code, logic [P_W-1:0] p);
+    return window_t'(slot_cycles(code, p) + ENGINE_STAGE_TAIL);
+  endfunction
+
+  function automatic pos_t ext_position(code_e code);
+    return pos_t'(code_n(code) - 1);
+  endfunction
+
+endpackage
