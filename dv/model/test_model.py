@@ -1,0 +1,672 @@
+import os
+import sys
+import unittest
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import chase_float  # noqa: E402
+import vx_model as model  # noqa: E402
+
+try:
+    import galois
+except ImportError:
+    galois = None
+
+GALOIS_LENGTHS = {0: (63, 57), 1: (127, 120), 2: (255, 239)}
+_bch_cache = {}
+
+
+def bch_of(code):
+    if code not in _bch_cache:
+        c = model.CODES[code]
+        field = galois.GF(2**c.m, irreducible_poly=c.poly)
+        n, k = GALOIS_LENGTHS[code]
+        _bch_cache[code] = (field, galois.BCH(n, k, extension_field=field, alpha=field(2)))
+    return _bch_cache[code]
+
+
+def clamp(value):
+    return max(-31, min(31, value))
+
+
+def reference_line(R, E, code, p, skip_en, skip_threshold, alpha, beta, first_half):
+    """Chase-II line decoding written directly from the rules, with galois
+    as the algebraic decoder."""
+    _, bch = bch_of(code)
+    n = model.CODES[code].n
+    soft = [clamp(int(R[j]) + (0 if first_half else int(E[j]))) for j in range(n)]
+    y = [1 if s < 0 else 0 for s in soft]
+    r = [abs(s) for s in soft]
+    order = sorted(range(n), key=lambda j: (r[j], j))[: model.MAX_LRP]
+
+    hard_ok = not bch.detect(galois.GF2(y[: n - 1])) and sum(y) % 2 == 0
+    eligible = hard_ok and r[order[0]] >= skip_threshold
+    sign = [1 - 2 * bit for bit in y]
+    if eligible and skip_en:
+        return dict(decision=y, ext=[2 * beta * s for s in sign], codeword=True, eligible=True, skipped=True, index=None, metrics=None)
+
+    patterns = []
+    for i in range(1 << p):
+        z = list(y)
+        for k in range(p):
+            if (i >> k) & 1:
+                z[order[k]] ^= 1
+        patterns.append(z[: n - 1])
+    decoded, errors = bch.decode(galois.GF2(patterns), output="codeword", errors=True)
+    candidates = []
+    for i in range(1 << p):
+        if errors[i] < 0:
+            candidates.append(None)
+            continue
+        x = [int(v) for v in decoded[i]]
+        x.append(sum(x) % 2)
+        metric = sum(r[j] for j in range(n) if x[j] != y[j])
+        candidates.append((x, metric))
+
+    valid = [(i, c) for i, c in enumerate(candidates) if c is not None]
+    if not valid:
+        return dict(decision=y, ext=[2 * beta * s for s in sign], codeword=False, eligible=eligible, skipped=False, index=None, metrics=[None] * len(candidates))
+    best_index, (best, best_metric) = min(valid, key=lambda item: (item[1][1], item[0]))
+    d = [1 - 2 * bit for bit in best]
+    ext = []
+    competitors = []
+    for j in range(n):
+        others = [c[1] for _, c in valid if c[0][j] != best[j]]
+        if others:
+            mc = min(others)
+            v = (mc - best_metric) * d[j] - soft[j]
+            ext.append(clamp((alpha * v + 8) // 16))
+            competitors.append(mc)
+        else:
+            ext.append(2 * beta * d[j])
+            competitors.append(None)
+    return dict(
+        decision=best,
+        ext=ext,
+        codeword=True,
+        eligible=eligible,
+        skipped=False,
+        index=best_index,
+        metric=best_metric,
+        competitors=competitors,
+        metrics=[c[1] if c is not None else None for c in candidates],
+    )
+
+
+def codeword_soft(bits, magnitude=20):
+    return np.where(np.asarray(bits) == 1, -magnitude, magnitude).astype(np.int64)
+
+
+def line_cfg(code, p=4, skip_en=0, skip_threshold=0, alpha=8, beta=3, first_half=1):
+    return dict(code=code, p=p, skip_en=skip_en, skip_threshold=skip_threshold, alpha=alpha, beta=beta, first_half=first_half)
+
+
+def block_desc(code, **fields):
+    desc = dict(model.DEFAULT_DESCRIPTOR)
+    desc.update(
+        row_code=code,
+        col_code=code,
+        max_half_iters=8,
+        p=4,
+        reduced_p=3,
+        early_term_en=1,
+        skip_en=1,
+        reduce_en=1,
+        reduce_threshold=8,
+        skip_threshold=16,
+        alpha_table=[2, 3, 5, 7, 9, 11, 13, 15],
+        beta_table=[0, 1, 1, 2, 2, 3, 3, 3],
+        tag=0x5A5A,
+    )
+    desc.update(fields)
+    return desc
+
+
+def random_codeword_block(code, rng, row_code=None):
+    row_code = code if row_code is None else row_code
+    enc = dict(row_code=row_code, col_code=code, stride=1, offset=0)
+    user = rng.integers(0, 2, (model.CODES[code].k, model.CODES[row_code].k))
+    return user, model.encode_block(user, enc)
+
+
+@unittest.skipIf(galois is None, "galois is required")
+class GaloisChecks(unittest.TestCase):
+    def test_field_tables(self):
+        for code, c in model.CODES.items():
+            field, _ = bch_of(code)
+            alpha = field(2)
+            for j in range(0, c.n - 1, 7):
+                self.assertEqual(int(alpha ** (c.n - 2 - j)), int(c.element[j]))
+                self.assertEqual(int(alpha ** (3 * (c.n - 2 - j))), int(c.element_cubed[j]))
+
+    def test_encoding(self):
+        rng = np.random.default_rng(1)
+        for code in model.CODES:
+            _, bch = bch_of(code)
+            c = model.CODES[code]
+            data = rng.integers(0, 2, (40, c.k))
+            ours = model.encode_lines(data, code)
+            theirs = np.array(bch.encode(galois.GF2(data)), dtype=np.uint8)
+            self.assertTrue(np.array_equal(ours[:, : c.n - 1], theirs), code)
+            self.assertTrue(np.all(ours.sum(axis=1) % 2 == 0), code)
+            self.assertTrue(np.array_equal(model.encode_line(data[0], code), ours[0]))
+
+    def test_generator(self):
+        for code in model.CODES:
+            _, bch = bch_of(code)
+            coefficients = [int(v) for v in bch.generator_poly.coeffs]
+            self.assertEqual(coefficients, model.CODES[code].generator[::-1])
+
+    def test_syndromes(self):
+        rng = np.random.default_rng(2)
+        for code in model.CODES:
+            field, _ = bch_of(code)
+            c = model.CODES[code]
+            alpha = field(2)
+            for _ in range(30):
+                bits = rng.integers(0, 2, c.n)
+                poly = galois.Poly(field(bits[: c.n - 1]))
+                s1, s3, parity = model.syndromes(bits, code)
+                self.assertEqual(s1, int(poly(alpha)))
+                if c.t == 2:
+                    self.assertEqual(s3, int(poly(alpha**3)))
+                else:
+                    self.assertEqual(s3, 0)
+                self.assertEqual(parity, int(bits.sum() % 2))
+
+    def test_hard_decoding(self):
+        rng = np.random.default_rng(3)
+        for code in model.CODES:
+            _, bch = bch_of(code)
+            c = model.CODES[code]
+            for errors in range(c.t + 2):
+                data = rng.integers(0, 2, (60, c.k))
+                words = model.encode_lines(data, code)
+                received = words.copy()
+                for row in range(received.shape[0]):
+                    received[row, rng.choice(c.n - 1, errors, replace=False)] ^= 1
+                ours, ok = model.hard_decode_lines(received, code)
+                theirs, count = bch.decode(galois.GF2(received[:, : c.n - 1]), output="codeword", errors=True)
+                theirs = np.array(theirs, dtype=np.uint8)
+                self.assertTrue(np.array_equal(ok, np.asarray(count) >= 0), (code, errors))
+                self.assertTrue(np.array_equal(ours[ok, : c.n - 1], theirs[ok]), (code, errors))
+                if errors <= c.t:
+                    self.assertTrue(np.array_equal(ours, words), (code, errors))
+
+    def test_lines_against_reference(self):
+        rng = np.random.default_rng(4)
+        checked = 0
+        for code in model.CODES:
+            c = model.CODES[code]
+            for trial in range(24):
+                p = 3 + trial % 3
+                _, word = random_codeword_block(code, rng)
+                bits = word[0]
+                # small alphabets make equal reliabilities and metrics common
+                spread = 4 if trial % 2 else 31
+                R = codeword_soft(bits, 1) * rng.integers(0, spread + 1, c.n)
+                R[rng.random(c.n) < 0.04] *= -1
+                E = rng.integers(-12, 13, c.n)
+                cfg = line_cfg(code, p=p, skip_en=trial % 4 == 0, skip_threshold=int(rng.integers(0, 4)), alpha=int(rng.integers(0, 16)), beta=int(rng.integers(0, 16)), first_half=trial % 3 == 0)
+                ours = model.decode_line(R, E, cfg)
+                theirs = reference_line(R, E, code, p, cfg["skip_en"], cfg["skip_threshold"], cfg["alpha"], cfg["beta"], cfg["first_half"])
+                self.assertEqual(ours.decision.tolist(), theirs["decision"], (code, trial))
+                self.assertEqual(ours.ext.tolist(), theirs["ext"], (code, trial))
+                self.assertEqual(ours.codeword, theirs["codeword"])
+                self.assertEqual(ours.skipped, theirs["skipped"])
+                self.assertEqual(ours.skip_eligible, theirs["eligible"])
+                self.assertEqual(ours.decision_index, theirs["index"])
+                if theirs["metrics"] is not None:
+                    self.assertEqual([cand.metric for cand in ours.candidates], theirs["metrics"])
+                if theirs["index"] is not None:
+                    self.assertEqual(ours.competitor, theirs["competitors"])
+                    self.assertEqual(ours.decision_metric, theirs["metric"])
+                checked += 1
+        self.assertEqual(checked, 72)
+
+    def test_every_pattern_failing(self):
+        rng = np.random.default_rng(5)
+        c = model.CODES[2]
+        found = 0
+        for _ in range(200):
+            _, word = random_codeword_block(2, rng)
+            R = codeword_soft(word[0], 20)
+            R[rng.choice(c.n - 1, 9, replace=False)] *= -1
+            R[:5] = np.where(R[:5] < 0, -1, 1)
+            line = model.decode_line(R, np.zeros(c.n, dtype=np.int64), line_cfg(2, p=3, beta=5))
+            if any(cand.valid for cand in line.candidates):
+                continue
+            reference = reference_line(R, np.zeros(c.n), 2, 3, 0, 0, 8, 5, True)
+            self.assertIsNone(reference["index"])
+            hard = (R < 0).astype(int)
+            self.assertEqual(line.decision.tolist(), hard.tolist())
+            self.assertEqual(line.ext.tolist(), (10 * (1 - 2 * hard)).tolist())
+            self.assertFalse(line.codeword)
+            self.assertIsNone(line.decision_index)
+            self.assertTrue(all(value is None for value in line.competitor))
+            found += 1
+        self.assertGreater(found, 0)
+
+
+class LineRules(unittest.TestCase):
+    def test_extension_error_by_pattern_zero(self):
+        rng = np.random.default_rng(6)
+        for code, c in model.CODES.items():
+            word = model.encode_line(rng.integers(0, 2, c.k), code)
+            R = codeword_soft(word, 20)
+            weak = [3, 10, 20, 30, 40]
+            R[weak] = np.sign(R[weak]) * 4
+            R[c.n - 1] = -R[c.n - 1] // 2
+            line = model.decode_line(R, np.zeros(c.n, dtype=np.int64), line_cfg(code, p=4))
+            self.assertNotIn(c.n - 1, line.least_reliable)
+            self.assertEqual(line.decision.tolist(), word.tolist())
+            self.assertEqual(line.decision_index, 0)
+            self.assertEqual(line.candidates[0].changed, (c.n - 1,))
+            self.assertEqual(line.decision_metric, 10)
+
+    def test_all_reliabilities_saturated(self):
+        rng = np.random.default_rng(7)
+        c = model.CODES[2]
+        word = model.encode_line(rng.integers(0, 2, c.k), 2)
+        R = codeword_soft(word, 31)
+        R[[50, 120]] *= -1
+        E = codeword_soft(word, 31)
+        E[[50, 120]] *= -1
+        line = model.decode_line(R, E, line_cfg(2, p=5, alpha=15, first_half=0))
+        self.assertEqual(line.least_reliable, (0, 1, 2, 3, 4))
+        self.assertEqual(line.decision.tolist(), word.tolist())
+        self.assertEqual(line.decision_metric, 62)
+        metrics = [cand.metric for cand in line.candidates if cand.valid]
+        self.assertTrue(all(metric <= 248 for metric in metrics))
+        for j, competitor in enumerate(line.competitor):
+            d = 1 - 2 * int(word[j])
+            if competitor is None:
+                self.assertEqual(int(line.ext[j]), 6 * d)
+            else:
+                self.assertGreater(competitor, 62)
+                v = (competitor - 62) * d - int(line.soft_input[j])
+                self.assertEqual(int(line.ext[j]), max(-31, min(31, (15 * v + 8) // 16)))
+                self.assertEqual(np.sign(int(line.ext[j])) * d >= 0, True)
+
+    def test_equal_reliabilities(self):
+        c = model.CODES[0]
+        word = model.encode_line(np.zeros(c.k, dtype=np.uint8), 0)
+        R = codeword_soft(word, 5)
+        R[0] = -5
+        line = model.decode_line(R, np.zeros(c.n, dtype=np.int64), line_cfg(0, p=3))
+        self.assertEqual(line.least_reliable, (0, 1, 2, 3, 4))
+        self.assertEqual(line.candidates[0].metric, 5)
+        self.assertEqual(line.candidates[1].metric, 5)
+        self.assertEqual(line.candidates[1].changed, (0,))
+        self.assertEqual(line.decision_index, 0)
+        self.assertEqual(line.decision.tolist(), word.tolist())
+
+    def test_fully_erased_line(self):
+        for code, c in model.CODES.items():
+            R = np.zeros(c.n, dtype=np.int64)
+            line = model.decode_line(R, R, line_cfg(code, p=4, skip_en=1, skip_threshold=1, alpha=9, beta=2))
+            self.assertFalse(line.skip_eligible)
+            self.assertTrue(line.codeword)
+            self.assertEqual(line.decision.tolist(), [0] * c.n)
+            self.assertEqual(line.least_reliable, (0, 1, 2, 3, 4))
+            self.assertEqual(line.decision_index, 0)
+            self.assertEqual(line.decision_metric, 0)
+            for j in range(c.n):
+                expected = 0 if line.competitor[j] is not None else 4
+                self.assertEqual(int(line.ext[j]), expected)
+            if galois is not None:
+                reference = reference_line(R, R, code, 4, 1, 1, 9, 2, True)
+                self.assertEqual(line.ext.tolist(), reference["ext"])
+
+    def test_skipping(self):
+        rng = np.random.default_rng(8)
+        for code, c in model.CODES.items():
+            word = model.encode_line(rng.integers(0, 2, c.k), code)
+            R = codeword_soft(word, 20)
+            R[7] = np.sign(R[7]) * 12
+            for skip_en, threshold, eligible in ((1, 12, True), (0, 12, True), (1, 13, False)):
+                line = model.decode_line(R, np.zeros(c.n, dtype=np.int64), line_cfg(code, skip_en=skip_en, skip_threshold=threshold, beta=7))
+                self.assertEqual(line.skip_eligible, eligible)
+                self.assertEqual(line.skipped, eligible and bool(skip_en))
+                self.assertTrue(line.codeword)
+                self.assertEqual(line.decision.tolist(), word.tolist())
+                if line.skipped:
+                    self.assertEqual(line.candidates, [])
+                    self.assertEqual(line.ext.tolist(), (14 * (1 - 2 * word.astype(int))).tolist())
+                else:
+                    self.assertEqual(line.decision_index, 0)
+
+    def test_extrinsic_rounding(self):
+        c = model.CODES[0]
+        word = model.encode_line(np.zeros(c.k, dtype=np.uint8), 0)
+        R = codeword_soft(word, 9)
+        R[2] = -1
+        line = model.decode_line(R, np.zeros(c.n, dtype=np.int64), line_cfg(0, p=3, alpha=5))
+        self.assertEqual(line.decision.tolist(), word.tolist())
+        for j, competitor in enumerate(line.competitor):
+            if competitor is not None:
+                v = (competitor - line.decision_metric) - int(line.soft_input[j])
+                self.assertEqual(int(line.ext[j]), int(np.floor((5 * v + 8) / 16)))
+
+
+class FloatModel(unittest.TestCase):
+    def test_matches_fixed_point_without_saturation(self):
+        rng = np.random.default_rng(21)
+        compared = 0
+        for code, c in model.CODES.items():
+            for p in (3, 4, 5):
+                _, word = random_codeword_block(code, rng)
+                R = codeword_soft(word[:12], 1) * rng.integers(1, 9, (12, c.n))
+                R[rng.random(R.shape) < 0.03] *= -1
+                batch = model.decode_lines(R, np.zeros_like(R), code, p, alpha=16 - 1, first_half=True)
+                decision, weight, any_valid = chase_float.decode_lines(R.astype(float), code, p)
+                self.assertTrue(np.array_equal(decision, batch.decision))
+                self.assertTrue(np.array_equal(any_valid, batch.any_valid))
+                for line in range(R.shape[0]):
+                    result = model.line_result(batch, line)
+                    for j, competitor in enumerate(result.competitor):
+                        if competitor is None:
+                            self.assertTrue(np.isnan(weight[line, j]))
+                        else:
+                            d = 1 - 2 * int(result.decision[j])
+                            self.assertEqual(weight[line, j], (competitor - result.decision_metric) * d - int(R[line, j]))
+                            compared += 1
+        self.assertGreater(compared, 0)
+
+
+def union_enable_cycles(num_lines, n, p, skipped):
+    """Enable count by marking the enabled cycles of every stage."""
+    slot = max(n // 8, 1 << p)
+    slots = num_lines // 16
+    total = 0
+    for engine in range(16):
+        for stage in "ABCD":
+            enabled = set()
+            for g in range(slots):
+                if stage in "BC" and skipped[16 * g + engine]:
+                    continue
+                enabled.update(range(g * slot, g * slot + slot + 16))
+            total += len(enabled)
+    return total
+
+
+class BlockRules(unittest.TestCase):
+    def test_enable_count(self):
+        rng = np.random.default_rng(9)
+        for num_lines, n, p in ((64, 64, 5), (128, 128, 3), (256, 256, 4), (64, 256, 5)):
+            for density in (0.0, 0.3, 0.8, 1.0):
+                skipped = rng.random(num_lines) < density
+                self.assertEqual(model.half_enable_cycles(num_lines, n, p, skipped), union_enable_cycles(num_lines, n, p, skipped))
+        self.assertEqual(model.half_enable_cycles(256, 256, 4, np.zeros(256, dtype=bool)), 16 * 2112)
+
+    def test_clean_block_zero_iterations(self):
+        rng = np.random.default_rng(10)
+        for code in model.CODES:
+            _, word = random_codeword_block(code, rng)
+            llr = codeword_soft(word, 20)
+            erased = np.zeros(word.shape, dtype=bool)
+            result = model.decode_block(llr, erased, block_desc(code))
+            self.assertEqual(result.half_iters, 0)
+            self.assertTrue(result.success)
+            self.assertTrue(np.array_equal(result.decisions, word))
+            self.assertEqual((result.enable_cycles, result.corrected_bits, result.fail_row_map, result.fail_col_map), (0, 0, 0, 0))
+            full = model.decode_block(llr, erased, block_desc(code, early_term_en=0, max_half_iters=3))
+            self.assertEqual(full.half_iters, 3)
+            self.assertTrue(full.success)
+            self.assertTrue(np.array_equal(full.decisions, word))
+            self.assertGreater(full.enable_cycles, 0)
+            none = model.decode_block(llr, erased, block_desc(code, early_term_en=0, max_half_iters=0))
+            self.assertEqual((none.half_iters, none.success, none.enable_cycles), (0, True, 0))
+
+    def test_noisy_block_converges(self):
+        rng = np.random.default_rng(11)
+        user, word = random_codeword_block(0, rng)
+        received = 1.0 - 2.0 * word + 0.5 * rng.standard_normal(word.shape)
+        llr = np.clip(np.rint(6 * received), -31, 31).astype(np.int64)
+        self.assertGreater(int(((llr < 0) != word).sum()), 40)
+        result = model.decode_block(llr, np.zeros(word.shape, dtype=bool), block_desc(0))
+        self.assertTrue(result.success)
+        self.assertTrue(np.array_equal(result.user_bits, user))
+        self.assertEqual(result.corrected_bits, int(((llr < 0) != word).sum()))
+        self.assertEqual(result.enable_cycles, sum(h.enable_cycles for h in result.halves))
+        self.assertEqual(result.corrected_bits, int(result.halves[-1].diff_count.sum()))
+        self.assertFalse(result.halves[-1].ext_stored and result.half_iters == 8)
+
+    def test_saturated_wrong_sign(self):
+        rng = np.random.default_rng(22)
+        user, word = random_codeword_block(0, rng)
+        llr = codeword_soft(word, 12)
+        for row, column in ((1, 2), (10, 40), (33, 7), (50, 63), (63, 20)):
+            llr[row, column] = 31 if word[row, column] else -31
+        result = model.decode_block(llr, np.zeros(word.shape, dtype=bool), block_desc(0))
+        self.assertTrue(result.success)
+        self.assertTrue(np.array_equal(result.decisions, word))
+        self.assertEqual(result.corrected_bits, 5)
+        for half in result.halves:
+            self.assertTrue(np.all(np.abs(half.extrinsics) <= 31))
+
+    def test_one_erased_row(self):
+        rng = np.random.default_rng(12)
+        user, word = random_codeword_block(2, rng)
+        llr = codeword_soft(word, 20)
+        erased = np.zeros(word.shape, dtype=bool)
+        erased[17] = True
+        llr[erased] = 0
+        result = model.decode_block(llr, erased, block_desc(2))
+        self.assertFalse(result.erasure_overload)
+        self.assertTrue(result.success)
+        self.assertEqual(result.erasure_count, 256)
+        self.assertTrue(np.array_equal(result.decisions, word))
+        self.assertGreater(result.half_iters, 0)
+
+    def test_eight_erased_rows(self):
+        rng = np.random.default_rng(13)
+        _, word = random_codeword_block(2, rng)
+        llr = codeword_soft(word, 20)
+        erased = np.zeros(word.shape, dtype=bool)
+        dead = [3, 40, 41, 100, 150, 200, 254, 255]
+        erased[dead] = True
+        llr[erased] = 0
+        result = model.decode_block(llr, erased, block_desc(2))
+        self.assertTrue(result.erasure_overload)
+        self.assertFalse(result.success)
+        self.assertEqual(result.fail_col_map, (1 << 256) - 1)
+        for row in dead:
+            self.assertTrue((result.fail_row_map >> row) & 1)
+        self.assertEqual(result.fail_row_count, bin(result.fail_row_map).count("1"))
+        self.assertEqual(result.erasure_count, 8 * 256)
+
+    def test_descriptor_fields_required(self):
+        desc = block_desc(0)
+        del desc["skip_threshold"]
+        with self.assertRaises(KeyError):
+            model.decode_block(np.zeros((64, 64), dtype=np.int64), np.zeros((64, 64), dtype=bool), desc)
+
+    def test_erased_block(self):
+        for code, c in model.CODES.items():
+            llr = np.zeros((c.n, c.n), dtype=np.int64)
+            erased = np.ones(llr.shape, dtype=bool)
+            result = model.decode_block(llr, erased, block_desc(code))
+            self.assertEqual(result.half_iters, 0)
+            self.assertTrue(result.erasure_overload)
+            self.assertFalse(result.success)
+            self.assertEqual((result.fail_row_count, result.fail_col_count), (c.n, c.n))
+            self.assertEqual(result.erasure_count, c.n * c.n)
+
+    def test_scattered_erasures(self):
+        rng = np.random.default_rng(14)
+        _, word = random_codeword_block(2, rng)
+        llr = codeword_soft(word, 20)
+        erased = np.zeros(word.shape, dtype=bool)
+        columns = rng.permutation(256)
+        rows = rng.permutation(256)
+        for i in range(6):
+            erased[rows[i], columns[6 * i : 6 * i + 6]] = True
+            erased[rows[6 + 6 * i : 12 + 6 * i], columns[36 + i]] = True
+        llr[erased] = 0
+        heavy, stuck, overload = model.erasure_state(erased, 2, 2)
+        self.assertEqual((int(heavy.sum()), int(stuck.sum()), overload), (6, 0, False))
+        result = model.decode_block(llr, erased, block_desc(2))
+        self.assertFalse(result.erasure_overload)
+        self.assertTrue(result.success)
+        self.assertTrue(np.array_equal(result.decisions, word))
+        self.assertEqual(result.erasure_count, 72)
+
+    def test_overload_rule_counts_heavy_rows_only(self):
+        erased = np.zeros((64, 64), dtype=bool)
+        erased[0:4, 0:4] = True
+        heavy, stuck, overload = model.erasure_state(erased, 0, 0)
+        self.assertEqual((int(heavy.sum()), int(stuck.sum()), overload), (4, 4, True))
+        erased[0:4, 0:4] = False
+        erased[0:4, 0:3] = True
+        heavy, stuck, overload = model.erasure_state(erased, 0, 0)
+        self.assertEqual((int(heavy.sum()), overload), (0, False))
+
+    def test_reduction_counts_both_dimensions(self):
+        rng = np.random.default_rng(15)
+        _, word = random_codeword_block(2, rng)
+        other = model.encode_line(np.eye(1, 239, 30, dtype=np.uint8)[0], 2)
+        changed = word.copy()
+        changed[9] ^= other
+        llr = codeword_soft(changed, 20)
+        weight = int(other.sum())
+        for threshold, expected_p in ((weight - 1, 4), (weight, 3)):
+            result = model.decode_block(llr, np.zeros(word.shape, dtype=bool), block_desc(2, reduce_threshold=threshold, max_half_iters=2, early_term_en=0))
+            first = result.halves[0]
+            self.assertTrue(first.row_valid.all())
+            self.assertEqual(first.failing, weight)
+            self.assertEqual(result.halves[1].p, expected_p)
+        off = model.decode_block(llr, np.zeros(word.shape, dtype=bool), block_desc(2, reduce_threshold=weight, reduce_en=0, max_half_iters=2))
+        self.assertEqual(off.halves[1].p, 4)
+
+    def test_reduction_changes_slot(self):
+        rng = np.random.default_rng(16)
+        _, word = random_codeword_block(0, rng)
+        llr = codeword_soft(word, 9)
+        llr[5, 7] = -llr[5, 7] // 3
+        desc = block_desc(0, p=5, reduced_p=3, reduce_threshold=0, early_term_en=0, skip_en=0, max_half_iters=2)
+        result = model.decode_block(llr, np.zeros(word.shape, dtype=bool), desc)
+        self.assertEqual([h.p for h in result.halves], [5, 3])
+        self.assertEqual(result.halves[0].enable_cycles, 16 * (2 * (4 * 32 + 16) * 2))
+        self.assertEqual(result.halves[1].enable_cycles, 16 * (2 * (4 * 8 + 16) * 2))
+
+
+class Streams(unittest.TestCase):
+    def test_interleave(self):
+        for n_c in (64, 128, 256):
+            for stride, offset in ((1, 0), (3, 5), (255, 17), (37, 200)):
+                rows = model.interleave_rows(dict(stride=stride, offset=offset), n_c)
+                self.assertEqual(sorted(rows), list(range(n_c)))
+                self.assertEqual(rows[1], (offset + stride) % n_c)
+
+    def test_product_encoder(self):
+        rng = np.random.default_rng(17)
+        for row_code in model.CODES:
+            for col_code in model.CODES:
+                user, word = random_codeword_block(col_code, rng, row_code=row_code)
+                self.assertTrue(np.array_equal(word[: user.shape[0], : user.shape[1]], user))
+                self.assertTrue(model.is_codeword_lines(word, row_code).all())
+                self.assertTrue(model.is_codeword_lines(word.T, col_code).all())
+
+    def test_llr_stream(self):
+        rng = np.random.default_rng(18)
+        desc = block_desc(0, row_code=1, stride=7, offset=9)
+        soft = rng.integers(-64, 64, (64, 128))
+        erased = rng.random(soft.shape) < 0.05
+        beats = model.llr_stream_beats(soft, erased, desc)
+        self.assertEqual(len(beats), 512)
+        self.assertEqual((beats[0]["tuser"], beats[-1]["tlast"], sum(b["tuser"] for b in beats)), (1, 1, 1))
+        first = beats[0]["tdata"]
+        self.assertEqual(first & 0x7F, int(soft[9, 0]) & 0x7F)
+        self.assertEqual((first >> 15) & 1, int(erased[9, 1]))
+        llr, flags, framing = model.llr_block_from_beats(beats, desc)
+        self.assertFalse(framing)
+        self.assertTrue(np.array_equal(flags, erased))
+        self.assertTrue(np.array_equal(llr, np.where(erased, 0, np.clip(soft, -31, 31))))
+
+        # short by tlast, short by a new marker, long
+        cut = [dict(b) for b in beats[:100]]
+        cut[-1]["tlast"] = 1
+        llr, flags, framing = model.llr_block_from_beats(cut, desc)
+        self.assertTrue(framing)
+        order = model.interleave_rows(desc, 64)
+        self.assertTrue(np.array_equal(flags[order[:12]], erased[order[:12]]))
+        self.assertTrue(np.array_equal(flags[order[12], :64], erased[order[12], :64]))
+        self.assertTrue(flags[order[12], 64:].all())
+        self.assertTrue(flags[order[13:]].all())
+        self.assertTrue(np.all(llr[order[13:]] == 0))
+        blocks = model.split_blocks([dict(tdata=1, tuser=0, tlast=0)] + beats[:300] + beats)
+        self.assertEqual([len(b) for b in blocks], [300, 512])
+        self.assertTrue(model.llr_block_from_beats(blocks[0], desc)[2])
+        self.assertFalse(model.llr_block_from_beats(blocks[1], desc)[2])
+        longer = [dict(b) for b in beats] + [dict(tdata=0, tuser=0, tlast=1)]
+        longer[511]["tlast"] = 0
+        llr, flags, framing = model.llr_block_from_beats(longer, desc)
+        self.assertTrue(framing)
+        self.assertTrue(np.array_equal(flags, erased))
+
+    def test_output_beats(self):
+        rng = np.random.default_rng(19)
+        user, word = random_codeword_block(0, rng)
+        llr = codeword_soft(word, 9)
+        llr[3, 3] = -llr[3, 3]
+        result = model.decode_block(llr, np.zeros(word.shape, dtype=bool), block_desc(0, tag=0x1234))
+        beats = model.decoded_output_beats(result)
+        self.assertEqual(len(beats), 51 + 11)
+        self.assertEqual([b["tuser"] for b in beats[:2]], [1, 0])
+        self.assertTrue(all(b["tuser"] == 2 for b in beats[51:]))
+        self.assertEqual([b["tlast"] for b in beats].count(1), 1)
+        self.assertEqual(beats[-1]["tlast"], 1)
+        bits = model.unpack_bits([b["tdata"] for b in beats[:51]], 3249)
+        self.assertTrue(np.array_equal(bits.reshape(57, 57), user))
+        self.assertEqual(beats[50]["tdata"] >> (3249 % 64), 0)
+        status = [b["tdata"] for b in beats[51:]]
+        self.assertEqual(status[0] & 0xFFFF, 0x1234)
+        self.assertEqual((status[0] >> 16) & 0xF, result.half_iters)
+        self.assertEqual((status[0] >> 20) & 1, 1)
+        self.assertEqual(status[0] >> 32, result.corrected_bits)
+        self.assertEqual(status[2], result.enable_cycles)
+        self.assertEqual(model.status_from_words(status), result.status())
+        registers = model.last_status_registers(result.status())
+        self.assertEqual(len(registers), 22)
+        self.assertEqual(registers[5], result.enable_cycles >> 32)
+
+        marked = dict(result.status(), fail_row_map=(1 << 255) | 1, fail_col_map=1 << 64, fail_row_count=2, fail_col_count=1)
+        words = model.status_words(marked)
+        self.assertEqual((words[3], words[6], words[7], words[8]), (1, 1 << 63, 0, 1))
+        self.assertEqual((words[1] >> 32) & 0x1FF, 2)
+        self.assertEqual((words[1] >> 48) & 0x1FF, 1)
+
+    def test_encoder_streams(self):
+        rng = np.random.default_rng(20)
+        enc = dict(row_code=2, col_code=0, stride=3, offset=1, tag=5)
+        user, word = random_codeword_block(0, rng, row_code=2)
+        beats = model.encoder_input_beats(user)
+        self.assertEqual(len(beats), (239 * 57 + 63) // 64)
+        bits, framing = model.encoder_user_bits_from_beats(beats, enc)
+        self.assertFalse(framing)
+        self.assertTrue(np.array_equal(bits, user))
+        short = [dict(b) for b in beats[:10]]
+        short[-1]["tlast"] = 1
+        bits, framing = model.encoder_user_bits_from_beats(short, enc)
+        self.assertTrue(framing)
+        self.assertEqual(int(bits.ravel()[640:].sum()), 0)
+        out = model.encoder_output_beats(word, enc)
+        self.assertEqual(len(out), 64 * 4)
+        self.assertEqual((out[0]["tuser"], out[-1]["tlast"]), (1, 1))
+        line = model.unpack_bits([b["tdata"] for b in out[4:8]], 256)
+        self.assertTrue(np.array_equal(line, word[4]))
+
+
+def main():
+    suite = unittest.defaultTestLoader.loadTestsFromModule(sys.modules[__name__])
+    result = unittest.TextTestRunner(verbosity=2).run(suite)
+    failed = len(result.failures) + len(result.errors) + len(result.skipped) + len(result.unexpectedSuccesses)
+    passed = result.testsRun - failed
+    print("{} passed, {} failed".format(passed, failed))
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,932 @@
+"""Bit-exact transaction-level model of the Vauxite-TPC decoder and encoder.
+
+Array conventions: a block is an (n_c, n_r) array in row order, element
+[row, column]. Bit values are uint8 0/1, soft values are plain ints.
+Maps of failing lines are Python ints, bit i standing for line i.
+"""
+
+from dataclasses import dataclass, field
+from typing import Optional
+
+import numpy as np
+
+LLR_MAX = 31
+MAX_LRP = 5
+MAX_HALF_ITERS = 8
+NUM_ENGINES = 16
+LANES = 8
+ENGINE_STAGE_TAIL = 16
+NO_METRIC = 1 << 12
+
+# status beats: field, beat, lowest bit, width
+STATUS_LAYOUT = (
+    ("tag", 0, 0, 16),
+    ("half_iters", 0, 16, 4),
+    ("success", 0, 20, 1),
+    ("erasure_overload", 0, 21, 1),
+    ("framing_error", 0, 22, 1),
+    ("corrected_bits", 0, 32, 17),
+    ("erasure_count", 1, 0, 17),
+    ("fail_row_count", 1, 32, 9),
+    ("fail_col_count", 1, 48, 9),
+    ("enable_cycles", 2, 0, 32),
+    ("fail_row_map", 3, 0, 256),
+    ("fail_col_map", 7, 0, 256),
+)
+STATUS_FIELDS = tuple(name for name, _, _, _ in STATUS_LAYOUT)
+STATUS_BEATS = 11
+OUT_BEAT_BITS = 64
+IN_LANES = 16
+
+
+class Code:
+    """Extended BCH component code with its field tables."""
+
+    def __init__(self, field_code, n, k, m, t, d, poly):
+        self.field_code = field_code
+        self.n = n
+        self.k = k
+        self.m = m
+        self.t = t
+        self.d = d
+        self.poly = poly
+        self.q = (1 << m) - 1
+
+        # field tables
+        self.exp = np.zeros(2 * self.q, dtype=np.int64)
+        self.log = np.full(1 << m, -1, dtype=np.int64)
+        value = 1
+        for i in range(self.q):
+            self.exp[i] = value
+            self.exp[i + self.q] = value
+            self.log[value] = i
+            value <<= 1
+            if value >> m:
+                value ^= poly
+        assert len(set(self.exp[: self.q].tolist())) == self.q
+
+        # position elements
+        positions = np.arange(n - 1)
+        self.element = self.exp[(n - 2 - positions) % self.q].copy()
+        self.element_cubed = self.exp[(3 * (n - 2 - positions)) % self.q].copy()
+        self.position_of = np.full(1 << m, -1, dtype=np.int64)
+        self.position_of[self.element] = positions
+
+        # quadratic roots of y^2 + y = c
+        self.trace = np.array([self._trace(c) for c in range(1 << m)], dtype=np.int64)
+        self.quadratic_root = np.full(1 << m, -1, dtype=np.int64)
+        for y in range(1 << m):
+            c = self.mul(y, y) ^ y
+            if self.quadratic_root[c] < 0:
+                self.quadratic_root[c] = y
+
+        # generator and systematic parity rows
+        self.generator = self._generator()
+        self.parity_matrix = self._parity_matrix()
+
+    def mul(self, a, b):
+        a = np.asarray(a, dtype=np.int64)
+        b = np.asarray(b, dtype=np.int64)
+        product = self.exp[(self.log[a] + self.log[b]) % self.q]
+        return np.where((a == 0) | (b == 0), 0, product)
+
+    def div(self, a, b):
+        a = np.asarray(a, dtype=np.int64)
+        b = np.asarray(b, dtype=np.int64)
+        quotient = self.exp[(self.log[a] - self.log[b]) % self.q]
+        return np.where(a == 0, 0, quotient)
+
+    def cube(self, a):
+        a = np.asarray(a, dtype=np.int64)
+        return np.where(a == 0, 0, self.exp[(3 * self.log[a]) % self.q])
+
+    def _trace(self, c):
+        total = 0
+        value = c
+        for _ in range(self.m):
+            total ^= value
+            value = int(self.mul(value, value))
+        assert total in (0, 1)
+        return total
+
+    def _minimal_poly(self, exponent):
+        conjugates = []
+        e = exponent % self.q
+        while e not in conjugates:
+            conjugates.append(e)
+            e = (2 * e) % self.q
+        # coefficients over the field, lowest power first
+        coefficients = [1]
+        for e in conjugates:
+            root = int(self.exp[e])
+            shifted = [0] + coefficients
+            scaled = [int(self.mul(root, c)) for c in coefficients] + [0]
+            coefficients = [a ^ b for a, b in zip(shifted, scaled)]
+        assert all(c in (0, 1) for c in coefficients)
+        return coefficients
+
+    def _generator(self):
+        generator = self._minimal_poly(1)
+        if self.t == 2:
+            other = self._minimal_poly(3)
+            product = [0] * (len(generator) + len(other) - 1)
+            for i, a in enumerate(generator):
+                for j, b in enumerate(other):
+                    product[i + j] ^= a & b
+            generator = product
+        assert len(generator) - 1 == self.n - 1 - self.k
+        return generator
+
+    def _parity_matrix(self):
+        # row i holds x^(n-2-i) mod g, parity position k+q being x^(n-2-k-q)
+        degree = self.n - 1 - self.k
+        remainders = []
+        current = [1] + [0] * (degree - 1)
+        for _ in range(self.n - 1):
+            remainders.append(current)
+            top = current[degree - 1]
+            current = [0] + current[: degree - 1]
+            if top:
+                current = [a ^ b for a, b in zip(current, self.generator[:degree])]
+        matrix = np.zeros((self.k, degree), dtype=np.uint8)
+        for i in range(self.k):
+            remainder = remainders[self.n - 2 - i]
+            for q in range(degree):
+                matrix[i, q] = remainder[degree - 1 - q]
+        return matrix
+
+
+CODES = {
+    0: Code(0, 64, 57, 6, 1, 4, 0b1000011),
+    1: Code(1, 128, 120, 7, 1, 4, 0b10001001),
+    2: Code(2, 256, 239, 8, 2, 6, 0b100011101),
+}
+
+
+def _code(code):
+    return code if isinstance(code, Code) else CODES[int(code)]
+
+
+# component encoding and syndromes
+
+
+def encode_lines(data_bits, code):
+    """Systematic encoding of an (L, k) array of data bits into (L, n)."""
+    code = _code(code)
+    data = np.asarray(data_bits, dtype=np.uint8) & 1
+    parity = (data.astype(np.int64) @ code.parity_matrix.astype(np.int64)) & 1
+    body = np.concatenate([data, parity.astype(np.uint8)], axis=-1)
+    extension = body.sum(axis=-1, keepdims=True) & 1
+    return np.concatenate([body, extension.astype(np.uint8)], axis=-1)
+
+
+def encode_line(data_bits, code):
+    return encode_lines(np.asarray(data_bits)[None, :], code)[0]
+
+
+def syndromes_lines(bits, code):
+    """S1, S3 (zero for t=1) and parity of an (L, n) array of hard lines."""
+    code = _code(code)
+    bits = np.asarray(bits, dtype=np.uint8)
+    body = bits[..., : code.n - 1].astype(bool)
+    s1 = np.bitwise_xor.reduce(np.where(body, code.element, 0), axis=-1)
+    if code.t == 2:
+        s3 = np.bitwise_xor.reduce(np.where(body, code.element_cubed, 0), axis=-1)
+    else:
+        s3 = np.zeros_like(s1)
+    parity = bits.sum(axis=-1).astype(np.int64) & 1
+    return s1, s3, parity
+
+
+def syndromes(bits, code):
+    s1, s3, parity = syndromes_lines(np.asarray(bits)[None, :], code)
+    return int(s1[0]), int(s3[0]), int(parity[0])
+
+
+def is_codeword_lines(bits, code):
+    s1, s3, parity = syndromes_lines(bits, code)
+    return (s1 == 0) & (s3 == 0) & (parity == 0)
+
+
+def solve(s1, s3, code):
+    """Solver over arrays of syndromes.
+
+    Returns (ok, first, second), the positions -1 where absent.
+    """
+    code = _code(code)
+    s1 = np.asarray(s1, dtype=np.int64)
+    s3 = np.asarray(s3, dtype=np.int64)
+    first = np.where(s1 != 0, code.position_of[s1], -1)
+    second = np.full_like(s1, -1)
+    ok = np.ones(s1.shape, dtype=bool)
+    if code.t == 1:
+        return ok, first, second
+
+    s1_cubed = code.cube(s1)
+    two_errors = (s1 != 0) & (s3 != s1_cubed)
+    ok &= ~((s1 == 0) & (s3 != 0))
+    c = code.div(s3, np.where(s1 == 0, 1, s1_cubed)) ^ 1
+    c = np.where(two_errors, c, 0)
+    solvable = code.trace[c] == 0
+    ok &= ~(two_errors & ~solvable)
+    y0 = code.quadratic_root[np.where(solvable, c, 0)]
+    locator0 = code.mul(s1, y0)
+    locator1 = code.mul(s1, y0 ^ 1)
+    use_two = two_errors & solvable
+    first = np.where(use_two, code.position_of[locator0], first)
+    second = np.where(use_two, code.position_of[locator1], second)
+    first = np.where(ok, first, -1)
+    second = np.where(ok, second, -1)
+    return ok, first, second
+
+
+def hard_decode_lines(bits, code):
+    """Algebraic decoding of hard lines: corrections below n-1, then the
+    extension bit recomputed. Returns (decoded, ok)."""
+    code = _code(code)
+    bits = np.array(bits, dtype=np.uint8)
+    s1, s3, _ = syndromes_lines(bits, code)
+    ok, first, second = solve(s1, s3, code)
+    rows = np.arange(bits.shape[0])
+    for position in (first, second):
+        mask = position >= 0
+        bits[rows[mask], position[mask]] ^= 1
+    bits[:, code.n - 1] = bits[:, : code.n - 1].sum(axis=1) & 1
+    return bits, ok
+
+
+# chase decoding of lines
+
+
+@dataclass
+class LineConfig:
+    code: int
+    p: int
+    skip_en: bool = False
+    skip_threshold: int = 0
+    alpha: int = 0
+    beta: int = 0
+    first_half: bool = False
+
+
+def _config_value(cfg, name):
+    if isinstance(cfg, dict):
+        return cfg[name]
+    return getattr(cfg, name)
+
+
+def saturate(value):
+    return np.clip(value, -LLR_MAX, LLR_MAX)
+
+
+@dataclass
+class LineBatch:
+    """Results of decoding L lines at once."""
+
+    soft_input: np.ndarray
+    hard: np.ndarray
+    reliability: np.ndarray
+    least_reliable: np.ndarray
+    decision: np.ndarray
+    ext: np.ndarray
+    codeword: np.ndarray
+    skip_eligible: np.ndarray
+    skipped: np.ndarray
+    diff_count: np.ndarray
+    any_valid: np.ndarray
+    pattern_valid: np.ndarray
+    pattern_bits: np.ndarray
+    pattern_metric: np.ndarray
+    decision_index: np.ndarray
+    decision_metric: np.ndarray
+    competitor: np.ndarray
+
+
+def decode_lines(R, E, code, p, skip_en=False, skip_threshold=0, alpha=0, beta=0, first_half=False):
+    """Decode an (L, n) set of lines of one half-iteration."""
+    code = _code(code)
+    n = code.n
+    R = np.asarray(R, dtype=np.int64)
+    E = np.zeros_like(R) if first_half else np.asarray(E, dtype=np.int64)
+    assert R.shape[-1] == n and 3 <= p <= MAX_LRP
+    num_lines = R.shape[0]
+    rows = np.arange(num_lines)
+    num_patterns = 1 << p
+
+    # soft input and hard line
+    soft = saturate(R + E)
+    hard = (soft < 0).astype(np.uint8)
+    reliability = np.abs(soft)
+    channel_hard = (R < 0).astype(np.uint8)
+
+    # least reliable positions, ties to the lower position
+    order = np.argsort(reliability, axis=1, kind="stable")
+    least = order[:, :MAX_LRP]
+
+    # base syndrome and skipping
+    s1, s3, parity = syndromes_lines(hard, code)
+    hard_codeword = (s1 == 0) & (s3 == 0) & (parity == 0)
+    skip_eligible = hard_codeword & (reliability[rows, least[:, 0]] >= skip_threshold)
+    skipped = skip_eligible & bool(skip_en)
+
+    # pattern syndromes
+    pattern_index = np.arange(num_patterns)
+    flip = ((pattern_index[:, None] >> np.arange(p)[None, :]) & 1).astype(bool)
+    pattern_s1 = np.repeat(s1[:, None], num_patterns, axis=1)
+    pattern_s3 = np.repeat(s3[:, None], num_patterns, axis=1)
+    for k in range(p):
+        position = least[:, k]
+        below = position < n - 1
+        safe = np.where(below, position, 0)
+        contribution1 = np.where(below, code.element[safe], 0)
+        contribution3 = np.where(below, code.element_cubed[safe], 0) if code.t == 2 else 0 * contribution1
+        pattern_s1 ^= np.where(flip[None, :, k], contribution1[:, None], 0)
+        pattern_s3 ^= np.where(flip[None, :, k], contribution3[:, None], 0)
+
+    # solver and candidates
+    valid, first, second = solve(pattern_s1, pattern_s3, code)
+    bits = np.repeat(hard[:, None, :], num_patterns, axis=1)
+    line_index = np.repeat(rows[:, None], num_patterns, axis=1)
+    pattern_grid = np.repeat(pattern_index[None, :], num_lines, axis=0)
+    for k in range(p):
+        patterns = pattern_index[flip[:, k]]
+        bits[rows[:, None], patterns[None, :], least[:, k][:, None]] ^= 1
+    for correction in (first, second):
+        mask = correction >= 0
+        bits[line_index[mask], pattern_grid[mask], correction[mask]] ^= 1
+    bits[:, :, n - 1] = bits[:, :, : n - 1].sum(axis=2) & 1
+    changed = bits != hard[:, None, :]
+    metric = (changed * reliability[:, None, :]).sum(axis=2)
+    valid &= ~skipped[:, None]
+    metric = np.where(valid, metric, NO_METRIC)
+
+    # decision, lowest pattern index on equal metrics
+    any_valid = valid.any(axis=1)
+    decision_index = np.argmin(metric, axis=1)
+    decision_metric = metric[rows, decision_index]
+    use_candidate = any_valid & ~skipped
+    decision = np.where(use_candidate[:, None], bits[rows, decision_index], hard)
+
+    # competitors and extrinsic
+    differs = (bits != decision[:, None, :]) & valid[:, :, None]
+    competitor = np.where(differs, metric[:, :, None], NO_METRIC).min(axis=1)
+    has_competitor = (competitor < NO_METRIC) & use_candidate[:, None]
+    sign = 1 - 2 * decision.astype(np.int64)
+    v = (competitor - decision_metric[:, None]) * sign - soft
+    scaled = saturate((alpha * v + 8) >> 4)
+    ext = np.where(has_competitor, scaled, 2 * beta * sign)
+
+    codeword = use_candidate | skipped
+    diff_count = (decision != channel_hard).sum(axis=1)
+    return LineBatch(
+        soft_input=soft,
+        hard=hard,
+        reliability=reliability,
+        least_reliable=least,
+        decision=decision.astype(np.uint8),
+        ext=ext.astype(np.int64),
+        codeword=codeword,
+        skip_eligible=skip_eligible,
+        skipped=skipped,
+        diff_count=diff_count,
+        any_valid=use_candidate,
+        pattern_valid=valid,
+        pattern_bits=bits,
+        pattern_metric=metric,
+        decision_index=np.where(use_candidate, decision_index, -1),
+        decision_metric=np.where(use_candidate, decision_metric, -1),
+        competitor=np.where(has_competitor, competitor, -1),
+    )
+
+
+@dataclass
+class Candidate:
+    index: int
+    valid: bool
+    changed: tuple
+    metric: Optional[int]
+
+
+@dataclass
+class LineResult:
+    decision: np.ndarray
+    ext: np.ndarray
+    codeword: bool
+    skip_eligible: bool
+    skipped: bool
+    diff_count: int
+    soft_input: np.ndarray
+    least_reliable: tuple
+    candidates: list
+    decision_index: Optional[int]
+    decision_metric: Optional[int]
+    competitor: list
+
+
+def line_result(batch, line):
+    """Unpack line `line` of a LineBatch with its debugging fields."""
+    hard = batch.hard[line]
+    candidates = []
+    if not batch.skipped[line]:
+        for index in range(batch.pattern_bits.shape[1]):
+            valid = bool(batch.pattern_valid[line, index])
+            changed = tuple(int(j) for j in np.nonzero(batch.pattern_bits[line, index] != hard)[0]) if valid else ()
+            metric = int(batch.pattern_metric[line, index]) if valid else None
+            candidates.append(Candidate(index, valid, changed, metric))
+    use_candidate = bool(batch.any_valid[line])
+    return LineResult(
+        decision=batch.decision[line].copy(),
+        ext=batch.ext[line].copy(),
+        codeword=bool(batch.codeword[line]),
+        skip_eligible=bool(batch.skip_eligible[line]),
+        skipped=bool(batch.skipped[line]),
+        diff_count=int(batch.diff_count[line]),
+        soft_input=batch.soft_input[line].copy(),
+        least_reliable=tuple(int(j) for j in batch.least_reliable[line]),
+        candidates=candidates,
+        decision_index=int(batch.decision_index[line]) if use_candidate else None,
+        decision_metric=int(batch.decision_metric[line]) if use_candidate else None,
+        competitor=[int(c) if c >= 0 else None for c in batch.competitor[line]],
+    )
+
+
+def decode_line(R, E, cfg):
+    """Decode one line. cfg holds code, p, skip_en, skip_threshold, alpha,
+    beta and first_half (a dict or an object)."""
+    batch = decode_lines(
+        np.asarray(R)[None, :],
+        np.asarray(E)[None, :],
+        _config_value(cfg, "code"),
+        int(_config_value(cfg, "p")),
+        skip_en=bool(_config_value(cfg, "skip_en")),
+        skip_threshold=int(_config_value(cfg, "skip_threshold")),
+        alpha=int(_config_value(cfg, "alpha")),
+        beta=int(_config_value(cfg, "beta")),
+        first_half=bool(_config_value(cfg, "first_half")),
+    )
+    return line_result(batch, 0)
+
+
+# engine enable count
+
+
+def stage_enable_cycles(used, slot):
+    """Cycles in the union of the windows of the used slots of one stage."""
+    lines = np.flatnonzero(np.asarray(used, dtype=bool))
+    if lines.size == 0:
+        return 0
+    window = slot + ENGINE_STAGE_TAIL
+    gaps = np.diff(lines) * slot
+    return int(np.minimum(gaps, window).sum()) + window
+
+
+def half_enable_cycles(num_lines, n, p, skipped):
+    """Enable count of one half-iteration over every engine and stage."""
+    slot = max(n // LANES, 1 << p)
+    slots = num_lines // NUM_ENGINES
+    skipped = np.asarray(skipped, dtype=bool)
+    total = 0
+    for engine in range(NUM_ENGINES):
+        working = ~skipped[engine::NUM_ENGINES]
+        total += 2 * stage_enable_cycles(np.ones(slots, dtype=bool), slot)
+        total += 2 * stage_enable_cycles(working, slot)
+    return total
+
+
+# block decoding
+
+DEFAULT_DESCRIPTOR = {
+    "row_code": 2,
+    "col_code": 2,
+    "max_half_iters": 8,
+    "p": 4,
+    "reduced_p": 3,
+    "early_term_en": 1,
+    "skip_en": 1,
+    "reduce_en": 1,
+    "stride": 1,
+    "offset": 0,
+    "tag": 0,
+    "reduce_threshold": 0,
+    "skip_threshold": 0,
+    "alpha_table": [0] * MAX_HALF_ITERS,
+    "beta_table": [0] * MAX_HALF_ITERS,
+}
+
+
+@dataclass
+class HalfIteration:
+    index: int
+    dimension: str
+    p: int
+    alpha: int
+    beta: int
+    decisions: np.ndarray
+    extrinsics: np.ndarray
+    ext_stored: bool
+    codeword: np.ndarray
+    skip_eligible: np.ndarray
+    skipped: np.ndarray
+    diff_count: np.ndarray
+    row_valid: np.ndarray
+    col_valid: np.ndarray
+    failing: int
+    enable_cycles: int
+    lines: Optional[list] = None
+
+
+@dataclass
+class BlockResult:
+    tag: int
+    half_iters: int
+    success: bool
+    erasure_overload: bool
+    framing_error: bool
+    corrected_bits: int
+    erasure_count: int
+    fail_row_count: int
+    fail_col_count: int
+    fail_row_map: int
+    fail_col_map: int
+    enable_cycles: int
+    decisions: np.ndarray
+    user_bits: np.ndarray
+    halves: list = field(default_factory=list)
+    heavy_rows: Optional[np.ndarray] = None
+    stuck_cols: Optional[np.ndarray] = None
+    load_row_valid: Optional[np.ndarray] = None
+    load_col_valid: Optional[np.ndarray] = None
+
+    def status(self):
+        return {name: int(getattr(self, name)) for name in STATUS_FIELDS}
+
+
+def bits_to_int(mask):
+    value = 0
+    for i, bit in enumerate(np.asarray(mask, dtype=bool)):
+        if bit:
+            value |= 1 << i
+    return value
+
+
+def erasure_state(erased, row_code, col_code):
+    """Heavy rows, stuck columns and the overload flag."""
+    row_code = _code(row_code)
+    col_code = _code(col_code)
+    erased = np.asarray(erased, dtype=bool)
+    heavy_rows = erased.sum(axis=1) >= row_code.d
+    in_heavy = (erased & heavy_rows[:, None]).sum(axis=0)
+    stuck_cols = in_heavy >= col_code.d
+    overload = int(stuck_cols.sum()) >= row_code.d
+    return heavy_rows, stuck_cols, overload
+
+
+def array_validity(decisions, row_code, col_code):
+    rows = is_codeword_lines(decisions, row_code)
+    cols = is_codeword_lines(decisions.T, col_code)
+    return rows, cols
+
+
+def decode_block(llr, erased, desc, details=False):
+    """Decode one block. llr is (n_c, n_r) in row order, saturated, with
+    erased positions 0. desc holds the dec_desc_t fields and framing_error."""
+    missing = [name for name in DEFAULT_DESCRIPTOR if name not in desc]
+    if missing:
+        raise KeyError("descriptor fields missing: " + ", ".join(missing))
+    row_code = CODES[int(desc["row_code"])]
+    col_code = CODES[int(desc["col_code"])]
+    llr = np.asarray(llr, dtype=np.int64)
+    erased = np.asarray(erased, dtype=bool)
+    assert llr.shape == (col_code.n, row_code.n)
+    assert np.all(np.abs(llr) <= LLR_MAX) and np.all(llr[erased] == 0)
+    max_half_iters = int(desc["max_half_iters"])
+    assert 0 <= max_half_iters <= MAX_HALF_ITERS
+    early_term = bool(desc["early_term_en"])
+
+    # loading
+    channel_hard = (llr < 0).astype(np.uint8)
+    heavy_rows, stuck_cols, overload = erasure_state(erased, row_code, col_code)
+    row_valid, col_valid = array_validity(channel_hard, row_code, col_code)
+    load_row_valid, load_col_valid = row_valid, col_valid
+    converged = bool(row_valid.all() and col_valid.all())
+
+    decisions = channel_hard.copy()
+    ext = np.zeros_like(llr)
+    halves = []
+    enable_cycles = 0
+    reduced = False
+    half_iters = 0
+    last_diff = None
+
+    if max_half_iters > 0 and not (early_term and converged):
+        for h in range(max_half_iters):
+            p = int(desc["reduced_p"]) if reduced else int(desc["p"])
+            alpha = int(desc["alpha_table"][h])
+            beta = int(desc["beta_table"][h])
+            is_row = h % 2 == 0
+            code = row_code if is_row else col_code
+            R = llr if is_row else llr.T
+            E = ext if is_row else ext.T
+            batch = decode_lines(
+                R,
+                E,
+                code,
+                p,
+                skip_en=bool(desc["skip_en"]),
+                skip_threshold=int(desc["skip_threshold"]),
+                alpha=alpha,
+                beta=beta,
+                first_half=(h == 0),
+            )
+            decisions = batch.decision if is_row else batch.decision.T
+            decisions = np.ascontiguousarray(decisions)
+            new_ext = batch.ext if is_row else batch.ext.T
+            ext_stored = h < max_half_iters - 1
+            if ext_stored:
+                ext = np.ascontiguousarray(new_ext)
+
+            # convergence
+            row_valid, col_valid = array_validity(decisions, row_code, col_code)
+            reported = row_valid if is_row else col_valid
+            assert np.array_equal(reported, batch.codeword)
+            failing = int((~row_valid).sum() + (~col_valid).sum())
+            converged = failing == 0
+
+            cycles = half_enable_cycles(R.shape[0], code.n, p, batch.skipped)
+            enable_cycles += cycles
+            last_diff = batch.diff_count
+            halves.append(
+                HalfIteration(
+                    index=h,
+                    dimension="row" if is_row else "col",
+                    p=p,
+                    alpha=alpha,
+                    beta=beta,
+                    decisions=decisions.copy(),
+                    extrinsics=np.ascontiguousarray(new_ext).copy(),
+                    ext_stored=ext_stored,
+                    codeword=batch.codeword.copy(),
+                    skip_eligible=batch.skip_eligible.copy(),
+                    skipped=batch.skipped.copy(),
+                    diff_count=batch.diff_count.copy(),
+                    row_valid=row_valid.copy(),
+                    col_valid=col_valid.copy(),
+                    failing=failing,
+                    enable_cycles=cycles,
+                    lines=[line_result(batch, i) for i in range(R.shape[0])] if details else None,
+                )
+            )
+            half_iters = h + 1
+
+            if desc["reduce_en"] and failing <= int(desc["reduce_threshold"]):
+                reduced = True
+            if early_term and converged:
+                break
+
+    # status
+    fail_rows = ~row_valid
+    fail_cols = ~col_valid
+    if overload:
+        fail_rows = fail_rows | heavy_rows
+        fail_cols = fail_cols | stuck_cols
+    corrected = int(last_diff.sum()) if last_diff is not None else 0
+    assert corrected == int((decisions != channel_hard).sum())
+    return BlockResult(
+        tag=int(desc["tag"]),
+        half_iters=half_iters,
+        success=bool(converged and not overload),
+        erasure_overload=bool(overload),
+        framing_error=bool(desc.get("framing_error", False)),
+        corrected_bits=corrected,
+        erasure_count=int(erased.sum()),
+        fail_row_count=int(fail_rows.sum()),
+        fail_col_count=int(fail_cols.sum()),
+        fail_row_map=bits_to_int(fail_rows),
+        fail_col_map=bits_to_int(fail_cols),
+        enable_cycles=enable_cycles,
+        decisions=decisions,
+        user_bits=decisions[: col_code.k, : row_code.k].copy(),
+        halves=halves,
+        heavy_rows=heavy_rows,
+        stuck_cols=stuck_cols,
+        load_row_valid=load_row_valid,
+        load_col_valid=load_col_valid,
+    )
+
+
+def baseline_descriptor(desc):
+    """The same descriptor as a decoder without early termination would run it."""
+    return {**desc, "early_term_en": 0, "skip_en": 0, "reduce_en": 0}
+
+
+# encoding of blocks
+
+
+def encode_block(user_bits, enc_desc):
+    """Product encoding of a (k_c, k_r) array of user bits into (n_c, n_r)."""
+    row_code = CODES[int(enc_desc["row_code"])]
+    col_code = CODES[int(enc_desc["col_code"])]
+    user_bits = np.asarray(user_bits, dtype=np.uint8)
+    assert user_bits.shape == (col_code.k, row_code.k)
+    rows = encode_lines(user_bits, row_code)
+    block = encode_lines(rows.T, col_code).T
+    return np.ascontiguousarray(block)
+
+
+# stream formats
+
+
+def interleave_rows(desc, n_c):
+    """Row of every line on a stream, in stream order."""
+    stride = int(desc["stride"])
+    offset = int(desc["offset"])
+    assert stride % 2 == 1
+    return [(offset + stride * i) % n_c for i in range(n_c)]
+
+
+def _beat(data, user, last):
+    return {"tdata": int(data), "tuser": int(user), "tlast": int(last)}
+
+
+def formatter_llr(soft, erased):
+    """Array contents written by the formatter for a stream soft value."""
+    soft = np.asarray(soft, dtype=np.int64)
+    return np.where(np.asarray(erased, dtype=bool), 0, saturate(soft))
+
+
+def llr_stream_beats(soft, erased, desc):
+    """LLR input beats of one block. soft is (n_c, n_r) in row order with
+    7-bit signed values (-64..63), erased a boolean array of the same shape."""
+    soft = np.asarray(soft, dtype=np.int64)
+    erased = np.asarray(erased, dtype=bool)
+    n_c, n_r = soft.shape
+    assert np.all((soft >= -64) & (soft <= 63))
+    order = interleave_rows(desc, n_c)
+    beats = []
+    for line, row in enumerate(order):
+        for b in range(n_r // IN_LANES):
+            data = 0
+            for lane in range(IN_LANES):
+                position = IN_LANES * b + lane
+                value = (int(soft[row, position]) & 0x7F) | (0x80 if erased[row, position] else 0)
+                data |= value << (8 * lane)
+            first = line == 0 and b == 0
+            last = line == n_c - 1 and b == n_r // IN_LANES - 1
+            beats.append(_beat(data, first, last))
+    return beats
+
+
+def split_blocks(beats):
+    """Split an input stream into blocks at every start marker. Beats before
+    the first marker are dropped."""
+    blocks = []
+    for beat in beats:
+        if beat["tuser"]:
+            blocks.append([])
+        if blocks:
+            blocks[-1].append(beat)
+    return blocks
+
+
+def _take_block(beats, expected):
+    """Beats taken for one block, and its framing error. beats run from the
+    block's start marker up to the next marker."""
+    taken = []
+    for beat in beats[:expected]:
+        taken.append(beat)
+        if beat["tlast"]:
+            break
+    short = len(taken) < expected
+    long_block = not short and not taken[-1]["tlast"]
+    return taken, short or long_block
+
+
+def llr_block_from_beats(beats, desc):
+    """Formatter view of one block: (llr, erased, framing_error) in row order."""
+    row_code = CODES[int(desc["row_code"])]
+    col_code = CODES[int(desc["col_code"])]
+    n_r, n_c = row_code.n, col_code.n
+    beats_per_line = n_r // IN_LANES
+    taken, framing_error = _take_block(beats, n_c * beats_per_line)
+    llr = np.zeros((n_c, n_r), dtype=np.int64)
+    erased = np.ones((n_c, n_r), dtype=bool)
+    order = interleave_rows(desc, n_c)
+    for index, beat in enumerate(taken):
+        line, b = divmod(index, beats_per_line)
+        row = order[line]
+        for lane in range(IN_LANES):
+            byte = (beat["tdata"] >> (8 * lane)) & 0xFF
+            value = byte & 0x7F
+            value = value - 0x80 if value & 0x40 else value
+            position = IN_LANES * b + lane
+            erased[row, position] = bool(byte & 0x80)
+            llr[row, position] = 0 if byte & 0x80 else int(saturate(value))
+    return llr, erased, framing_error
+
+
+def user_beat_count(row_code, col_code):
+    bits = CODES[int(row_code)].k * CODES[int(col_code)].k
+    return (bits + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS
+
+
+def pack_bits(bits, width=OUT_BEAT_BITS):
+    """Pack a flat bit sequence into words from bit 0, last word zero padded."""
+    bits = np.asarray(bits, dtype=np.uint8).ravel()
+    words = []
+    for start in range(0, bits.size, width):
+        value = 0
+        for i, bit in enumerate(bits[start : start + width]):
+            if bit:
+                value |= 1 << i
+        words.append(value)
+    return words
+
+
+def unpack_bits(words, count, width=OUT_BEAT_BITS):
+    bits = np.zeros(count, dtype=np.uint8)
+    for i in range(count):
+        bits[i] = (int(words[i // width]) >> (i % width)) & 1
+    return bits
+
+
+def status_words(status):
+    """The eleven 64-bit status beats of a status record."""
+    words = [0] * STATUS_BEATS
+    for name, beat, low, width in STATUS_LAYOUT:
+        value = int(status[name])
+        assert 0 <= value < (1 << width), name
+        for chunk in range((width + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS):
+            part = (value >> (OUT_BEAT_BITS * chunk)) & ((1 << OUT_BEAT_BITS) - 1)
+            words[beat + chunk] |= part << low
+    return words
+
+
+def status_from_words(words):
+    status = {}
+    for name, beat, low, width in STATUS_LAYOUT:
+        value = 0
+        for chunk in range((width + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS):
+            value |= (int(words[beat + chunk]) >> low) << (OUT_BEAT_BITS * chunk)
+        status[name] = value & ((1 << width) - 1)
+    return status
+
+
+def last_status_registers(status):
+    """LAST_STATUS0 to LAST_STATUS21 for a status record."""
+    registers = []
+    for word in status_words(status):
+        registers.append(word & 0xFFFFFFFF)
+        registers.append(word >> 32)
+    return registers
+
+
+def decoded_output_beats(result):
+    """Decoded output of one block: data beats, then the status beats.
+    tuser bit 0 marks the first data beat and bit 1 every status beat."""
+    status = result.status() if hasattr(result, "status") else result["status"]
+    user_bits = result.user_bits if hasattr(result, "user_bits") else result["user_bits"]
+    words = pack_bits(user_bits)
+    beats = [_beat(word, 1 if i == 0 else 0, 0) for i, word in enumerate(words)]
+    status = status_words(status)
+    beats += [_beat(word, 2, i == STATUS_BEATS - 1) for i, word in enumerate(status)]
+    return beats
+
+
+def encoder_input_beats(user_bits):
+    words = pack_bits(user_bits)
+    return [_beat(word, i == 0, i == len(words) - 1) for i, word in enumerate(words)]
+
+
+def encoder_user_bits_from_beats(beats, enc_desc):
+    """Encoder view of one block: (user_bits, framing_error). Missing user
+    bits are zero."""
+    row_code = CODES[int(enc_desc["row_code"])]
+    col_code = CODES[int(enc_desc["col_code"])]
+    count = row_code.k * col_code.k
+    taken, framing_error = _take_block(beats, user_beat_count(row_code.field_code, col_code.field_code))
+    words = [beat["tdata"] for beat in taken]
+    words += [0] * (user_beat_count(row_code.field_code, col_code.field_code) - len(words))
+    bits = unpack_bits(words, count).reshape(col_code.k, row_code.k)
+    return bits, framing_error
+
+
+def encoder_output_beats(codeword, enc_desc):
+    """Coded lines in channel order, bit k of beat b of a line being
+    position 64b+k."""
+    codeword = np.asarray(codeword, dtype=np.uint8)
+    n_c, n_r = codeword.shape
+    beats = []
+    for row in interleave_rows(enc_desc, n_c):
+        beats.extend(_beat(word, 0, 0) for word in pack_bits(codeword[row]))
+    beats[0]["tuser"] = 1
+    beats[-1]["tlast"] = 1
+    return beats
+
+
+def write_memh(path, words, width, first_line):
+    """Write words as hex for $readmemh, with a comment as the first line."""
+    digits = (width + 3) // 4
+    with open(path, "w") as handle:
+        handle.write("// " + first_line + "\n")
+        for word in words:
+            handle.write(format(int(word), "0{}x".format(digits)) + "\n")
