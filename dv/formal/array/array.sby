@@ -1,0 +1,58 @@
+[tasks]
+map
+once
+count_64_64 count
+count_64_128 count
+count_64_256 count
+count_128_64 count
+count_128_128 count
+count_128_256 count
+count_256_64 count
+count_256_128 count
+count_256_256 count
+
+[options]
+map: mode prove
+map: depth 1
+once: mode prove
+once: depth 1
+count: mode bmc
+count_64_64: depth 66
+count_64_128: depth 130
+count_64_256: depth 258
+count_128_64: depth 130
+count_128_128: depth 258
+count_128_256: depth 514
+count_256_64: depth 258
+count_256_128: depth 514
+count_256_256: depth 1026
+
+[engines]
+map: smtbmc bitwuzla
+once: smtbmc bitwuzla
+count: abc bmc3
+
+[script]
+map: read_slang --top vx_array_map_formal vx_pkg.sv vx_array_region_map.sv vx_array_gather.sv vx_array_scatter.sv vx_array_map_formal.sv
+once: read_slang --top vx_array_once_formal vx_pkg.sv vx_array_region_map.sv vx_array_once_formal.sv
+count_64_64: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=64 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_64_128: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=128 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_64_256: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=256 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_128_64: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=64 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_128_128: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=128 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_128_256: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=256 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_256_64: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=64 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_256_128: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=128 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_256_256: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=256 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
+map: prep -top vx_array_map_formal
+once: prep -top vx_array_once_formal
+count: prep -top vx_array_count_formal
+
+[files]
+../../../rtl/vx_pkg.sv
+../../../rtl/array/vx_array_region_map.sv
+../../../rtl/array/vx_array_gather.sv
+../../../rtl/array/vx_array_scatter.sv
+vx_array_map_formal.sv
+vx_array_once_formal.sv
+vx_array_count_formal.sv

@@ -1,0 +1,401 @@
+module vx_soft_array #(
+    parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            load_valid,
+    input  logic                [ 1:0]      load_buffer,
+    input  vx_pkg::code_e                   load_row_code,
+    input  vx_pkg::pos_t                    load_row,
+    input  logic                [ 3:0]      load_beat,
+    input  logic                [15:0][5:0] load_llr,
+    input  logic                [15:0]      load_hard,
+    input  logic                [ 1:0]      decode_buffer,
+    input  vx_pkg::code_e                   decode_row_code,
+    input  logic                            read_valid,
+    input  vx_pkg::region_t                 read_region,
+    input  logic                            read_ext_enable,
+    input  logic                            read_ext_copy,
+    output vx_pkg::engine_in_t  [15:0]      read_data,
+    input  logic                            write_valid,
+    input  vx_pkg::region_t                 write_region,
+    input  logic                            write_ext_enable,
+    input  logic                            write_ext_copy,
+    input  vx_pkg::engine_out_t [15:0]      write_data,
+    input  logic                            unload_valid,
+    input  logic                [ 1:0]      unload_buffer,
+    input  vx_pkg::code_e                   unload_row_code,
+    input  vx_pkg::pos_t                    unload_row,
+    input  logic                [ 3:0]      unload_beat,
+    output logic                [15:0]      unload_data
+);
+
+  import vx_pkg::*;
+
+  localparam int unsigned DEPTH = 1 << CFG.bank_addr_w;
+  localparam int unsigned HALF = NUM_BANKS / 2;
+
+  typedef logic [NUM_BANKS-1:0] bank_mask_t;
+  typedef logic [NUM_BANKS-1:0][LANES-1:0][LLR_W-1:0] soft_words_t;
+  typedef logic [NUM_BANKS-1:0][LANES-1:0] bit_words_t;
+  typedef logic [NUM_ENGINES-1:0][LANES-1:0][LLR_W-1:0] engine_soft_t;
+  typedef logic [NUM_ENGINES-1:0][LANES-1:0] engine_bits_t;
+  typedef bank_addr_t [NUM_BANKS-1:0] bank_addrs_t;
+
+  // port addressing
+  bank_mask_t  load_enable;
+  bank_mask_t  load_odd;
+  bank_addrs_t load_addr;
+  bank_mask_t  unload_enable;
+  bank_addrs_t unload_addr;
+  bank_addrs_t read_addr;
+  bank_addrs_t write_addr;
+
+  vx_array_beat_map load_map (
+      .valid(load_valid),
+      .row(load_row),
+      .beat(load_beat),
+      .row_code(load_row_code),
+      .bank_enable(load_enable),
+      .bank_addr(load_addr)
+  );
+
+  vx_array_beat_map unload_map (
+      .valid(unload_valid),
+      .row(unload_row),
+      .beat(unload_beat),
+      .row_code(unload_row_code),
+      .bank_enable(unload_enable),
+      .bank_addr(unload_addr)
+  );
+
+  vx_array_region_map read_map (
+      .region(read_region),
+      .row_code(decode_row_code),
+      .bank_addr(read_addr)
+  );
+
+  vx_array_region_map write_map (
+      .region(write_region),
+      .row_code(decode_row_code),
+      .bank_addr(write_addr)
+  );
+
+  // write words
+  soft_words_t  load_llr_words;
+  bit_words_t   load_hard_words;
+  engine_soft_t write_ext_lanes;
+  engine_bits_t write_decision_lanes;
+  soft_words_t  write_ext_words;
+  bit_words_t   write_decision_words;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_load_word
+    assign load_odd[b] = (b >= HALF) ^ load_row[3];
+    assign load_llr_words[b] = load_odd[b] ? load_llr[LANES+:LANES] : load_llr[0+:LANES];
+    assign load_hard_words[b] = load_odd[b] ? load_hard[LANES+:LANES] : load_hard[0+:LANES];
+  end
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_write_lane
+    assign write_ext_lanes[e] = write_data[e].ext;
+    assign write_decision_lanes[e] = write_data[e].decision;
+  end
+
+  vx_array_scatter #(
+      .LANE_W(LLR_W)
+  ) ext_scatter (
+      .column(write_region.column),
+      .swap(write_region.step[0]),
+      .engine_word(write_ext_lanes),
+      .bank_word(write_ext_words)
+  );
+
+  vx_array_scatter #(
+      .LANE_W(1)
+  ) decision_scatter (
+      .column(write_region.column),
+      .swap(write_region.step[0]),
+      .engine_word(write_decision_lanes),
+      .bank_word(write_decision_words)
+  );
+
+  // port to buffer routing
+  logic [NUM_BUFFERS-1:0] load_hit;
+  logic [NUM_BUFFERS-1:0] read_hit;
+  logic [NUM_BUFFERS-1:0] write_hit;
+  logic [NUM_BUFFERS-1:0] unload_hit;
+  logic [NUM_EXT_COPIES-1:0] ext_read_hit;
+  logic [NUM_EXT_COPIES-1:0] ext_write_hit;
+
+  for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer_hit
+    assign load_hit[k]   = load_valid && (load_buffer == 2'(k));
+    assign read_hit[k]   = read_valid && (decode_buffer == 2'(k));
+    assign write_hit[k]  = write_valid && (decode_buffer == 2'(k));
+    assign unload_hit[k] = unload_valid && (unload_buffer == 2'(k));
+  end
+
+  for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_copy_hit
+    assign ext_read_hit[c]  = read_valid && read_ext_enable && (read_ext_copy == 1'(c));
+    assign ext_write_hit[c] = write_valid && write_ext_enable && (write_ext_copy == 1'(c));
+  end
+
+  // stores
+  soft_req_t [NUM_BUFFERS-1:0] llr_request;
+  soft_rsp_t [NUM_BUFFERS-1:0] llr_response;
+  bit_req_t [NUM_BUFFERS-1:0] decision_request;
+  bit_rsp_t [NUM_BUFFERS-1:0] decision_response;
+  soft_req_t [NUM_EXT_COPIES-1:0] ext_request;
+  soft_rsp_t [NUM_EXT_COPIES-1:0] ext_response;
+
+  for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer
+    always_comb begin
+      llr_request[k].enable = (load_hit[k] ? load_enable : '0) | {NUM_BANKS{read_hit[k]}};
+      llr_request[k].write  = load_hit[k];
+      llr_request[k].addr   = load_hit[k] ? load_addr : read_addr;
+      llr_request[k].wdata  = load_llr_words;
+    end
+
+    always_comb begin
+      decision_request[k].enable = (load_hit[k] ? load_enable : '0) |
+          {NUM_BANKS{write_hit[k]}} | (unload_hit[k] ? unload_enable : '0);
+      decision_request[k].write = load_hit[k] || write_hit[k];
+      if (load_hit[k]) begin
+        decision_request[k].addr = load_addr;
+      end else if (write_hit[k]) begin
+        decision_request[k].addr = write_addr;
+      end else begin
+        decision_request[k].addr = unload_addr;
+      end
+      decision_request[k].wdata = load_hit[k] ? load_hard_words : write_decision_words;
+    end
+
+    vx_array_bank_group #(
+        .req_t(soft_req_t),
+        .rsp_t(soft_rsp_t),
+        .DEPTH(DEPTH)
+    ) llr_store (
+        .clk(clk),
+        .request(llr_request[k]),
+        .response(llr_response[k])
+    );
+
+    vx_array_bank_group #(
+        .req_t(bit_req_t),
+        .rsp_t(bit_rsp_t),
+        .DEPTH(DEPTH)
+    ) decision_store (
+        .clk(clk),
+        .request(decision_request[k]),
+        .response(decision_response[k])
+    );
+  end
+
+  for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_copy
+    always_comb begin
+      ext_request[c].enable = {NUM_BANKS{ext_read_hit[c] || ext_write_hit[c]}};
+      ext_request[c].write  = ext_write_hit[c];
+      ext_request[c].addr   = ext_write_hit[c] ? write_addr : read_addr;
+      ext_request[c].wdata  = write_ext_words;
+    end
+
+    vx_array_bank_group #(
+        .req_t(soft_req_t),
+        .rsp_t(soft_rsp_t),
+        .DEPTH(DEPTH)
+    ) ext_store (
+        .clk(clk),
+        .request(ext_request[c]),
+        .response(ext_response[c])
+    );
+  end
+
+  // read return stage
+  logic read_valid_q;
+  logic read_column_q;
+  logic read_swap_q;
+  logic read_ext_enable_q;
+  logic read_ext_copy_q;
+  logic [1:0] decode_buffer_q;
+  logic unload_valid_q;
+  logic [1:0] unload_buffer_q;
+  logic [3:0] unload_bank_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_column_q <= 1'b0;
+      read_swap_q <= 1'b0;
+      read_ext_enable_q <= 1'b0;
+      read_ext_copy_q <= 1'b0;
+      decode_buffer_q <= '0;
+      unload_valid_q <= 1'b0;
+      unload_buffer_q <= '0;
+      unload_bank_q <= '0;
+    end else begin
+      read_valid_q   <= read_valid;
+      unload_valid_q <= unload_valid;
+      if (read_valid) begin
+        read_column_q <= read_region.column;
+        read_swap_q <= read_region.step[0];
+        read_ext_enable_q <= read_ext_enable;
+        read_ext_copy_q <= read_ext_copy;
+        decode_buffer_q <= decode_buffer;
+      end
+      if (unload_valid) begin
+        unload_buffer_q <= unload_buffer;
+        unload_bank_q   <= unload_row[3:0];
+      end
+    end
+  end
+
+  soft_words_t  read_llr_words;
+  soft_words_t  read_ext_words;
+  bit_words_t   unload_words;
+  engine_soft_t read_llr_lanes;
+  engine_soft_t read_ext_lanes;
+
+  always_comb begin
+    read_llr_words = '0;
+    unload_words   = '0;
+    for (int k = 0; k < NUM_BUFFERS; k++) begin
+      if (decode_buffer_q == 2'(k)) begin
+        read_llr_words = llr_response[k].rdata;
+      end
+      if (unload_buffer_q == 2'(k)) begin
+        unload_words = decision_response[k].rdata;
+      end
+    end
+  end
+
+  // half-iteration 0 has no extrinsic, so the read returns zero
+  assign read_ext_words = read_ext_enable_q ? ext_response[read_ext_copy_q].rdata : '0;
+
+  vx_array_gather #(
+      .LANE_W(LLR_W)
+  ) llr_gather (
+      .column(read_column_q),
+      .swap(read_swap_q),
+      .bank_word(read_llr_words),
+      .engine_word(read_llr_lanes)
+  );
+
+  vx_array_gather #(
+      .LANE_W(LLR_W)
+  ) ext_gather (
+      .column(read_column_q),
+      .swap(read_swap_q),
+      .bank_word(read_ext_words),
+      .engine_word(read_ext_lanes)
+  );
+
+  // output registers
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        read_data[e].llr <= read_llr_lanes[e];
+        read_data[e].ext <= read_ext_lanes[e];
+      end
+    end
+    if (unload_valid_q) begin
+      unload_data <= {unload_words[unload_bank_q^4'(HALF)], unload_words[unload_bank_q]};
+    end
+  end
+
+`ifndef SYNTHESIS
+  // port contention
+  logic [NUM_BUFFERS-1:0][NUM_BANKS-1:0] llr_read_banks;
+  logic [NUM_BUFFERS-1:0][NUM_BANKS-1:0] llr_write_banks;
+  logic [NUM_BUFFERS-1:0][NUM_BANKS-1:0] decision_read_banks;
+  logic [NUM_BUFFERS-1:0][NUM_BANKS-1:0] decision_load_banks;
+  logic [NUM_BUFFERS-1:0][NUM_BANKS-1:0] decision_write_banks;
+  logic [NUM_EXT_COPIES-1:0][NUM_BANKS-1:0] ext_read_banks;
+  logic [NUM_EXT_COPIES-1:0][NUM_BANKS-1:0] ext_write_banks;
+  logic bank_conflict;
+
+  always_comb begin
+    bank_conflict = 1'b0;
+    for (int k = 0; k < NUM_BUFFERS; k++) begin
+      llr_read_banks[k] = {NUM_BANKS{read_hit[k]}};
+      llr_write_banks[k] = load_hit[k] ? load_enable : '0;
+      decision_read_banks[k] = unload_hit[k] ? unload_enable : '0;
+      decision_load_banks[k] = load_hit[k] ? load_enable : '0;
+      decision_write_banks[k] = {NUM_BANKS{write_hit[k]}};
+      bank_conflict |= |(llr_read_banks[k] & llr_write_banks[k]);
+      bank_conflict |= |(decision_read_banks[k] & (decision_load_banks[k] | decision_write_banks[k]));
+      bank_conflict |= |(decision_load_banks[k] & decision_write_banks[k]);
+    end
+    for (int c = 0; c < NUM_EXT_COPIES; c++) begin
+      ext_read_banks[c]  = {NUM_BANKS{ext_read_hit[c]}};
+      ext_write_banks[c] = {NUM_BANKS{ext_write_hit[c]}};
+      bank_conflict |= |(ext_read_banks[c] & ext_write_banks[c]);
+    end
+  end
+
+  a_no_bank_conflict :
+  assert property (@(posedge clk) disable iff (!rst_n) !bank_conflict);
+
+  a_load_decode_buffers_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid && (read_valid || write_valid) |-> load_buffer != decode_buffer);
+
+  a_load_unload_buffers_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid && unload_valid |-> load_buffer != unload_buffer);
+
+  a_decode_unload_buffers_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (read_valid || write_valid) && unload_valid |-> decode_buffer != unload_buffer);
+
+  a_ext_copies_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && read_ext_enable && write_valid && write_ext_enable
+      |-> read_ext_copy != write_ext_copy);
+
+  // port arguments
+  a_valids_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {load_valid, read_valid, write_valid, unload_valid}
+  ));
+
+  a_load_args :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid |-> load_buffer < 2'(NUM_BUFFERS) && load_row_code != CODE_RESERVED
+      && 32'(load_beat) < code_n(
+      load_row_code
+  ) / (2 * LANES));
+
+  a_unload_args :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unload_valid |-> unload_buffer < 2'(NUM_BUFFERS) && unload_row_code != CODE_RESERVED
+      && 32'(unload_beat) < code_n(
+      unload_row_code
+  ) / (2 * LANES));
+
+  a_decode_args :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid || write_valid |-> decode_buffer < 2'(NUM_BUFFERS)
+      && decode_row_code != CODE_RESERVED);
+
+  a_config :
+  assert property (@(posedge clk) CFG.bank_addr_w == BANK_ADDR_W && CFG.num_engines == NUM_ENGINES);
+
+  // region maps
+  vx_array_region_check read_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(read_valid),
+      .region(read_region),
+      .row_code(decode_row_code),
+      .bank_addr(read_addr)
+  );
+
+  vx_array_region_check write_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(write_valid),
+      .region(write_region),
+      .row_code(decode_row_code),
+      .bank_addr(write_addr)
+  );
+`endif
+
+endmodule
