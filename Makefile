@@ -23,11 +23,16 @@ VERILATOR_TEST_COMMAND = verilator --binary --timing --assert -Wno-fatal \
 	&& {work}/obj/V{top} +verilator+rand+reset+2 +verilator+seed+{seed} \
 	+verilator+coverage+file+{work}/coverage.dat {plusargs}
 
+.PHONY: model-test model-gap model-power model-figures
 .PHONY: ci lint test test-one elab coverage synth formal mutants pnr versions clean vectors
 
 # generated test inputs, rebuilt on fixed seeds before every test run
 CASES = $(BUILD)/cases
-VECTORS = $(CASES)/encoder_blocks.hex
+ENGINE_CASES = random_n64_p3 random_n64_p4 random_n64_p5 random_n128_p3 random_n128_p4 \
+	random_n128_p5 random_n256_p3 random_n256_p4 random_n256_p5 same_correction \
+	equal_reliabilities skip_mix reduced_p mixed_codes first_half reset_intake reset reset_output
+VECTORS = $(CASES)/encoder_blocks.hex $(BUILD)/vectors/top/.done \
+	$(patsubst %,$(CASES)/engine/%.hex,$(ENGINE_CASES))
 
 vectors: $(VECTORS)
 
@@ -35,7 +40,27 @@ $(CASES)/encoder_blocks.hex: dv/encoder/encoder_vectors.py
 	mkdir -p $(CASES)
 	$(PYTHON) $< --seed 1 --out $@
 
+$(CASES)/engine/%.hex: dv/engine/write_engine_vectors.py dv/model/vx_model.py
+	mkdir -p $(@D)
+	$(PYTHON) $< --case $* --out $@ >/dev/null
+
+# the top-level tests name this folder in their plusargs
+$(BUILD)/vectors/top/.done: dv/tb/write_vectors.py dv/model/vx_model.py
+	rm -rf $(@D)
+	$(PYTHON) $< $(@D)
+	touch $@
+
 ci: lint test elab
+
+# model self-test and the model's figures, which run outside CI
+model-test:
+	$(PYTHON) dv/model/test_model.py
+
+model-gap model-power: model-%:
+	mkdir -p $(BUILD)/model-figures
+	$(PYTHON) dv/model/figures.py $* --out $(BUILD)/model-figures 2>&1 | tee $(BUILD)/model-figures/$*.log
+
+model-figures: model-gap model-power
 
 lint:
 	@failed=0; \
@@ -67,15 +92,82 @@ coverage: vectors
 	$(PYTHON) dv/coverage_summary.py --goal $(COVERAGE_GOAL) \
 	  --exclusions dv/coverage_exclusions.txt $(BUILD)/coverage/merged.dat
 
+SYNTH_DIR = $(BUILD)/syn/$(SYNTH_TOP)
+
 synth:
 	@if [[ ! -f $(SYNTH_LIST) ]]; then echo "synth: $(SYNTH_LIST) does not exist" >&2; exit 1; fi
 	@if [[ -z "$(SYNTH_CELL_LIBS)" ]]; then echo "synth: no cell library found, is FLOW_HOME set?" >&2; exit 1; fi
-	mkdir -p $(BUILD)/synth
-	$(SYNTH_COMMAND) 2>&1 | tee $(SYNTH_LOG)
-	@$(SYNTH_TIMING_CHECK) || { echo "synth: the clock is not met" >&2; exit 1; }
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)
+	@set +e; \
+	$(call SYNTH_COMMAND,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_DIR),$(SYNTH_KEEP)) >$(SYNTH_DIR)/synth.log 2>&1; \
+	status=$$?; \
+	set -e; \
+	$(call SYNTH_RESULT_LINES,$(SYNTH_DIR)/synth.log); \
+	if [[ ! -f $(SYNTH_DIR)/summary.txt ]]; then echo "synth: no summary, see $(SYNTH_DIR)/synth.log" >&2; exit 1; fi; \
+	cat $(SYNTH_DIR)/summary.txt; \
+	if [[ $$status -ne 0 ]]; then echo "synth: failed, see $(SYNTH_DIR)" >&2; exit $$status; fi; \
+	if ! $(call SYNTH_TIMING_CHECK,$(SYNTH_DIR)/synth.log); then \
+	  echo "synth: negative setup slack by the layout estimate, the clock is not met" >&2; exit 1; \
+	fi
 
-formal mutants pnr:
-	@echo "$@: not set up yet" >&2; exit 1
+# blocks taken through layout, each with its own file list rtl/<block>.f
+PNR_BLOCKS ?= vx_engine
+PNR_DIR = $(abspath $(BUILD))/syn/pnr
+
+pnr:
+	@if [[ -z "$(SYNTH_CELL_LIBS)" ]]; then echo "pnr: no cell library found, is FLOW_HOME set?" >&2; exit 1; fi
+	@failed=0; \
+	for block in $(PNR_BLOCKS); do \
+	  work=$(PNR_DIR)/$$block; \
+	  list=rtl/$$block.f; \
+	  if [[ ! -f $$list ]]; then echo "pnr: $$list does not exist" >&2; failed=1; continue; fi; \
+	  rm -rf $$work; \
+	  mkdir -p $$work/synth $$work/equiv/inputs; \
+	  echo "pnr: $$block synthesis"; \
+	  if ! $(call SYNTH_COMMAND,$$block,$$list,$$work/synth,none) >$$work/synth/synth.log 2>&1; then \
+	    echo "pnr: $$block synthesis failed" >&2; failed=1; continue; \
+	  fi; \
+	  echo "pnr: $$block layout"; \
+	  if ! ( cd $$work && $(PNR_COMMAND) DESIGN_NAME=$$block \
+	      SYNTH_NETLIST_FILES=$$work/synth/$$block.v finish ) >$$work/layout.log 2>&1; then \
+	    echo "pnr: $$block layout failed, see $$work/layout.log" >&2; failed=1; continue; \
+	  fi; \
+	  checks=$$work/reports/asap7/$$block/base/layout_checks.txt; \
+	  cat $$checks || { failed=1; continue; }; \
+	  grep -qx 'result: pass' $$checks || failed=1; \
+	  echo "pnr: $$block equivalence"; \
+	  cp $$work/results/asap7/$$block/base/6_final.v $$work/equiv/inputs/routed.v; \
+	  $(call EQUIV_REF_COMMAND,$$block,$$list,$$work/equiv/inputs) >$$work/equiv/reference.log 2>&1 \
+	    || { echo "pnr: $$block reference failed" >&2; failed=1; continue; }; \
+	  cp -r $$work/synth/stages $$work/equiv/inputs/stages; \
+	  $(call EQUIV_JOB,$$block) >$$work/equiv/job.yaml; \
+	  if ( cd $$work/equiv && $(EQUIV_COMMAND) ) >$$work/equiv/equiv.log 2>&1; then \
+	    echo "pnr: $$block routed netlist equals the RTL"; \
+	  else \
+	    echo "pnr: $$block equivalence not proved, see $$work/equiv/equiv.log" >&2; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# proofs: each line is <folder under dv/formal> <sby file> <task>
+FORMAL_TASKS = $(foreach task,map once $(foreach rows,64 128 256,$(foreach cols,64 128 256,count_$(rows)_$(cols))),array array.sby $(task))
+
+formal:
+	rm -rf $(BUILD)/formal
+	mkdir -p $(BUILD)/formal
+	@printf '%s\n' $(FORMAL_TASKS) | paste -d' ' - - - | \
+	  xargs -P $(JOBS) -L 1 bash -c 'work=$(abspath $(BUILD))/formal/$$0_$$2; \
+	    (cd dv/formal/$$0 && sby -f -d $$work $$1 $$2 >/dev/null 2>&1) || true; \
+	    status=$$(cat $$work/status 2>/dev/null || true); status=$${status%% *}; \
+	    echo "formal: $$0 $$2 $${status:-NO_RESULT}" | tee $$work.result'
+	@total=$$(ls $(BUILD)/formal/*.result | wc -l); \
+	passed=$$(grep -l ' PASS$$' $(BUILD)/formal/*.result | wc -l); \
+	echo "$$passed passed, $$((total - passed)) failed"; \
+	[[ $$total -gt 0 && $$passed -eq $$total ]]
+
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS)
 
 versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; yosys -V; sby --version

@@ -343,21 +343,22 @@ behind their own clock gates, and a half-iteration runs in slots of
 
 cycles, where n is the length of the lines being decoded and p the number of
 least reliable positions in use. Engine e takes line 16g + e in slot g. For
-every line it works on, a stage is enabled for the S cycles of its slot plus
-a tail of T = 16 cycles in which its pipeline drains. Consecutive lines of
-the same engine overlap their tails with the next slot, so a run of k
-consecutive lines that use a stage costs k S + T cycles of that stage.
-Stages A and D work on every line. Stages B and C work on every line that is
-not skipped.
+every line it works on, a stage is enabled in a window of S + T cycles, with
+T = 16, that starts S + T cycles later for each later stage (see the engine
+in the microarchitecture chapter). The window holds the S cycles of its slot
+and a tail of T cycles in which the stage's pipeline drains. A stage's clock
+enable is on in the union of the windows of the lines that use it, so the
+tail of a line is hidden by the next line that uses the stage when that line
+starts within T cycles. Stages A and D work on every line. Stages B and C
+work on every line that is not skipped.
 
-The enable count of a block is the sum over its half-iterations and engines
-of:
+For one stage of one engine in one half-iteration, let the lines that use it
+be in slots g(1) < g(2) < ... < g(u). Its enabled cycles are
 
-    A and D:  2 (G S + T)
+    (S + T) + sum over i < u of min((g(i+1) - g(i)) S, S + T)
 
-    B and C:  2 (S u + T r)
-
-where G = (number of lines) / 16 is the number of slots, u the number of
-lines of the engine that are not skipped and r the number of maximal runs of
-consecutive such lines in slot order. A block that runs no half-iteration
-counts 0. The global counter of the register block is the sum over blocks.
+and 0 when u = 0. Consecutive lines therefore add S each, and a gap of j
+unused slots before the next used line adds min(j S, T) for the tail. The
+enable count of a block is the sum over its half-iterations, engines and
+stages, and a block that runs no half-iteration counts 0. The global counter
+of the register block is the sum over blocks.
