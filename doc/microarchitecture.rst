@@ -353,7 +353,9 @@ Engine
      output logic [3:0] stage_enable);
 
 A line enters as n/8 consecutive beats starting with line_start, and
-line_cfg is sampled with line_start. Line starts come at least S cycles
+line_cfg is sampled with line_start. Lane k of beat b, on the input and on
+the output, is position 8b + k of the line. With line_cfg.first_half set
+the extrinsic inputs are ignored and taken as zero. Line starts come at least S cycles
 apart. A line whose S differs from the previous line's starts only after
 that line's report. The first output beat of a line comes exactly
 engine_latency(S) = 3(S + 16) + 4 cycles after its line start, followed by
@@ -361,5 +363,18 @@ the other n/8 - 1 beats on consecutive cycles, and report_valid pulses in
 the cycle after the last output beat. Stage X of a line is enabled in the
 window of S + 16 cycles that starts (S + 16) times the stage number after
 the line start, and stage_enable shows the union of these windows over the
-lines that use the stage. Stage B and C windows are left out for a skipped
-line.
+lines that use the stage, with bit 0 for stage A and bit 3 for stage D.
+Stage B and C windows are left out for a skipped line.
+
+Each line in flight carries a small tag under which its settings, its line
+buffers and the results of each stage are kept, and each stage starts from
+a timestamp taken at the line start. Stage B keeps every candidate's metric,
+flips, corrections and extension flag for stage C, and updates the
+per-position minimum table over two cycles with forwarding, so that two
+patterns in a row that correct the same position see each other's update.
+Stage C scans the stored candidates for the least reliable positions, the
+extension position and the decision's corrections, and copies the table
+into a ring that stage D reads. The engine holds about 33 kbit of RAM (line
+buffers, two reliability copies and the competitor ring) and about 15,000
+flops, which is about three times the storage that the architecture
+estimated for an engine.
