@@ -1,0 +1,4 @@
+-f rtl/vx_tpc.f
+-f rtl/macros.f
+dv/tb/tb_axis_check.sv
+dv/tb/tb_tpc.sv

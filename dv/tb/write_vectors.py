@@ -1,0 +1,579 @@
+#!/usr/bin/env python3
+"""Write the $readmemh vectors of the top-level tests from the reference model."""
+
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import vx_model as model  # noqa: E402
+
+NONE = 0xFFFFFFFF
+BLOCK_BUDGET = 7587
+CHANNEL_SCALE = 8
+ENGINE_BITS = model.NUM_ENGINES * (model.LANES + model.LANES * 6)
+
+KIND_USER = 0x01
+KIND_LAST = 0x02
+KIND_RESET = 0x10
+
+RECOMMENDED = {
+    "max_half_iters": 8,
+    "p": 4,
+    "reduced_p": 3,
+    "early_term_en": 1,
+    "skip_en": 1,
+    "reduce_en": 1,
+    "stride": 1,
+    "offset": 0,
+    "reduce_threshold": 8,
+    "skip_threshold": 2,
+    "alpha_table": [3, 5, 7, 9, 11, 13, 15, 15],
+    "beta_table": [1, 1, 2, 2, 3, 3, 4, 4],
+}
+
+# plan word offsets, mirrored in the testbench
+PLAN_WORDS = (
+    "num_llr",
+    "num_dec_blocks",
+    "num_out",
+    "num_engine",
+    "num_enc_blocks",
+    "num_enc_in",
+    "num_enc_out",
+    "loop",
+    "reset_beat",
+    "first_after_reset",
+    "measure_first",
+    "measure_count",
+    "watchdog",
+    "llr_valid_percent",
+    "dec_ready_percent",
+    "enc_valid_percent",
+    "enc_ready_percent",
+    "block_budget",
+    "stat_dec_blocks",
+    "stat_dec_failed",
+    "stat_enc_blocks",
+    "stat_half_iters",
+    "stat_corrected",
+    "stat_dec_framing",
+    "stat_enable_lo",
+    "stat_enable_hi",
+    "num_noise",
+    "irq_status",
+)
+
+
+def code_length(code):
+    return model.CODES[code].n
+
+
+# a lower limit on half-iterations, for narrowing a fault down
+half_iteration_limit = None
+
+
+def dec_descriptor(row_code, col_code, tag, **fields):
+    desc = dict(RECOMMENDED, row_code=row_code, col_code=col_code, tag=tag)
+    desc.update(fields)
+    if half_iteration_limit is not None:
+        desc["max_half_iters"] = min(desc["max_half_iters"], half_iteration_limit)
+    return desc
+
+
+def enc_descriptor(row_code, col_code, tag, stride=1, offset=0):
+    return {"row_code": row_code, "col_code": col_code, "tag": tag, "stride": stride, "offset": offset}
+
+
+def dec_registers(desc):
+    desc0 = (
+        desc["row_code"]
+        | desc["col_code"] << 2
+        | desc["max_half_iters"] << 4
+        | desc["p"] << 8
+        | desc["reduced_p"] << 12
+        | desc["early_term_en"] << 16
+        | desc["skip_en"] << 17
+        | desc["reduce_en"] << 18
+    )
+    desc1 = desc["stride"] | desc["offset"] << 8 | desc["tag"] << 16
+    desc2 = desc["reduce_threshold"] | desc["skip_threshold"] << 16
+    desc3 = sum(value << (4 * h) for h, value in enumerate(desc["alpha_table"]))
+    desc4 = sum(value << (4 * h) for h, value in enumerate(desc["beta_table"]))
+    return [desc0, desc1, desc2, desc3, desc4]
+
+
+def enc_registers(desc):
+    desc0 = desc["row_code"] | desc["col_code"] << 2
+    desc1 = desc["stride"] | desc["offset"] << 8 | desc["tag"] << 16
+    return [desc0, desc1]
+
+
+def sigma_for(row_code, col_code, ebn0_db):
+    rate = model.CODES[row_code].k * model.CODES[col_code].k / (code_length(row_code) * code_length(col_code))
+    return math.sqrt(1.0 / (2.0 * rate * 10.0 ** (ebn0_db / 10.0)))
+
+
+def random_codeword(row_code, col_code, rng):
+    user = rng.integers(0, 2, (model.CODES[col_code].k, model.CODES[row_code].k)).astype(np.uint8)
+    codeword = model.encode_block(user, {"row_code": row_code, "col_code": col_code})
+    return user, codeword
+
+
+def noisy_soft(codeword, sigma, rng):
+    """7-bit stream values of BPSK over AWGN, eight soft units per unit of amplitude."""
+    noise = np.rint(CHANNEL_SCALE * sigma * rng.standard_normal(codeword.shape)).astype(np.int64)
+    return np.clip(CHANNEL_SCALE * (1 - 2 * codeword.astype(np.int64)) + noise, -64, 63)
+
+
+def engine_words(result):
+    """Engine output beats of a decoded block in schedule order."""
+    words = []
+    for half in result.halves:
+        decisions = half.decisions if half.dimension == "row" else half.decisions.T
+        extrinsics = half.extrinsics if half.dimension == "row" else half.extrinsics.T
+        lines, length = decisions.shape
+        for group in range(lines // model.NUM_ENGINES):
+            for step in range(length // model.LANES):
+                word = 0
+                for engine in range(model.NUM_ENGINES):
+                    line = model.NUM_ENGINES * group + engine
+                    lane_bits = 0
+                    for lane in range(model.LANES):
+                        position = model.LANES * step + lane
+                        lane_bits |= (int(extrinsics[line, position]) & 0x3F) << (6 * lane)
+                        lane_bits |= int(decisions[line, position]) << (48 + lane)
+                    word |= lane_bits << (56 * engine)
+                words.append(word)
+    return words
+
+
+class Case:
+    def __init__(self, name):
+        self.name = name
+        self.llr = []
+        self.dec_descs = []
+        self.dec_results = []
+        self.enc_descs = []
+        self.enc_in = []
+        self.enc_out = []
+        self.noise = []
+        self.loop_blocks = []
+        self.loop = 0
+        self.reset_after_block = None
+        self.first_after_reset = 0
+        self.measure = (NONE, 0)
+        self.watchdog = 200000
+        self.percents = (70, 70, 70, 70)
+
+    # decoder blocks on the LLR stream
+    def add_llr_beats(self, beats):
+        for beat in beats:
+            kind = (KIND_USER if beat["tuser"] else 0) | (KIND_LAST if beat["tlast"] else 0)
+            self.llr.append((kind, beat["tdata"]))
+
+    def add_block(self, soft, erased, desc):
+        beats = model.llr_stream_beats(soft, erased, desc)
+        self.add_llr_beats(beats)
+        self.dec_descs.append(desc)
+        return beats
+
+    def mark_reset(self):
+        self.llr.append((KIND_RESET, 0))
+        self.first_after_reset = len(self.dec_descs)
+
+    def decode_stream(self):
+        """Model view of every decoder block, split at the start markers of each section."""
+        sections = [[]]
+        for kind, data in self.llr:
+            if kind == KIND_RESET:
+                sections.append([])
+            else:
+                sections[-1].append({"tdata": data, "tuser": kind & KIND_USER, "tlast": (kind >> 1) & 1})
+        blocks = []
+        for section in sections:
+            blocks.extend(model.split_blocks(section))
+        assert len(blocks) == len(self.dec_descs), (self.name, len(blocks), len(self.dec_descs))
+        self.dec_results = []
+        for beats, desc in zip(blocks, self.dec_descs):
+            llr, erased, framing_error = model.llr_block_from_beats(beats, desc)
+            self.dec_results.append(model.decode_block(llr, erased, dict(desc, framing_error=framing_error)))
+
+    # encoder blocks
+    def add_encoder_block(self, user, desc):
+        self.enc_descs.append(desc)
+        self.enc_in.extend(model.encoder_input_beats(user))
+        codeword = model.encode_block(user, desc)
+        self.enc_out.extend(model.encoder_output_beats(codeword, desc))
+        return codeword
+
+    def add_loop_block(self, row_code, desc, enc_desc, ebn0_db, rng):
+        """Encoder output through the testbench read channel into the decoder."""
+        user, _ = random_codeword(row_code, row_code, rng)
+        codeword = self.add_encoder_block(user, enc_desc)
+        n = code_length(row_code)
+        sigma = sigma_for(row_code, row_code, ebn0_db)
+        noise = np.rint(CHANNEL_SCALE * sigma * rng.standard_normal(n * n)).astype(np.int64)
+        noise = np.clip(noise, -64, 63)
+        soft = np.zeros((n, n), dtype=np.int64)
+        for line, row in enumerate(model.interleave_rows(enc_desc, n)):
+            sample = noise[line * n : (line + 1) * n]
+            soft[row] = np.clip(CHANNEL_SCALE * (1 - 2 * codeword[row].astype(np.int64)) + sample, -31, 31)
+        self.noise.extend(int(value) for value in noise)
+        self.dec_descs.append(desc)
+        erased = np.zeros((n, n), dtype=bool)
+        self.loop_blocks.append((soft, erased, desc))
+
+    def write(self, folder):
+        os.makedirs(folder, exist_ok=True)
+        header = f"generated by dv/tb/write_vectors.py for {self.name}"
+        out_words = []
+        engine = []
+        table = []
+        post = self.dec_results[self.first_after_reset :]
+        for result in self.dec_results:
+            beats = model.decoded_output_beats(result)
+            words = engine_words(result)
+            table.append(len(out_words) | len(beats) << 32 | len(engine) << 64 | len(words) << 96)
+            out_words.extend(beat["tdata"] | (beat["tuser"] | beat["tlast"] << 2) << 64 for beat in beats)
+            engine.extend(words)
+
+        reset_beat = NONE
+        if self.reset_after_block is not None:
+            block = self.reset_after_block
+            start = table[block] & NONE
+            count = (table[block] >> 32) & NONE
+            reset_beat = start + count // 2
+
+        enable = sum(result.enable_cycles for result in post)
+        failed = sum(1 for result in post if not result.success)
+        stats = {
+            "stat_dec_blocks": len(post),
+            "stat_dec_failed": failed,
+            "stat_enc_blocks": len(self.enc_descs),
+            "stat_half_iters": sum(result.half_iters for result in post),
+            "stat_corrected": sum(result.corrected_bits for result in post),
+            "stat_dec_framing": sum(1 for result in post if result.framing_error),
+            "stat_enable_lo": enable & NONE,
+            "stat_enable_hi": enable >> 32,
+            "irq_status": (1 if post else 0) | (2 if failed else 0) | (4 if self.enc_descs else 0),
+        }
+        plan = {
+            "num_llr": len(self.llr),
+            "num_dec_blocks": len(self.dec_descs),
+            "num_out": len(out_words),
+            "num_engine": len(engine),
+            "num_enc_blocks": len(self.enc_descs),
+            "num_enc_in": len(self.enc_in),
+            "num_enc_out": len(self.enc_out),
+            "loop": self.loop,
+            "reset_beat": reset_beat,
+            "first_after_reset": self.first_after_reset,
+            "measure_first": self.measure[0],
+            "measure_count": self.measure[1],
+            "watchdog": self.watchdog,
+            "llr_valid_percent": self.percents[0],
+            "dec_ready_percent": self.percents[1],
+            "enc_valid_percent": self.percents[2],
+            "enc_ready_percent": self.percents[3],
+            "block_budget": BLOCK_BUDGET,
+            "num_noise": len(self.noise),
+            **stats,
+        }
+        model.write_memh(os.path.join(folder, "plan.hex"), [plan[name] for name in PLAN_WORDS], 32, header)
+        model.write_memh(
+            os.path.join(folder, "llr_in.hex"), [kind << 128 | data for kind, data in self.llr] or [0], 136, header
+        )
+        dec_descs = []
+        for desc in self.dec_descs:
+            registers = dec_registers(desc)
+            dec_descs.append(sum(value << (32 * i) for i, value in enumerate(registers)))
+        model.write_memh(os.path.join(folder, "dec_desc.hex"), dec_descs, 160, header)
+        model.write_memh(os.path.join(folder, "dec_block.hex"), table, 128, header)
+        model.write_memh(os.path.join(folder, "dec_out.hex"), out_words, 68, header)
+        model.write_memh(os.path.join(folder, "engine.hex"), engine or [0], ENGINE_BITS, header)
+        enc_descs = [registers[0] | registers[1] << 32 for registers in map(enc_registers, self.enc_descs)]
+        model.write_memh(os.path.join(folder, "enc_desc.hex"), enc_descs or [0], 64, header)
+        model.write_memh(
+            os.path.join(folder, "enc_in.hex"),
+            [beat["tdata"] | (beat["tuser"] | beat["tlast"] << 1) << 64 for beat in self.enc_in] or [0],
+            68,
+            header,
+        )
+        model.write_memh(
+            os.path.join(folder, "enc_out.hex"),
+            [beat["tdata"] | (beat["tuser"] | beat["tlast"] << 1) << 64 for beat in self.enc_out] or [0],
+            68,
+            header,
+        )
+        model.write_memh(os.path.join(folder, "noise.hex"), [value & 0xFF for value in self.noise] or [0], 8, header)
+        summary = ", ".join(
+            f"{result.tag:04x}:{result.half_iters}{'s' if result.success else 'f'}" for result in self.dec_results
+        )
+        print(f"{self.name}: {len(self.dec_results)} decoder blocks ({summary}), {len(self.enc_descs)} encoder blocks")
+
+
+def find_noisy(row_code, col_code, desc, ebn0_db, rng, low, high, need_success=True, erased=None, tries=40):
+    """A noisy block whose model decoding runs low to high half-iterations."""
+    for _ in range(tries):
+        _, codeword = random_codeword(row_code, col_code, rng)
+        soft = noisy_soft(codeword, sigma_for(row_code, col_code, ebn0_db), rng)
+        if erased is None:
+            erased_now = np.zeros(soft.shape, dtype=bool)
+        else:
+            erased_now = erased
+        llr = model.formatter_llr(soft, erased_now)
+        result = model.decode_block(llr, erased_now, desc)
+        if half_iteration_limit is not None:
+            return soft, erased_now
+        if low <= result.half_iters <= high and (result.success or not need_success):
+            return soft, erased_now
+    raise SystemExit(f"no block with {low} to {high} half-iterations for {desc}")
+
+
+def clean_soft(codeword, rng):
+    magnitude = rng.integers(5, 64, codeword.shape)
+    return np.where(codeword == 1, -magnitude, np.minimum(magnitude, 63))
+
+
+def case_smoke():
+    rng = np.random.default_rng(101)
+    case = Case("top_smoke")
+    _, codeword = random_codeword(0, 0, rng)
+    case.add_block(clean_soft(codeword, rng), np.zeros(codeword.shape, dtype=bool), dec_descriptor(0, 0, 0x0100))
+    desc = dec_descriptor(0, 0, 0x0101)
+    soft, erased = find_noisy(0, 0, desc, 3.0, rng, 2, 6)
+    case.add_block(soft, erased, desc)
+    case.decode_stream()
+    assert case.dec_results[0].half_iters == 0 and case.dec_results[0].success
+    assert half_iteration_limit is not None or case.dec_results[1].success
+    return case
+
+
+def case_modes():
+    rng = np.random.default_rng(202)
+    case = Case("top_modes")
+    settings = [
+        (0, 0, dict(max_half_iters=8, p=3, reduced_p=3, early_term_en=1, skip_en=0, reduce_en=0), 4.0),
+        (0, 1, dict(max_half_iters=1, p=4, early_term_en=0, skip_en=1, reduce_en=1, stride=3, offset=9), 4.0),
+        (0, 2, dict(max_half_iters=0, p=5, reduced_p=4, stride=5, offset=200), 4.5),
+        (1, 0, dict(p=5, reduced_p=3, reduce_threshold=20, stride=7, offset=3), 4.5),
+        (1, 1, dict(p=4, early_term_en=0, skip_en=0, reduce_en=1, reduce_threshold=1023, stride=9, offset=100), 4.5),
+        (1, 2, dict(max_half_iters=1, p=3, reduced_p=3, stride=255, offset=1), 4.5),
+        (2, 0, dict(p=5, reduced_p=5, skip_threshold=6, stride=11, offset=60), 4.5),
+        (2, 1, dict(max_half_iters=0, early_term_en=0, stride=13, offset=2), 4.5),
+        (2, 2, dict(p=4, skip_en=1, reduce_en=1, stride=253, offset=17), 4.5),
+    ]
+    for index, (row_code, col_code, fields, ebn0_db) in enumerate(settings):
+        tables = {
+            "alpha_table": [int(value) for value in rng.integers(0, 16, 8)],
+            "beta_table": [int(value) for value in rng.integers(0, 16, 8)],
+        }
+        if index % 3 == 0:
+            tables = {}
+        desc = dec_descriptor(row_code, col_code, 0x0200 + index, **tables, **fields)
+        _, codeword = random_codeword(row_code, col_code, rng)
+        soft = noisy_soft(codeword, sigma_for(row_code, col_code, ebn0_db), rng)
+        case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
+    for index, (row_code, col_code, stride, offset) in enumerate([(0, 0, 1, 0), (1, 2, 5, 7), (2, 1, 3, 250)]):
+        user, _ = random_codeword(row_code, col_code, rng)
+        case.add_encoder_block(user, enc_descriptor(row_code, col_code, 0x0280 + index, stride, offset))
+    case.decode_stream()
+    case.watchdog = 400000
+    return case
+
+
+def case_erasures():
+    rng = np.random.default_rng(303)
+    case = Case("top_erasures")
+    n = 64
+
+    # one dead row
+    erased = np.zeros((n, n), dtype=bool)
+    erased[17] = True
+    desc = dec_descriptor(0, 0, 0x0300)
+    soft, _ = find_noisy(0, 0, desc, 4.0, rng, 1, 8, erased=erased)
+    case.add_block(soft, erased, desc)
+
+    # eight dead rows, then a dead block
+    erased = np.zeros((n, n), dtype=bool)
+    erased[[3, 4, 5, 6, 40, 41, 42, 43]] = True
+    _, codeword = random_codeword(0, 0, rng)
+    case.add_block(clean_soft(codeword, rng), erased, dec_descriptor(0, 0, 0x0301))
+    erased = np.ones((n, n), dtype=bool)
+    case.add_block(clean_soft(codeword, rng), erased, dec_descriptor(0, 0, 0x0302, early_term_en=0, max_half_iters=2))
+
+    # six heavy rows and six heavy columns, each erasure alone in its crossing line
+    erased = np.zeros((n, n), dtype=bool)
+    for i, row in enumerate([2, 11, 20, 29, 38, 47]):
+        erased[row, [4 * i + j for j in range(4)]] = True
+    for i, column in enumerate([30, 35, 40, 45, 50, 55]):
+        erased[[50 + 2 * j + (i % 2) for j in range(4)], column] = True
+    _, codeword = random_codeword(0, 0, rng)
+    case.add_block(clean_soft(codeword, rng), erased, dec_descriptor(0, 0, 0x0303))
+
+    # saturated values of the wrong sign
+    _, codeword = random_codeword(0, 0, rng)
+    soft = np.where(codeword == 1, -64, 63)
+    for row, column in [(5, 9), (22, 40), (48, 63), (63, 2)]:
+        soft[row, column] = 63 if codeword[row, column] else -64
+    case.add_block(soft, np.zeros((n, n), dtype=bool), dec_descriptor(0, 0, 0x0304))
+
+    # a dead row of a larger block
+    erased = np.zeros((128, 128), dtype=bool)
+    erased[100] = True
+    desc = dec_descriptor(1, 1, 0x0305, stride=5, offset=30)
+    soft, _ = find_noisy(1, 1, desc, 4.5, rng, 1, 8, erased=erased)
+    case.add_block(soft, erased, desc)
+
+    case.decode_stream()
+    results = case.dec_results
+    assert half_iteration_limit is not None or results[0].success and not results[0].erasure_overload
+    assert results[1].erasure_overload and not results[1].success
+    assert results[2].erasure_overload and not results[2].success
+    assert not results[3].erasure_overload
+    return case
+
+
+def case_framing():
+    rng = np.random.default_rng(404)
+    case = Case("top_framing")
+    zeros = np.zeros((64, 64), dtype=bool)
+
+    def block_beats(tag):
+        _, codeword = random_codeword(0, 0, rng)
+        soft = noisy_soft(codeword, sigma_for(0, 0, 4.0), rng)
+        desc = dec_descriptor(0, 0, tag, stride=3, offset=tag & 0x3F)
+        case.dec_descs.append(desc)
+        return model.llr_stream_beats(soft, zeros, desc)
+
+    def stray(count):
+        return [{"tdata": int(rng.integers(0, 1 << 62)) << 64, "tuser": 0, "tlast": 0} for _ in range(count)]
+
+    case.add_llr_beats(stray(5))
+    case.add_llr_beats(block_beats(0x0400))
+
+    # early tlast
+    beats = block_beats(0x0401)[:100]
+    beats[-1]["tlast"] = 1
+    case.add_llr_beats(beats)
+
+    # start marker inside a block
+    case.add_llr_beats(block_beats(0x0402)[:150])
+    case.add_llr_beats(block_beats(0x0403))
+
+    # long block, surplus beats end with tlast, then stray beats
+    beats = block_beats(0x0404)
+    beats[-1]["tlast"] = 0
+    surplus = stray(10)
+    surplus[-1]["tlast"] = 1
+    case.add_llr_beats(beats + surplus + stray(3))
+
+    # missing tlast
+    beats = block_beats(0x0405)
+    beats[-1]["tlast"] = 0
+    case.add_llr_beats(beats)
+
+    _, codeword = random_codeword(1, 1, rng)
+    desc = dec_descriptor(1, 1, 0x0406)
+    case.add_block(noisy_soft(codeword, sigma_for(1, 1, 4.5), rng), np.zeros((128, 128), dtype=bool), desc)
+    case.decode_stream()
+    framing = [result.framing_error for result in case.dec_results]
+    assert framing == [False, True, True, False, True, True, False], framing
+    return case
+
+
+def case_reset():
+    rng = np.random.default_rng(505)
+    case = Case("top_reset")
+    for index in range(6):
+        desc = dec_descriptor(0, 0, 0x0500 + index)
+        soft, erased = find_noisy(0, 0, desc, 3.5, rng, 2, 8, need_success=False)
+        case.add_block(soft, erased, desc)
+    case.reset_after_block = 1
+    case.mark_reset()
+    modes = [(0, 0), (1, 1), (0, 1), (1, 0), (0, 0), (1, 1), (0, 0), (1, 0), (0, 1), (0, 0)]
+    for index, (row_code, col_code) in enumerate(modes):
+        fields = dict(
+            stride=2 * index + 1,
+            offset=7 * index,
+            p=3 + index % 3,
+            reduced_p=3,
+            early_term_en=int(index != 4),
+            skip_en=index % 2,
+            reduce_en=int(index % 3 == 1),
+        )
+        desc = dec_descriptor(row_code, col_code, 0x0510 + index, **fields)
+        _, codeword = random_codeword(row_code, col_code, rng)
+        soft = noisy_soft(codeword, sigma_for(row_code, col_code, 4.5), rng)
+        case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
+    case.decode_stream()
+    case.percents = (80, 50, 70, 70)
+    case.watchdog = 300000
+    return case
+
+
+def case_throughput(blocks):
+    rng = np.random.default_rng(606)
+    case = Case("top_throughput")
+    for index in range(blocks):
+        desc = dec_descriptor(2, 2, 0x0600 + index, early_term_en=0, stride=2 * index + 1, offset=index)
+        _, codeword = random_codeword(2, 2, rng)
+        soft = noisy_soft(codeword, sigma_for(2, 2, 4.5), rng)
+        case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
+    case.decode_stream()
+    case.measure = (2, blocks - 2)
+    case.percents = (90, 90, 90, 90)
+    case.watchdog = 120000 + 9000 * blocks
+    return case
+
+
+def case_loop():
+    rng = np.random.default_rng(707)
+    case = Case("top_loop")
+    case.loop = 1
+    for index, (code, ebn0_db) in enumerate([(0, 4.0), (1, 4.5), (2, 4.5)]):
+        stride = [5, 9, 37][index]
+        offset = [1, 64, 200][index]
+        desc = dec_descriptor(code, code, 0x0700 + index, stride=stride, offset=offset)
+        enc_desc = enc_descriptor(code, code, 0x0780 + index, stride, offset)
+        case.add_loop_block(code, desc, enc_desc, ebn0_db, rng)
+    case.dec_results = [model.decode_block(soft, erased, desc) for soft, erased, desc in case.loop_blocks]
+
+    # the same blocks through the model's stream formats
+    for (soft, erased, desc), result in zip(case.loop_blocks, case.dec_results):
+        beats = model.llr_stream_beats(soft, erased, desc)
+        llr, erased_again, framing_error = model.llr_block_from_beats(beats, desc)
+        assert np.array_equal(llr, soft) and not erased_again.any() and not framing_error
+    case.watchdog = 200000
+    return case
+
+
+CASES = {
+    "top_smoke": case_smoke,
+    "top_modes": case_modes,
+    "top_erasures": case_erasures,
+    "top_framing": case_framing,
+    "top_reset": case_reset,
+    "top_throughput": lambda: case_throughput(6),
+    "top_loop": case_loop,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder", help="output folder, one subfolder per test")
+    parser.add_argument("--case", action="append", choices=sorted(CASES), help="write only these tests")
+    parser.add_argument("--max-half-iters", type=int, help="cap every decoder descriptor")
+    args = parser.parse_args()
+    global half_iteration_limit
+    half_iteration_limit = args.max_half_iters
+    for name in args.case or CASES:
+        CASES[name]().write(os.path.join(args.folder, name))
+
+
+if __name__ == "__main__":
+    main()
