@@ -277,7 +277,9 @@ module tb_engine;
     valid_now = 1'b0;
     cfg_now = noise[CFG_W-1:0];
     beat_now = noise[IN_W-1:0];
-    while (drive_line < num_lines && c >= start_list[drive_line] + beats_list[drive_line]) begin
+    // a line cut by a reset gives way to the next one at once
+    while (drive_line < num_lines &&
+           (c >= start_list[drive_line] + beats_list[drive_line] || cancelled(drive_line, c))) begin
       drive_line++;
     end
     if (drive_line < num_lines && c >= start_list[drive_line] && !cancelled(

@@ -68,9 +68,12 @@ module vx_engine
   );
 
   // stage clocks
-  // The stage clocks also run while rst_n is low, so that the assertions of
-  // every stage see the reset and drop the checks that it cut short. The
-  // pattern decoder works in stages A and B, so it runs on their union.
+  // Keep every stage clock running while rst_n is low, so that the assertions
+  // on a gated clock sample the reset and drop attempts that it cut short.
+  // Some simulators check disable iff only on a clock edge. The flops need no
+  // clock to reset, and rst_n leaves the synchronizer on clk, so the enable
+  // path is an ordinary one-cycle path. The pattern decoder works in stages A
+  // and B, so it runs on their union.
   logic [3:0] gate_enable;
   logic clk_a;
   logic clk_b;
@@ -359,6 +362,33 @@ module vx_engine
   assert property (@(posedge clk) disable iff (!rst_n)
       pattern_start |-> ##SOLVER_LATENCY result_valid && result.index == '0)
   else $error("vx_engine: solver latency differs from %0d", SOLVER_LATENCY);
+
+  // line framing at the intake, on the free-running clock because stage A is
+  // gated off outside a line
+  logic [BEAT_W:0] intake_beats_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_beats_left <= '0;
+    end else if (line_start) begin
+      intake_beats_left <= (BEAT_W + 1)'(code_n(line_cfg.code) / LANES - 1);
+    end else if (intake_beats_left != '0) begin
+      intake_beats_left <= intake_beats_left - 1'b1;
+    end
+  end
+
+  a_line_start_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) line_start |-> in_valid)
+  else $error("vx_engine: line start without an input beat");
+
+  a_beats_inside_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid |-> line_start == (intake_beats_left == '0))
+  else $error("vx_engine: input beat outside a line or line start inside one");
+
+  a_beats_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_beats_left != '0 |-> in_valid)
+  else $error("vx_engine: gap in the input beats of a line");
 
   a_no_reserved_code :
   assert property (@(posedge clk) disable iff (!rst_n) line_start |-> line_cfg.code != CODE_RESERVED);

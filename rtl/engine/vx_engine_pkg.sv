@@ -45,7 +45,9 @@ package vx_engine_pkg;
 
   // no candidate or no competitor, above every metric
   localparam metric_t NO_METRIC = '1;
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned METRIC_LIMIT = MAX_CHANGED * LLR_MAX;
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [LINE_TAG_W-1:0] line_tag_t;
   typedef logic [WINDOW_W-1:0] window_t;

@@ -150,7 +150,10 @@ module vx_metric_extrinsic
   logic [LANES-1:0] decision_bit;
   logic [LANES-1:0] use_beta;
   logic [LANES-1:0][V_W-1:0] difference;
+  // read by the assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
   metric_t [LANES-1:0] lane_competitor;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign line = output_line[read_parity];
   assign {channel_hard, soft_value} = soft_data;

@@ -13,7 +13,6 @@ module vx_reliability_sorter (
 
   import vx_pkg::*;
 
-  localparam int unsigned SORTER_LATENCY = 3;
   localparam int unsigned BEAT_W = POS_W - 3;
   localparam int unsigned LANE_W = 3;
   localparam int unsigned RANK_W = 4;
@@ -167,6 +166,8 @@ module vx_reliability_sorter (
   end
 
 `ifndef SYNTHESIS
+  localparam int unsigned SORTER_LATENCY = 3;
+
   logic in_line;
 
   always_ff @(posedge clk or negedge rst_n) begin

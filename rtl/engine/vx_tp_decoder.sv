@@ -4,7 +4,10 @@ module vx_tp_decoder (
     input  logic                                          in_valid,
     input  logic                                          in_first,
     input  logic                                          in_last,
+    // read by the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                    [  vx_pkg::POS_W-4:0] in_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  vx_pkg::code_e                                 in_code,
     input  logic                    [  vx_pkg::LANES-1:0] in_hard,
     output logic                                          base_valid,
@@ -20,9 +23,6 @@ module vx_tp_decoder (
 
   import vx_pkg::*;
 
-  localparam int unsigned BASE_LATENCY = 2;
-  localparam int unsigned SOLVER_LATENCY = 7;
-  localparam int unsigned BEAT_W = POS_W - 3;
   localparam int unsigned GF_W = 8;
   localparam int unsigned NUM_CODES = 4;
   localparam int unsigned T2_M = 8;
@@ -361,6 +361,10 @@ module vx_tp_decoder (
   );
 
 `ifndef SYNTHESIS
+  localparam int unsigned BASE_LATENCY = 2;
+  localparam int unsigned SOLVER_LATENCY = 7;
+  localparam int unsigned BEAT_W = POS_W - 3;
+
   logic [BEAT_W-1:0] previous_beat;
 
   always_ff @(posedge clk) begin
