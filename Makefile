@@ -17,10 +17,13 @@ KNOWN_FAILURES ?= dv/known_failures.txt
 RUN_TESTS = $(PYTHON) tools/run_tests.py --tests $(TESTS) --known $(KNOWN_FAILURES) \
 	--out $(BUILD)/$@ --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --seed $(SEED)
 
-VERILATOR_TEST_COMMAND = verilator --binary --timing --assert -Wno-fatal \
+# one coverage build per testbench, shared by its tests
+VERILATOR_OBJ = $(abspath $(BUILD))/coverage/obj_{top}
+VERILATOR_TEST_COMMAND = flock $(VERILATOR_OBJ).lock sh -c "test -x $(VERILATOR_OBJ)/V{top} || \
+	verilator --binary --timing --assert -Wno-fatal \
 	--coverage-line --coverage-user --x-assign unique --x-initial unique \
-	-j 1 --Mdir {work}/obj -f {list} --top-module {top} >{work}/build.log \
-	&& {work}/obj/V{top} +verilator+rand+reset+2 +verilator+seed+{seed} \
+	-j 2 --Mdir $(VERILATOR_OBJ) -f {list} --top-module {top} >$(VERILATOR_OBJ).log 2>&1" \
+	&& $(VERILATOR_OBJ)/V{top} +verilator+rand+reset+2 +verilator+seed+{seed} \
 	+verilator+coverage+file+{work}/coverage.dat {plusargs}
 
 .PHONY: model-test model-gap model-power model-figures
