@@ -333,4 +333,27 @@ module vx_formatter_checks (
   assign heavy_rows = heavy_out_q;
   assign stuck_cols = stuck_q;
 
+`ifndef SYNTHESIS
+  a_block_starts_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_block_first |-> beat_line_first && beat_first_line);
+
+  a_last_beat_ends_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_block_last |-> beat_line_last);
+
+  logic [3:0] last_beat_index;
+
+  assign last_beat_index = 4'(code_n(row_code) / LANES_IN - 1);
+
+  a_beat_in_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> beat_index <= last_beat_index
+      && beat_line_last == (beat_index == last_beat_index));
+
+  a_no_beat_while_finishing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      final_q || count_q || sum_q || done_q |-> !beat_valid);
+`endif
+
 endmodule

@@ -66,8 +66,17 @@ module vx_input_formatter #(
   logic framing_error_q;
   logic checks_done;
 
+  // marked beat that cut a block, kept until the fill ends
+  logic held_valid_q;
+  logic [AXIS_IN_W-1:0] held_data_q;
+  logic held_last_q;
+
   // intake decisions
   logic can_start;
+  logic beat_valid;
+  logic [AXIS_IN_W-1:0] beat_data;
+  logic beat_user;
+  logic beat_last;
   logic start_beat;
   logic block_beat;
   logic marker_cut;
@@ -75,20 +84,41 @@ module vx_input_formatter #(
   logic advance;
 
   assign can_start = desc_valid && load_ready;
-  assign start_beat = state_q == INTAKE_WAIT_START && s_llr_tvalid && s_llr_tuser && can_start;
+  assign beat_valid = held_valid_q || s_llr_tvalid;
+  assign beat_data = held_valid_q ? held_data_q : s_llr_tdata;
+  assign beat_user = held_valid_q || s_llr_tuser;
+  assign beat_last = held_valid_q ? held_last_q : s_llr_tlast;
+  assign start_beat = state_q == INTAKE_WAIT_START && beat_valid && beat_user && can_start;
   assign block_beat = state_q == INTAKE_BLOCK && s_llr_tvalid && !s_llr_tuser;
   assign marker_cut = state_q == INTAKE_BLOCK && s_llr_tvalid && s_llr_tuser;
   assign fill_beat = state_q == INTAKE_FILL;
   assign advance = start_beat || block_beat || fill_beat;
 
-  // a marked beat inside a block is left on the bus, because it opens the
-  // next block once the current one has been completed
+  // tready is left combinational because desc_valid and load_ready come
+  // straight from flops, and it never looks at tvalid or tuser
   always_comb begin
     case (state_q)
-      INTAKE_WAIT_START: s_llr_tready = can_start;
-      INTAKE_BLOCK: s_llr_tready = !s_llr_tuser;
+      INTAKE_WAIT_START: s_llr_tready = can_start && !held_valid_q;
+      INTAKE_BLOCK: s_llr_tready = 1'b1;
       default: s_llr_tready = 1'b0;
     endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+    end else if (marker_cut) begin
+      held_valid_q <= 1'b1;
+    end else if (start_beat) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (marker_cut) begin
+      held_data_q <= s_llr_tdata;
+      held_last_q <= s_llr_tlast;
+    end
   end
 
   assign desc_pop   = start_beat;
@@ -149,7 +179,7 @@ module vx_input_formatter #(
       INTAKE_RESET: state_next = INTAKE_WAIT_START;
       INTAKE_WAIT_START: begin
         if (start_beat) begin
-          state_next = s_llr_tlast ? INTAKE_FILL : INTAKE_BLOCK;
+          state_next = beat_last ? INTAKE_FILL : INTAKE_BLOCK;
         end
       end
       INTAKE_BLOCK: begin
@@ -184,7 +214,7 @@ module vx_input_formatter #(
     end else begin
       state_q <= state_next;
       if (start_beat) begin
-        framing_error_q <= s_llr_tlast;
+        framing_error_q <= beat_last;
       end else if (marker_cut || (block_beat && (s_llr_tlast != block_last))) begin
         framing_error_q <= 1'b1;
       end
@@ -198,8 +228,8 @@ module vx_input_formatter #(
 
   always_comb begin
     for (int k = 0; k < LANES_IN; k++) begin
-      beat_erased[k] = fill_beat || s_llr_tdata[IN_LANE_W*k+IN_SOFT_W];
-      beat_llr[k] = lane_llr(beat_erased[k], s_llr_tdata[IN_LANE_W*k+:IN_SOFT_W]);
+      beat_erased[k] = fill_beat || beat_data[IN_LANE_W*k+IN_SOFT_W];
+      beat_llr[k] = lane_llr(beat_erased[k], beat_data[IN_LANE_W*k+:IN_SOFT_W]);
       beat_hard[k] = beat_llr[k][LLR_W-1];
     end
   end
@@ -310,6 +340,13 @@ module vx_input_formatter #(
       s_llr_tlast
   ))
   else $error("vx_input_formatter: LLR beat withdrawn or changed while stalled");
+
+  a_held_only_between_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_valid_q |-> state_q != INTAKE_BLOCK && state_q != INTAKE_RESET);
+
+  a_ready_within_block :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == INTAKE_BLOCK |-> s_llr_tready);
 
   a_pop_needs_descriptor :
   assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid);

@@ -34,7 +34,7 @@ module vx_output_unit #(
   localparam int unsigned BITS_W = 5;
   localparam int unsigned BEAT_W = 4;
   localparam int unsigned FILL_W = 7;
-  localparam int unsigned ACCUM_W = AXIS_OUT_W + READ_W;
+  localparam int unsigned ACCUMULATOR_W = AXIS_OUT_W + READ_W;
   localparam int unsigned STATUS_INDEX_W = 4;
   localparam int unsigned MAP_BEATS = MAX_N / AXIS_OUT_W;
   localparam int unsigned FIRST_ROW_MAP_BEAT = 3;
@@ -256,27 +256,27 @@ module vx_output_unit #(
   // bit packing
   // bits above the fill level of the accumulator are kept at zero, so new
   // bits are merged with an OR and the last data beat comes out padded
-  logic [ACCUM_W-1:0] accum_q;
+  logic [ACCUMULATOR_W-1:0] accumulator_q;
   logic [FILL_W-1:0] fill_q;
   logic first_data_q;
   logic [READ_W-1:0] read_bits;
-  logic [ACCUM_W-1:0] merged;
+  logic [ACCUMULATOR_W-1:0] merged;
   logic [FILL_W-1:0] fill_sum;
   logic push;
   out_beat_t push_beat;
-  logic [ACCUM_W-1:0] accum_next;
+  logic [ACCUMULATOR_W-1:0] accumulator_next;
   logic [FILL_W-1:0] fill_next;
 
   always_comb begin
     read_bits = pack_data_q & READ_W'((32'd1 << pack_token_q.bits) - 1);
-    merged = accum_q | (ACCUM_W'(read_bits) << fill_q);
+    merged = accumulator_q | (ACCUMULATOR_W'(read_bits) << fill_q);
     fill_sum = fill_q + FILL_W'(pack_token_q.bits);
 
     push = 1'b0;
     push_beat.data = merged[AXIS_OUT_W-1:0];
     push_beat.user = {1'b0, first_data_q};
     push_beat.last = 1'b0;
-    accum_next = accum_q;
+    accumulator_next = accumulator_q;
     fill_next = fill_q;
 
     if (pack_valid_q) begin
@@ -284,17 +284,17 @@ module vx_output_unit #(
         TOKEN_READ: begin
           if (fill_sum >= FILL_W'(AXIS_OUT_W)) begin
             push = 1'b1;
-            accum_next = merged >> AXIS_OUT_W;
+            accumulator_next = merged >> AXIS_OUT_W;
             fill_next = fill_sum - FILL_W'(AXIS_OUT_W);
           end else begin
-            accum_next = merged;
-            fill_next  = fill_sum;
+            accumulator_next = merged;
+            fill_next = fill_sum;
           end
         end
         TOKEN_FLUSH: begin
           push = fill_q != '0;
-          push_beat.data = accum_q[AXIS_OUT_W-1:0];
-          accum_next = '0;
+          push_beat.data = accumulator_q[AXIS_OUT_W-1:0];
+          accumulator_next = '0;
           fill_next = '0;
         end
         default: begin
@@ -324,9 +324,9 @@ module vx_output_unit #(
 
   always_ff @(posedge clk) begin
     if (start) begin
-      accum_q <= '0;
+      accumulator_q <= '0;
     end else begin
-      accum_q <= accum_next;
+      accumulator_q <= accumulator_next;
     end
   end
 
@@ -434,6 +434,9 @@ module vx_output_unit #(
   a_first_beat_marked :
   assert property (@(posedge clk) disable iff (!rst_n)
       push && !push_beat.user[1] |-> push_beat.user[0] == (data_beats_q == '0));
+
+  a_last_on_status :
+  assert property (@(posedge clk) disable iff (!rst_n) m_dec_tvalid && m_dec_tlast |-> m_dec_tuser == 2'b10);
 
   a_done_after_last :
   assert property (@(posedge clk) disable iff (!rst_n) unload_done |-> state_q == UNLOAD_RELEASE);

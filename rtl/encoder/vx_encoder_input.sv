@@ -111,7 +111,9 @@ module vx_encoder_input (
     end
   end
 
-  assign accept = beat_valid && (pending_valid_q ? start_allowed : s_enc_tready);
+  // a held start beat waits for the fill of the cut block to end
+  assign accept = beat_valid &&
+      (pending_valid_q ? (state_q == WAIT_START) && start_allowed : s_enc_tready);
   assign start = accept && (state_q == WAIT_START) && beat_user;
   assign early_start = accept && (state_q == IN_BLOCK) && beat_user;
   assign data_beat = start || (accept && (state_q == IN_BLOCK) && !beat_user);
@@ -223,6 +225,10 @@ module vx_encoder_input (
   pending_only_between_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) pending_valid_q |-> state_q != IN_BLOCK)
   else $error("vx_encoder_input: held start beat inside a block");
+
+  held_beat_starts_block :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_valid_q && accept |-> start)
+  else $error("vx_encoder_input: held start beat dropped");
 
   pop_with_descriptor :
   assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid && buffer_free)
