@@ -391,12 +391,13 @@ module vx_tpc
   );
 
 `ifndef SYNTHESIS
-  // nothing leaves before the block is ready
-  assert property (@(posedge clk) !core_rst_n |-> !s_llr_tready && !s_enc_tready)
+  // Checked from the second cycle of reset, because a reset that is already
+  // low when simulation starts reaches the flops only at the first clock.
+  assert property (@(posedge clk) !core_rst_n ##1 !core_rst_n |-> !s_llr_tready && !s_enc_tready)
   else $error("input accepted in reset");
-  assert property (@(posedge clk) !core_rst_n |-> !m_dec_tvalid && !m_enc_tvalid)
+  assert property (@(posedge clk) !core_rst_n ##1 !core_rst_n |-> !m_dec_tvalid && !m_enc_tvalid)
   else $error("output valid in reset");
-  assert property (@(posedge clk) !core_rst_n |-> !pready)
+  assert property (@(posedge clk) !core_rst_n ##1 !core_rst_n |-> !pready)
   else $error("apb ready in reset");
 
   // engines run in lockstep

@@ -20,7 +20,7 @@ module vx_reset_sync #(
 
 `ifndef SYNTHESIS
   held_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !sync_rst_n)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !sync_rst_n)
   else $error("vx_reset_sync: released while the reset input is asserted");
 `endif
 

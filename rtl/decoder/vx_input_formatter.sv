@@ -328,7 +328,7 @@ module vx_input_formatter #(
   end
 
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_llr_tready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_llr_tready);
 
   a_input_held :
   assert property (@(posedge clk) disable iff (!rst_n)

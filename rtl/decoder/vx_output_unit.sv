@@ -389,7 +389,7 @@ module vx_output_unit #(
   end
 
   a_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_dec_tvalid);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !m_dec_tvalid);
 
   a_output_held :
   assert property (@(posedge clk) disable iff (!rst_n)
