@@ -79,6 +79,7 @@ module tb_encoder;
     end
     if (!$value$plusargs("valid_percent=%d", valid_percent)) valid_percent = 70;
     if (!$value$plusargs("ready_percent=%d", ready_percent)) ready_percent = 70;
+    eager_descriptors = $test$plusargs("eager_descriptors");
     for (int unsigned i = 0; i < MAX_ENTRIES; i++) vectors[i] = '1;
     $readmemh(vector_path, vectors);
     num_descs = 0;
@@ -168,6 +169,8 @@ module tb_encoder;
 
   // output sink
   int unsigned expect_pointer;
+  bit reset_issued;
+  bit eager_descriptors;
   int unsigned blocks_sent;
   int unsigned blocks_checked;
   int unsigned last_cycle[MAX_BLOCKS];
@@ -212,11 +215,12 @@ module tb_encoder;
         end
         desc_pointer <= desc_pointer + 1;
       end
-      if (desc_released < num_descs && desc_released < desc_pointer + 4 && $urandom_range(
-              19
-          ) == 0) begin
+      if (desc_released < num_descs && desc_released < desc_pointer + 4 &&
+          (eager_descriptors || $urandom_range(19) == 0)) begin
         desc_released <= desc_released + 1;
       end
+
+      reset_issued = 1'b0;
 
       // framing reports
       if (framing_error) begin
@@ -263,6 +267,7 @@ module tb_encoder;
             desc_released <= skip_to + 1;
             if (framing_pointer < skip_to) framing_pointer <= skip_to;
             expect_pointer <= first_expect_from(skip_to);
+            reset_issued = 1'b1;
             s_enc_tvalid   <= 1'b1;
           end
         end else if (next < num_inputs) begin
@@ -289,7 +294,8 @@ module tb_encoder;
           blocks_checked <= blocks_checked + 1;
           last_cycle[expect_block[expect_pointer]] <= cycle;
         end
-        expect_pointer <= expect_pointer + 1;
+        // a reset issued in this cycle has already moved the pointer
+        if (!reset_issued) expect_pointer <= expect_pointer + 1;
       end
       if (block_sent) begin
         blocks_sent <= blocks_sent + 1;
