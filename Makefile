@@ -48,7 +48,7 @@ $(CASES)/engine/%.hex: dv/engine/write_engine_vectors.py dv/model/vx_model.py
 	$(PYTHON) $< --case $* --out $@ >/dev/null
 
 # the top-level tests name this folder in their plusargs
-$(BUILD)/vectors/top/.done: dv/tb/write_vectors.py dv/model/vx_model.py
+$(BUILD)/vectors/top/.done: dv/tb/write_vectors.py dv/model/vx_model.py dv/model/figures.py dv/model/chase_float.py
 	rm -rf $(@D)
 	$(PYTHON) $< $(@D)
 	touch $@

@@ -55,7 +55,7 @@ module tb_axis_check #(
 
   assert property (closed_port)
   else begin
-    $display("error: %s %s high while the port must be closed", NAME,
+    $display("error: %0t %s %s high while the port must be closed", $time, NAME,
              DUT_DRIVES_VALID ? "tvalid" : "tready");
     errors++;
   end

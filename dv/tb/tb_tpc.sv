@@ -1,13 +1,13 @@
 module tb_tpc;
   import vx_pkg::*;
 
-  localparam int unsigned MAX_LLR = 32768;
-  localparam int unsigned MAX_OUT = 8192;
-  localparam int unsigned MAX_ENGINE = 32768;
+  localparam int unsigned MAX_LLR = 196608;
+  localparam int unsigned MAX_OUT = 65536;
+  localparam int unsigned MAX_ENGINE = 131072;
   localparam int unsigned MAX_BLOCKS = 64;
   localparam int unsigned MAX_ENC = 4096;
   localparam int unsigned MAX_NOISE = 131072;
-  localparam int unsigned PLAN_WORDS = 28;
+  localparam int unsigned PLAN_WORDS = 37;
   localparam int unsigned ENGINE_W = NUM_ENGINES * $bits(engine_out_t);
   localparam int unsigned DETAIL_ERRORS = 4;
   localparam logic [31:0] NONE = 32'hffff_ffff;
@@ -35,6 +35,36 @@ module tb_tpc;
   localparam int unsigned PLAN_STATS = 18;
   localparam int unsigned PLAN_NUM_NOISE = 26;
   localparam int unsigned PLAN_IRQ_STATUS = 27;
+  localparam int unsigned PLAN_RESET_STREAM = 28;
+  localparam int unsigned PLAN_ENC_FIRST_AFTER_RESET = 29;
+  localparam int unsigned PLAN_IRQ_ENABLE = 30;
+  localparam int unsigned PLAN_REGISTER_CHECKS = 31;
+  localparam int unsigned PLAN_SHADOW_RACES = 32;
+  localparam int unsigned PLAN_POWER_BLOCKS = 33;
+  localparam int unsigned PLAN_POWER_ENABLE = 34;
+  localparam int unsigned PLAN_BASELINE_ENABLE = 35;
+  localparam int unsigned PLAN_RESET_TAIL = 36;
+
+  // streams that can trigger the reset
+  localparam int unsigned STREAM_LLR = 0;
+  localparam int unsigned STREAM_DEC_OUT = 1;
+  localparam int unsigned STREAM_ENC_IN = 2;
+  localparam int unsigned STREAM_ENC_OUT = 3;
+
+  // block flags from the model
+  localparam int unsigned FLAG_EARLY_EXIT = 0;
+  localparam int unsigned FLAG_ZERO_EXIT = 1;
+  localparam int unsigned FLAG_NOT_CONVERGED = 2;
+  localparam int unsigned FLAG_REDUCED = 3;
+  localparam int unsigned FLAG_SKIPPED = 4;
+  localparam int unsigned FLAG_OVERLOAD = 5;
+  localparam int unsigned FLAG_EARLY_TLAST = 6;
+  localparam int unsigned FLAG_CUT_BY_TUSER = 7;
+  localparam int unsigned FLAG_MISSING_TLAST = 8;
+  localparam int unsigned FLAG_LONG = 9;
+  localparam int unsigned FLAG_STRAY_BEFORE = 10;
+  localparam int unsigned FLAG_SUCCESS = 11;
+  localparam int unsigned FLAG_CODES = 16;
 
   // llr beat kinds
   localparam int unsigned KIND_USER = 0;
@@ -51,15 +81,32 @@ module tb_tpc;
   localparam logic [11:0] ADDR_QUEUE_LEVEL = 12'h040;
   localparam logic [11:0] ADDR_ERROR = 12'h044;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h050;
+  localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h054;
   localparam logic [11:0] ADDR_STAT = 12'h060;
   localparam logic [11:0] ADDR_LAST_STATUS = 12'h100;
   localparam logic [31:0] ID_VALUE = 32'h5658_0100;
   localparam logic [31:0] CONFIG_VALUE = 32'h0000_0410;
   localparam int unsigned STAT_COUNT = 8;
   localparam int unsigned LAST_STATUS_WORDS = 2 * STATUS_BEATS;
+  localparam int unsigned STAT_ENABLE_LO = 6;
+
+  // error and interrupt bits
+  localparam int unsigned ERROR_DEC_FULL = 0;
+  localparam int unsigned ERROR_DEC_INVALID = 1;
+  localparam int unsigned ERROR_ENC_FULL = 2;
+  localparam int unsigned ERROR_ENC_INVALID = 3;
+  localparam int unsigned IRQ_DEC_DONE = 0;
+  localparam int unsigned IRQ_DEC_FAIL = 1;
+  localparam int unsigned IRQ_ENC_DONE = 2;
+  localparam int unsigned IRQ_ERROR = 3;
+  localparam int unsigned IRQ_W = 4;
 
   logic clk;
   logic rst_n;
+
+  // every check and every driver of the testbench waits for the first edge in reset
+  logic started;
+  logic tb_rst_n;
 
   logic psel;
   logic penable;
@@ -134,9 +181,11 @@ module tb_tpc;
   logic [135:0] llr_in[MAX_LLR];
   logic [159:0] dec_desc[MAX_BLOCKS];
   logic [127:0] dec_block[MAX_BLOCKS];
+  logic [31:0] dec_flags[MAX_BLOCKS];
   logic [67:0] dec_out[MAX_OUT];
   logic [ENGINE_W-1:0] engine_expect[MAX_ENGINE];
   logic [63:0] enc_desc[MAX_BLOCKS];
+  logic [127:0] enc_block[MAX_BLOCKS];
   logic [67:0] enc_in[MAX_ENC];
   logic [67:0] enc_out[MAX_ENC];
   logic [7:0] noise[MAX_NOISE];
@@ -153,10 +202,17 @@ module tb_tpc;
   int unsigned num_enc_in;
   int unsigned num_enc_out;
   logic loop_mode;
+  int unsigned reset_stream;
   int unsigned reset_beat;
+  logic reset_tail;
   int unsigned first_after_reset;
+  int unsigned enc_first_after_reset;
+  int unsigned enc_post_in;
+  int unsigned enc_post_out;
   int unsigned watchdog_cycles;
   int unsigned max_errors;
+  int unsigned power_blocks;
+  logic [IRQ_W-1:0] irq_enable_setting;
 
   function automatic int unsigned out_start(int unsigned block);
     return int'(dec_block[block][31:0]);
@@ -181,6 +237,19 @@ module tb_tpc;
     return num_dec_blocks;
   endfunction
 
+  function automatic int unsigned enc_in_start(int unsigned block);
+    return int'(enc_block[block][31:0]);
+  endfunction
+
+  function automatic int unsigned enc_out_start(int unsigned block);
+    return int'(enc_block[block][95:64]);
+  endfunction
+
+  // first status beat of a decoded block
+  function automatic int unsigned status_start(int unsigned block);
+    return out_start(block) + out_count(block) - STATUS_BEATS;
+  endfunction
+
   // scoreboard state, every variable set at time zero
   int unsigned cycle;
   int unsigned apb_errors;
@@ -191,16 +260,20 @@ module tb_tpc;
   int unsigned engine_checks;
   int unsigned enc_errors;
   int unsigned enc_checks;
+  int unsigned irq_errors;
+  int unsigned irq_checks;
   int unsigned assert_errors;
   logic reset_request;
   logic reset_taken;
-  logic source_cut;
+  logic reset_handled;
+  logic apb_aborted;
   int unsigned release_edges;
   logic ports_closed;
 
   int unsigned llr_pointer;
   int unsigned llr_available;
   logic llr_drop_tail;
+  logic llr_enabled;
   int unsigned reset_marker;
   int unsigned llr_valid_percent;
   int unsigned dec_ready_percent;
@@ -210,18 +283,61 @@ module tb_tpc;
   int unsigned out_pointer;
   int unsigned out_block;
   int unsigned dec_blocks_done;
+  logic dec_jumped;
   int unsigned first_beat_cycle[MAX_BLOCKS];
   int unsigned engine_pointer;
+  logic engine_jumped;
 
   int unsigned enc_in_pointer;
   int unsigned enc_out_pointer;
   int unsigned enc_blocks_done;
+  logic enc_drop_tail;
+  logic enc_enabled;
+  logic enc_jumped;
   int unsigned noise_pointer;
 
   int unsigned dec_pushed;
   int unsigned enc_pushed;
   int unsigned status_checked;
   logic finished;
+
+  // stream positions at the reset, for the cover points
+  logic llr_in_block;
+  logic dec_out_in_block;
+  logic enc_in_in_block;
+  logic enc_out_in_block;
+  logic [3:0] reset_mid;
+  logic reset_sampled;
+
+  // interrupt and error expectations
+  logic [IRQ_W-1:0] irq_status_model;
+  logic [IRQ_W-1:0] irq_enable_model;
+  logic [4:0] error_model;
+  logic [4:0] expected_refusal;
+  logic irq_expected;
+  logic irq_expected_previous;
+  logic irq_cleared;
+
+  // last status shadow races
+  int unsigned shadow_races;
+  int unsigned races_done;
+  logic race_armed;
+  logic race_release;
+  int unsigned races_reached;
+  int unsigned races_reached_seen;
+
+  // pushes refused on purpose
+  int unsigned dec_full_refusals;
+  int unsigned enc_full_refusals;
+  int unsigned invalid_refusals;
+  int unsigned refusals_seen[3];
+
+  // enable counts of the power test, taken from the status beats
+  longint unsigned power_enable_rtl;
+  longint unsigned baseline_enable_rtl;
+
+  logic block_done_pulse;
+  logic [31:0] block_done_flags;
 
   int unsigned stream_errors[4];
 
@@ -235,27 +351,61 @@ module tb_tpc;
     engine_checks = 0;
     enc_errors = 0;
     enc_checks = 0;
+    irq_errors = 0;
+    irq_checks = 0;
     assert_errors = 0;
     reset_request = 1'b0;
     reset_taken = 1'b0;
-    source_cut = 1'b0;
+    reset_handled = 1'b0;
+    apb_aborted = 1'b0;
     release_edges = 0;
     llr_pointer = 0;
     llr_available = 0;
     llr_drop_tail = 1'b0;
+    llr_enabled = 1'b0;
     reset_marker = 0;
     out_pointer = 0;
     out_block = 0;
     dec_blocks_done = 0;
+    dec_jumped = 1'b0;
     engine_pointer = 0;
+    engine_jumped = 1'b0;
     enc_in_pointer = 0;
     enc_out_pointer = 0;
     enc_blocks_done = 0;
+    enc_drop_tail = 1'b0;
+    enc_enabled = 1'b0;
+    enc_jumped = 1'b0;
     noise_pointer = 0;
     dec_pushed = 0;
     enc_pushed = 0;
     status_checked = 0;
     finished = 1'b0;
+    llr_in_block = 1'b0;
+    dec_out_in_block = 1'b0;
+    enc_in_in_block = 1'b0;
+    enc_out_in_block = 1'b0;
+    reset_mid = '0;
+    reset_sampled = 1'b0;
+    irq_status_model = '0;
+    irq_enable_model = '0;
+    error_model = '0;
+    expected_refusal = '0;
+    irq_expected_previous = 1'b0;
+    irq_cleared = 1'b0;
+    races_done = 0;
+    race_armed = 1'b0;
+    race_release = 1'b0;
+    races_reached = 0;
+    races_reached_seen = 0;
+    dec_full_refusals = 0;
+    enc_full_refusals = 0;
+    invalid_refusals = 0;
+    for (int unsigned i = 0; i < 3; i++) refusals_seen[i] = 0;
+    power_enable_rtl = 0;
+    baseline_enable_rtl = 0;
+    block_done_pulse = 1'b0;
+    block_done_flags = '0;
     for (int unsigned b = 0; b < MAX_BLOCKS; b++) first_beat_cycle[b] = 0;
     psel = 1'b0;
     penable = 1'b0;
@@ -290,13 +440,19 @@ module tb_tpc;
     num_enc_in = plan[PLAN_NUM_ENC_IN];
     num_enc_out = plan[PLAN_NUM_ENC_OUT];
     loop_mode = plan[PLAN_LOOP][0];
+    reset_stream = plan[PLAN_RESET_STREAM];
     reset_beat = plan[PLAN_RESET_BEAT];
+    reset_tail = plan[PLAN_RESET_TAIL][0];
     first_after_reset = plan[PLAN_FIRST_AFTER_RESET];
+    enc_first_after_reset = plan[PLAN_ENC_FIRST_AFTER_RESET];
     watchdog_cycles = plan[PLAN_WATCHDOG];
     llr_valid_percent = plan[PLAN_LLR_VALID];
     dec_ready_percent = plan[PLAN_DEC_READY];
     enc_valid_percent = plan[PLAN_ENC_VALID];
     enc_ready_percent = plan[PLAN_ENC_READY];
+    irq_enable_setting = plan[PLAN_IRQ_ENABLE][IRQ_W-1:0];
+    shadow_races = plan[PLAN_SHADOW_RACES];
+    power_blocks = plan[PLAN_POWER_BLOCKS];
     if (num_llr > MAX_LLR || num_dec_blocks > MAX_BLOCKS || num_out > MAX_OUT ||
         num_engine > MAX_ENGINE || num_enc_blocks > MAX_BLOCKS || num_enc_in > MAX_ENC ||
         num_enc_out > MAX_ENC || plan[PLAN_NUM_NOISE] > MAX_NOISE) begin
@@ -306,14 +462,22 @@ module tb_tpc;
     $readmemh({case_folder, "/llr_in.hex"}, llr_in);
     $readmemh({case_folder, "/dec_desc.hex"}, dec_desc);
     $readmemh({case_folder, "/dec_block.hex"}, dec_block);
+    $readmemh({case_folder, "/dec_flags.hex"}, dec_flags);
     $readmemh({case_folder, "/dec_out.hex"}, dec_out);
     $readmemh({case_folder, "/engine.hex"}, engine_expect);
     $readmemh({case_folder, "/enc_desc.hex"}, enc_desc);
+    $readmemh({case_folder, "/enc_block.hex"}, enc_block);
     $readmemh({case_folder, "/enc_in.hex"}, enc_in);
     $readmemh({case_folder, "/enc_out.hex"}, enc_out);
     $readmemh({case_folder, "/noise.hex"}, noise);
     if (num_dec_blocks != 0 && $isunknown(dec_block[num_dec_blocks-1])) begin
       fail_now("decoder block table incomplete");
+    end
+    if (num_dec_blocks != 0 && $isunknown(dec_flags[num_dec_blocks-1])) begin
+      fail_now("decoder block flags incomplete");
+    end
+    if (num_enc_blocks != 0 && $isunknown(enc_block[num_enc_blocks-1])) begin
+      fail_now("encoder block table incomplete");
     end
     if (num_out != 0 && $isunknown(dec_out[num_out-1]))
       fail_now("decoded output vectors incomplete");
@@ -328,7 +492,13 @@ module tb_tpc;
         break;
       end
     end
+    enc_post_in = enc_first_after_reset < num_enc_blocks ? enc_in_start(enc_first_after_reset) :
+        num_enc_in;
+    enc_post_out = enc_first_after_reset < num_enc_blocks ? enc_out_start(enc_first_after_reset) :
+        num_enc_out;
     llr_available = loop_mode ? 0 : num_llr;
+    llr_enabled = !plan[PLAN_REGISTER_CHECKS][0];
+    enc_enabled = !plan[PLAN_REGISTER_CHECKS][0];
     $display("%s: %0d decoder blocks, %0d output beats, %0d engine beats, %0d encoder blocks",
              test_name, num_dec_blocks, num_out, num_engine, num_enc_blocks);
   end
@@ -339,16 +509,84 @@ module tb_tpc;
   // ports closed in reset and for two edges after its release
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (!rst_n) release_edges <= 0;
+    if (!tb_rst_n) release_edges <= 0;
     else if (release_edges < 2) release_edges <= release_edges + 1;
   end
 
-  assign ports_closed = !rst_n || release_edges < 2;
+  assign ports_closed = !tb_rst_n || release_edges < 2;
+  assign tb_rst_n = rst_n && started;
 
-  // apb driver
+  // reset trigger at a beat of the stream named by the plan
+  logic reset_trigger;
+
+  always_comb begin
+    reset_trigger = 1'b0;
+    if (tb_rst_n && reset_beat != NONE && !reset_request) begin
+      case (reset_stream)
+        STREAM_LLR: reset_trigger = s_llr_tvalid && s_llr_tready && llr_pointer == reset_beat;
+        STREAM_DEC_OUT: reset_trigger = m_dec_tvalid && m_dec_tready && out_pointer == reset_beat;
+        STREAM_ENC_IN: reset_trigger = s_enc_tvalid && s_enc_tready && enc_in_pointer == reset_beat;
+        default: reset_trigger = m_enc_tvalid && m_enc_tready && enc_out_pointer == reset_beat;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (reset_trigger) reset_request <= 1'b1;
+  end
+
+  // reset with a falling edge after time zero, then once more where the plan asks
+  initial begin
+    rst_n   = 1'b1;
+    started = 1'b0;
+    #1 rst_n = 1'b0;
+
+    // a synchronized reset that starts low never falls, so flops reset by it
+    // only take the reset at the first edge and the checks begin after it
+    @(posedge clk);
+    started <= 1'b1;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (reset_request);
+
+    // asserted between edges, as an asynchronous reset can be
+    #2;
+    reset_mid = {enc_out_in_block, enc_in_in_block, dec_out_in_block, llr_in_block};
+    rst_n = 1'b0;
+    reset_taken = 1'b1;
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  // block positions of every stream
+  always @(posedge clk) begin
+    if (!tb_rst_n) begin
+      llr_in_block <= 1'b0;
+      dec_out_in_block <= 1'b0;
+      enc_in_in_block <= 1'b0;
+      enc_out_in_block <= 1'b0;
+    end else begin
+      if (s_llr_tvalid && s_llr_tready) begin
+        llr_in_block <= !s_llr_tlast && (s_llr_tuser || llr_in_block);
+      end
+      if (m_dec_tvalid && m_dec_tready) dec_out_in_block <= !m_dec_tlast;
+      if (s_enc_tvalid && s_enc_tready) begin
+        enc_in_in_block <= !s_enc_tlast && (s_enc_tuser || enc_in_in_block);
+      end
+      if (m_enc_tvalid && m_enc_tready) enc_out_in_block <= !m_enc_tlast;
+    end
+    if (reset_taken) reset_sampled <= 1'b1;
+  end
+
+  // apb driver, which gives up an access that a reset cuts
   task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] data,
                             output logic [31:0] read_data, output logic error);
     int unsigned waited;
+    logic taken_at_start;
+    taken_at_start = reset_taken;
+    apb_aborted = 1'b0;
+    read_data = '0;
+    error = 1'b0;
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -358,9 +596,21 @@ module tb_tpc;
     penable <= 1'b1;
     waited = 0;
     do begin
+      if (reset_taken != taken_at_start) begin
+        psel <= 1'b0;
+        penable <= 1'b0;
+        apb_aborted = 1'b1;
+        return;
+      end
       @(posedge clk);
       waited++;
     end while (!pready && waited < 1000);
+    if (reset_taken != taken_at_start) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+      apb_aborted = 1'b1;
+      return;
+    end
     if (!pready) fail_now($sformatf("pready missing for address %h", address));
     read_data = prdata;
     error = pslverr;
@@ -374,7 +624,7 @@ module tb_tpc;
     logic [31:0] ignored;
     logic error;
     apb_access(1'b1, address, data, ignored, error);
-    if (error !== 1'b0) begin
+    if (!apb_aborted && error !== 1'b0) begin
       $display("error: pslverr on write of %h to %h", data, address);
       apb_errors++;
     end
@@ -383,7 +633,7 @@ module tb_tpc;
   task automatic apb_read(input logic [11:0] address, output logic [31:0] data);
     logic error;
     apb_access(1'b0, address, '0, data, error);
-    if (error !== 1'b0) begin
+    if (!apb_aborted && error !== 1'b0) begin
       $display("error: pslverr on read of %h", address);
       apb_errors++;
     end
@@ -393,6 +643,7 @@ module tb_tpc;
                            input string what);
     logic [31:0] data;
     apb_read(address, data);
+    if (apb_aborted) return;
     apb_checks++;
     if (data !== expected) begin
       $display("error: %s (%h) read %h, expected %h", what, address, data, expected);
@@ -400,129 +651,204 @@ module tb_tpc;
     end
   endtask
 
-  task automatic push_decoder(int unsigned block);
+  task automatic push_decoder_words(input logic [159:0] words);
     for (int unsigned w = 0; w < 5; w++) begin
-      apb_write(ADDR_DEC_DESC0 + 12'(4 * w), dec_desc[block][32*w+:32]);
+      apb_write(ADDR_DEC_DESC0 + 12'(4 * w), words[32*w+:32]);
+      if (apb_aborted) return;
     end
     apb_write(ADDR_DEC_PUSH, '0);
   endtask
 
-  task automatic push_encoder(int unsigned block);
-    apb_write(ADDR_ENC_DESC0, enc_desc[block][31:0]);
-    apb_write(ADDR_ENC_DESC0 + 12'h4, enc_desc[block][63:32]);
+  task automatic push_encoder_words(input logic [63:0] words);
+    apb_write(ADDR_ENC_DESC0, words[31:0]);
+    if (apb_aborted) return;
+    apb_write(ADDR_ENC_DESC0 + 12'h4, words[63:32]);
+    if (apb_aborted) return;
     apb_write(ADDR_ENC_PUSH, '0);
   endtask
 
-  // last status record against the status beats of the block sent last
-  task automatic check_last_status();
+  task automatic push_decoder(int unsigned block);
+    push_decoder_words(dec_desc[block]);
+  endtask
+
+  task automatic push_encoder(int unsigned block);
+    push_encoder_words(enc_desc[block]);
+  endtask
+
+  // last status record against the status beats of one block
+  task automatic check_record(int unsigned block, input string what);
     logic [31:0] data;
-    int unsigned done;
-    int unsigned block;
-    int unsigned first;
     logic [63:0] beat;
-    apb_read(ADDR_LAST_STATUS, data);
-    done  = dec_blocks_done;
-    block = (reset_taken ? first_after_reset : 0) + done - 1;
-    first = out_start(block) + out_count(block) - STATUS_BEATS;
     for (int unsigned w = 0; w < LAST_STATUS_WORDS; w++) begin
-      if (w != 0) apb_read(ADDR_LAST_STATUS + 12'(4 * w), data);
-      beat = dec_out[first+w/2][63:0];
+      apb_read(ADDR_LAST_STATUS + 12'(4 * w), data);
+      if (apb_aborted) return;
+      if (w == 5 && race_armed) race_release <= 1'b1;
+      beat = dec_out[status_start(block)+w/2][63:0];
       apb_checks++;
       if (data !== beat[32*(w%2)+:32]) begin
-        $display("error: LAST_STATUS%0d of tag %h read %h, expected %h", w, dec_desc[block][63:48],
-                 data, beat[32*(w%2)+:32]);
+        $display("error: %sLAST_STATUS%0d of tag %h read %h, expected %h", what, w,
+                 dec_desc[block][63:48], data, beat[32*(w%2)+:32]);
         apb_errors++;
       end
     end
-    status_checked = done;
   endtask
 
-  task automatic apply_reset();
-    psel  <= 1'b0;
-    rst_n <= 1'b0;
-    repeat (6) @(posedge clk);
-    rst_n <= 1'b1;
-    status_checked = 0;
-    apb_check(ADDR_ID, ID_VALUE, "ID in the first cycle after reset");
+  task automatic check_last_status();
+    int unsigned done;
+    done = dec_blocks_done;
+    check_record((reset_taken ? first_after_reset : 0) + done - 1, "");
+    if (!apb_aborted) status_checked = done;
   endtask
 
-  task automatic final_checks();
-    int unsigned expected_stats[STAT_COUNT];
-    string names[STAT_COUNT];
-    names = '{
-        "STAT_DEC_BLOCKS",
-        "STAT_DEC_FAILED",
-        "STAT_ENC_BLOCKS",
-        "STAT_HALF_ITERS",
-        "STAT_CORRECTED",
-        "STAT_DEC_FRAMING",
-        "STAT_ENABLE_LO",
-        "STAT_ENABLE_HI"
-    };
-    for (int unsigned i = 0; i < STAT_COUNT; i++) begin
-      apb_check(ADDR_STAT + 12'(4 * i), plan[PLAN_STATS+i], names[i]);
+  // the last status beat of the next block waits until LAST_STATUS0 has been
+  // read, then transfers in the cycle of that read or during the later reads
+  task automatic shadow_race();
+    int unsigned done;
+    int unsigned waited;
+    done = dec_blocks_done;
+    @(posedge clk);
+    if (races_done == 0) race_release <= 1'b1;
+    check_record((reset_taken ? first_after_reset : 0) + done - 1, "shadow race: ");
+    waited = 0;
+    while (dec_blocks_done == done && waited < 100) begin
+      @(posedge clk);
+      waited++;
     end
-    apb_check(ADDR_ERROR, '0, "ERROR");
-    apb_check(ADDR_IRQ_STATUS, plan[PLAN_IRQ_STATUS], "IRQ_STATUS");
-    apb_check(ADDR_QUEUE_LEVEL, '0, "QUEUE_LEVEL");
+    if (dec_blocks_done == done) begin
+      $display("error: shadow race: the held block did not complete");
+      apb_errors++;
+    end else begin
+      races_reached++;
+    end
+    race_armed = 1'b0;
+    race_release <= 1'b0;
+    races_done++;
   endtask
 
-  initial begin
-    logic [31:0] level;
-    int unsigned dec_limit;
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    apb_check(ADDR_ID, ID_VALUE, "ID in the first cycle after reset");
-    apb_check(ADDR_CONFIG, CONFIG_VALUE, "CONFIG");
-    forever begin
-      dec_limit = (reset_beat != NONE && !reset_taken) ? first_after_reset : num_dec_blocks;
-      if (reset_request && !reset_taken) begin
-        apply_reset();
-      end else if (status_checked < dec_blocks_done) begin
-        check_last_status();
-      end else if (dec_pushed < dec_limit || enc_pushed < num_enc_blocks) begin
-        apb_read(ADDR_QUEUE_LEVEL, level);
-        if (dec_pushed < dec_limit && 32'(level[2:0]) < QUEUE_DEPTH) begin
-          push_decoder(dec_pushed);
-          dec_pushed++;
-        end
-        if (enc_pushed < num_enc_blocks && 32'(level[10:8]) < QUEUE_DEPTH) begin
-          push_encoder(enc_pushed);
-          enc_pushed++;
-        end
-      end else if (out_pointer == num_out && enc_out_pointer == num_enc_out &&
-                   engine_pointer == num_engine && status_checked == dec_blocks_done) begin
-        psel <= 1'b0;
-        repeat (100) @(posedge clk);
-        final_checks();
-        finished = 1'b1;
-        break;
-      end else begin
-        psel <= 1'b0;
-        @(posedge clk);
-      end
+  // refused pushes at the top level, with the streams still held back
+  task automatic expect_error(input logic [4:0] bits, input string what);
+    logic [31:0] data;
+    apb_read(ADDR_ERROR, data);
+    apb_checks++;
+    if (data !== {27'd0, bits}) begin
+      $display("error: ERROR after %s read %h, expected %h", what, data, bits);
+      apb_errors++;
     end
-  end
+    if (data[ERROR_DEC_FULL]) dec_full_refusals++;
+    if (data[ERROR_ENC_FULL]) enc_full_refusals++;
+    if (data[ERROR_DEC_INVALID] || data[ERROR_ENC_INVALID]) invalid_refusals++;
+    apb_check(ADDR_IRQ_STATUS, {28'd0, irq_status_model}, {"IRQ_STATUS after ", what});
+    apb_write(ADDR_ERROR, 32'h1f);
+    apb_write(ADDR_IRQ_STATUS, 32'(1 << IRQ_ERROR));
+    apb_check(ADDR_ERROR, '0, {"ERROR cleared after ", what});
+  endtask
+
+  task automatic refused_decoder_push(input logic [159:0] words, input logic [4:0] bits,
+                                      input logic [31:0] level, input string what);
+    push_decoder_words(words);
+
+    // set and cleared with nonblocking writes so that the push edge sees a settled value
+    apb_check(ADDR_QUEUE_LEVEL, level, {"QUEUE_LEVEL after ", what});
+    expected_refusal <= '0;
+    expect_error(bits, what);
+  endtask
+
+  task automatic refused_encoder_push(input logic [63:0] words, input logic [4:0] bits,
+                                      input logic [31:0] level, input string what);
+    push_encoder_words(words);
+
+    // set and cleared with nonblocking writes so that the push edge sees a settled value
+    apb_check(ADDR_QUEUE_LEVEL, level, {"QUEUE_LEVEL after ", what});
+    expected_refusal <= '0;
+    expect_error(bits, what);
+  endtask
+
+  task automatic register_checks();
+    logic [159:0] words;
+    logic [ 63:0] encoder_words;
+    logic [  4:0] invalid;
+    logic [  4:0] full;
+    apb_write(ADDR_DEC_DESC0 + 12'h8, 32'h0015_0123);
+    apb_check(ADDR_DEC_DESC0 + 12'h8, 32'h0015_0123, "DEC_DESC2 read back");
+
+    // every invalid decoder field, queue empty
+    invalid = 5'(1 << ERROR_DEC_INVALID);
+    for (int unsigned variant = 0; variant < 9; variant++) begin
+      words = dec_desc[0];
+      case (variant)
+        0: words[1:0] = 2'd3;
+        1: words[3:2] = 2'd3;
+        2: words[10:8] = 3'd2;
+        3: {words[14:12], words[10:8]} = {3'd3, 3'd6};
+        4: {words[14:12], words[10:8]} = {3'd2, 3'd4};
+        5: {words[14:12], words[10:8]} = {3'd4, 3'd3};
+        6: words[7:4] = 4'd9;
+        7: words[32+:8] = 8'd2;
+        default: {words[18], words[14:12]} = {1'b0, 3'd6};
+      endcase
+      expected_refusal <= invalid;
+      refused_decoder_push(words, invalid, '0, $sformatf("invalid decoder push %0d", variant));
+    end
+
+    // a full decoder queue, then a full queue and an invalid field at once
+    for (int unsigned b = 0; b < QUEUE_DEPTH; b++) begin
+      push_decoder(b);
+      dec_pushed++;
+    end
+    apb_check(ADDR_QUEUE_LEVEL, 32'(QUEUE_DEPTH), "QUEUE_LEVEL with a full decoder queue");
+    full = 5'(1 << ERROR_DEC_FULL);
+    expected_refusal <= full;
+    refused_decoder_push(dec_desc[QUEUE_DEPTH], full, 32'(QUEUE_DEPTH),
+                         "push to a full decoder queue");
+    words = dec_desc[QUEUE_DEPTH];
+    words[32+:8] = 8'd4;
+    expected_refusal <= full | invalid;
+    refused_decoder_push(words, full | invalid, 32'(QUEUE_DEPTH), "invalid push to a full queue");
+
+    // the encoder queue
+    invalid = 5'(1 << ERROR_ENC_INVALID);
+    for (int unsigned variant = 0; variant < 4; variant++) begin
+      encoder_words = enc_desc[0];
+      case (variant)
+        0: encoder_words[1:0] = 2'd3;
+        1: encoder_words[3:2] = 2'd3;
+        2: encoder_words[32+:8] = 8'd6;
+        default: encoder_words[32+:8] = 8'd0;
+      endcase
+      expected_refusal <= invalid;
+      refused_encoder_push(encoder_words, invalid, 32'(QUEUE_DEPTH), $sformatf(
+                           "invalid encoder push %0d", variant));
+    end
+    for (int unsigned b = 0; b < QUEUE_DEPTH; b++) begin
+      push_encoder(b);
+      enc_pushed++;
+    end
+    full = 5'(1 << ERROR_ENC_FULL);
+    expected_refusal <= full;
+    refused_encoder_push(enc_desc[QUEUE_DEPTH], full, 32'(QUEUE_DEPTH * 257),
+                         "push to a full encoder queue");
+    llr_enabled = 1'b1;
+    enc_enabled = 1'b1;
+  endtask
 
   // llr source, fed from the vectors or from the read channel model
   logic [135:0] llr_beat;
   assign llr_beat = llr_in[llr_pointer];
 
   always @(posedge clk) begin
-    if (!rst_n && !reset_request) begin
-      s_llr_tvalid <= llr_pointer < llr_available && llr_beat[135:128] != KIND_RESET;
-    end else if (!rst_n) begin
+    if (!tb_rst_n && !reset_taken) begin
+      s_llr_tvalid <= started && llr_enabled && llr_pointer < llr_available &&
+          llr_beat[135:128] != KIND_RESET;
+    end else if (!tb_rst_n) begin
       if (!llr_drop_tail) begin
-        // keep the tail of a cut block on offer through the reset
-        source_cut <= !llr_beat[128+KIND_USER] && llr_pointer > 0 && llr_pointer < reset_marker;
         llr_drop_tail <= 1'b1;
-        if (!llr_beat[128+KIND_USER] && llr_pointer < reset_marker) begin
+
+        // the tail of a cut block stays on offer through the reset
+        if (reset_tail && llr_pointer < reset_marker && !llr_beat[128+KIND_USER]) begin
           s_llr_tvalid <= 1'b1;
         end else begin
-          s_llr_tvalid <= 1'b0;
           llr_pointer  <= reset_marker + 1;
+          s_llr_tvalid <= reset_marker + 1 < llr_available;
         end
       end
     end else begin
@@ -534,8 +860,8 @@ module tb_tpc;
         end
         if (llr_drop_tail && next == reset_marker) next = reset_marker + 1;
         llr_pointer <= next;
-        if (next < llr_available && llr_in[next][135:128] != KIND_RESET) begin
-          s_llr_tvalid <= $urandom_range(99) < llr_valid_percent;
+        if (llr_enabled && next < llr_available && llr_in[next][135:128] != KIND_RESET) begin
+          s_llr_tvalid <= reset_trigger || $urandom_range(99) < llr_valid_percent;
         end else begin
           s_llr_tvalid <= 1'b0;
         end
@@ -549,16 +875,23 @@ module tb_tpc;
 
   // decoded output sink
   always @(posedge clk) begin
-    if (!rst_n) begin
+    block_done_pulse <= 1'b0;
+    if (!tb_rst_n) begin
       m_dec_tready <= 1'b0;
-      if (reset_request) begin
-        reset_taken <= 1'b1;
+      if (reset_taken && !dec_jumped) begin
+        dec_jumped <= 1'b1;
         out_pointer <= out_start(first_after_reset);
         out_block <= first_after_reset;
         dec_blocks_done <= 0;
       end
     end else begin
-      m_dec_tready <= !(reset_request && !reset_taken) && ($urandom_range(99) < dec_ready_percent);
+      int unsigned next;
+      logic hold;
+      next = (m_dec_tvalid && m_dec_tready) ? out_pointer + 1 : out_pointer;
+      hold = race_armed && !race_release && next < num_out && dec_out[next][66];
+      m_dec_tready <= !(reset_request && !reset_taken) && !hold && ($urandom_range(
+          99
+      ) < dec_ready_percent);
       if (m_dec_tvalid && m_dec_tready) begin
         out_checks <= out_checks + 1;
         if (out_pointer >= num_out) begin
@@ -575,11 +908,19 @@ module tb_tpc;
           out_errors <= out_errors + 1;
         end
         if (m_dec_tuser[0] && out_block < MAX_BLOCKS) first_beat_cycle[out_block] <= cycle;
+
+        // block enable count from status beat 2
+        if (out_block < num_dec_blocks && out_pointer == status_start(out_block) + 2) begin
+          if (out_block < power_blocks)
+            power_enable_rtl <= power_enable_rtl + 64'(m_dec_tdata[31:0]);
+          else baseline_enable_rtl <= baseline_enable_rtl + 64'(m_dec_tdata[31:0]);
+        end
         if (m_dec_tlast) begin
           dec_blocks_done <= dec_blocks_done + 1;
           out_block <= out_block + 1;
+          block_done_pulse <= 1'b1;
+          block_done_flags <= out_block < num_dec_blocks ? dec_flags[out_block] : '0;
         end
-        if (out_pointer == reset_beat && !reset_taken) reset_request <= 1'b1;
         out_pointer <= out_pointer + 1;
       end
     end
@@ -587,8 +928,11 @@ module tb_tpc;
 
   // engine outputs in schedule order
   always @(posedge clk) begin
-    if (!rst_n && reset_request) engine_pointer <= engine_start(first_after_reset);
-    if (rst_n && u_dut.engine_out_valid != '0) begin
+    if (!tb_rst_n && reset_taken && !engine_jumped) begin
+      engine_jumped  <= 1'b1;
+      engine_pointer <= engine_start(first_after_reset);
+    end
+    if (tb_rst_n && u_dut.engine_out_valid != '0) begin
       engine_checks <= engine_checks + 1;
       if (u_dut.engine_out_valid != '1) begin
         $display("error: engine_out_valid %b is not the same for every engine",
@@ -617,19 +961,34 @@ module tb_tpc;
     end
   end
 
-  // encoder source
+  // encoder source, which stops before the blocks meant for after the reset
   logic [67:0] enc_beat;
+  int unsigned enc_limit;
   assign enc_beat = enc_in[enc_in_pointer];
   assign s_enc_tdata = enc_beat[63:0];
   assign s_enc_tuser = enc_beat[64];
   assign s_enc_tlast = enc_beat[65];
+  assign enc_limit = (reset_beat != NONE && !reset_taken) ? enc_post_in : num_enc_in;
 
   always @(posedge clk) begin
-    if (rst_n && !(s_enc_tvalid && !s_enc_tready)) begin
+    if (!tb_rst_n && reset_taken) begin
+      if (!enc_drop_tail) begin
+        enc_drop_tail <= 1'b1;
+        if (enc_in_pointer < enc_post_in && !enc_beat[64]) begin
+          s_enc_tvalid <= 1'b1;
+        end else begin
+          enc_in_pointer <= enc_post_in;
+          s_enc_tvalid   <= enc_post_in < num_enc_in;
+        end
+      end
+    end else if (tb_rst_n && !(s_enc_tvalid && !s_enc_tready)) begin
       int unsigned next;
       next = (s_enc_tvalid && s_enc_tready) ? enc_in_pointer + 1 : enc_in_pointer;
+      if (enc_drop_tail && next < enc_post_in && enc_in[next][64]) next = enc_post_in;
       enc_in_pointer <= next;
-      s_enc_tvalid   <= next < num_enc_in && ($urandom_range(99) < enc_valid_percent);
+      s_enc_tvalid <= enc_enabled && next < enc_limit && (reset_trigger || $urandom_range(
+          99
+      ) < enc_valid_percent);
     end
   end
 
@@ -643,10 +1002,15 @@ module tb_tpc;
   endfunction
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!tb_rst_n) begin
       m_enc_tready <= 1'b0;
+      if (reset_taken && !enc_jumped) begin
+        enc_jumped <= 1'b1;
+        enc_out_pointer <= enc_post_out;
+        enc_blocks_done <= 0;
+      end
     end else begin
-      m_enc_tready <= $urandom_range(99) < enc_ready_percent;
+      m_enc_tready <= !(reset_request && !reset_taken) && ($urandom_range(99) < enc_ready_percent);
       if (m_enc_tvalid && m_enc_tready) begin
         enc_checks <= enc_checks + 1;
         if (enc_out_pointer >= num_enc_out) begin
@@ -684,6 +1048,297 @@ module tb_tpc;
     end
   end
 
+  // interrupt status, enable and error bits as the testbench expects them
+  logic apb_write_done;
+  logic dec_done_event;
+  logic dec_fail_event;
+  logic enc_done_event;
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
+
+  assign apb_write_done = psel && penable && pready && pwrite;
+  assign dec_done_event = m_dec_tvalid && m_dec_tready && m_dec_tlast;
+  assign dec_fail_event = dec_done_event && out_block < num_dec_blocks && !dec_out[status_start(
+      out_block
+  )][20];
+  assign enc_done_event = m_enc_tvalid && m_enc_tready && m_enc_tlast;
+  assign irq_set = {
+    apb_write_done && expected_refusal != '0 &&
+        (paddr[11:2] == ADDR_DEC_PUSH[11:2] || paddr[11:2] == ADDR_ENC_PUSH[11:2]),
+    enc_done_event,
+    dec_fail_event,
+    dec_done_event
+  };
+  assign irq_clear = (apb_write_done && paddr[11:2] == ADDR_IRQ_STATUS[11:2]) ?
+      pwdata[IRQ_W-1:0] : '0;
+  assign irq_expected = |(irq_status_model & irq_enable_model);
+
+  always @(posedge clk) begin
+    if (!tb_rst_n) begin
+      irq_status_model <= '0;
+      irq_enable_model <= '0;
+      error_model <= '0;
+    end else begin
+      irq_status_model <= (irq_status_model & ~irq_clear) | irq_set;
+      if (irq_clear != '0) irq_cleared <= 1'b1;
+      if (apb_write_done && paddr[11:2] == ADDR_IRQ_ENABLE[11:2]) begin
+        irq_enable_model <= pwdata[IRQ_W-1:0];
+      end
+      if (apb_write_done && paddr[11:2] == ADDR_ERROR[11:2]) begin
+        error_model <= (error_model & ~pwdata[4:0]) | (irq_set[IRQ_ERROR] ? expected_refusal : '0);
+      end else if (irq_set[IRQ_ERROR]) begin
+        error_model <= error_model | expected_refusal;
+      end
+    end
+  end
+
+  // irq pin, compared once the expectation has held for a cycle
+  always @(posedge clk) begin
+    irq_expected_previous <= irq_expected;
+    if (tb_rst_n && !ports_closed && irq_expected == irq_expected_previous) begin
+      irq_checks <= irq_checks + 1;
+      if (irq !== irq_expected) begin
+        $display("error: cycle %0d irq %b with IRQ_STATUS %b and IRQ_ENABLE %b", cycle, irq,
+                 irq_status_model, irq_enable_model);
+        irq_errors <= irq_errors + 1;
+      end
+    end
+  end
+
+  // apb sequence
+  task automatic final_checks();
+    int unsigned expected_stats[STAT_COUNT];
+    string names[STAT_COUNT];
+    names = '{
+        "STAT_DEC_BLOCKS",
+        "STAT_DEC_FAILED",
+        "STAT_ENC_BLOCKS",
+        "STAT_HALF_ITERS",
+        "STAT_CORRECTED",
+        "STAT_DEC_FRAMING",
+        "STAT_ENABLE_LO",
+        "STAT_ENABLE_HI"
+    };
+
+    // STAT_ENABLE_HI is read right after STAT_ENABLE_LO, which latches it
+    for (int unsigned i = 0; i < STAT_COUNT; i++) begin
+      apb_check(ADDR_STAT + 12'(4 * i), plan[PLAN_STATS+i], names[i]);
+    end
+    apb_check(ADDR_ERROR, {27'd0, error_model}, "ERROR");
+    apb_check(ADDR_IRQ_STATUS, {28'd0, irq_status_model}, "IRQ_STATUS");
+    apb_check(ADDR_IRQ_ENABLE, {28'd0, irq_enable_setting}, "IRQ_ENABLE");
+    apb_check(ADDR_QUEUE_LEVEL, '0, "QUEUE_LEVEL");
+    if (!irq_cleared && {28'd0, irq_status_model} !== plan[PLAN_IRQ_STATUS]) begin
+      $display("error: interrupt events seen %b, the model expects %b", irq_status_model,
+               plan[PLAN_IRQ_STATUS][IRQ_W-1:0]);
+      apb_errors++;
+    end
+  endtask
+
+  task automatic after_release();
+    apb_check(ADDR_ID, ID_VALUE, "ID in the first cycle after reset");
+    if (irq_enable_setting != '0) begin
+      apb_write(ADDR_IRQ_ENABLE, {28'd0, irq_enable_setting});
+    end
+  endtask
+
+  initial begin
+    logic [31:0] level;
+    int unsigned dec_limit;
+    int unsigned enc_limit_blocks;
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    after_release();
+    apb_check(ADDR_CONFIG, CONFIG_VALUE, "CONFIG");
+    if (plan[PLAN_REGISTER_CHECKS][0]) register_checks();
+    forever begin
+      dec_limit = (reset_beat != NONE && !reset_taken) ? first_after_reset : num_dec_blocks;
+      enc_limit_blocks = (reset_beat != NONE && !reset_taken) ? enc_first_after_reset :
+          num_enc_blocks;
+      if (reset_taken && !reset_handled) begin
+        wait (rst_n === 1'b1);
+        reset_handled = 1'b1;
+        dec_pushed = first_after_reset;
+        enc_pushed = enc_first_after_reset;
+        status_checked = 0;
+        after_release();
+      end else if (status_checked < dec_blocks_done) begin
+        check_last_status();
+      end else if (race_armed && !race_release && m_dec_tvalid && !m_dec_tready &&
+                   out_pointer < num_out && dec_out[out_pointer][66]) begin
+        shadow_race();
+      end else if (!race_armed && races_done < shadow_races && dec_blocks_done >= 1 &&
+                   out_block < num_dec_blocks) begin
+        race_armed = 1'b1;
+      end else if (dec_pushed < dec_limit || enc_pushed < enc_limit_blocks) begin
+        apb_read(ADDR_QUEUE_LEVEL, level);
+        if (!apb_aborted && dec_pushed < dec_limit && 32'(level[2:0]) < QUEUE_DEPTH) begin
+          push_decoder(dec_pushed);
+          if (!apb_aborted) dec_pushed++;
+        end
+        if (!apb_aborted && enc_pushed < enc_limit_blocks && 32'(level[10:8]) < QUEUE_DEPTH) begin
+          push_encoder(enc_pushed);
+          if (!apb_aborted) enc_pushed++;
+        end
+      end else if (out_pointer == num_out && enc_out_pointer == num_enc_out &&
+                   engine_pointer == num_engine && status_checked == dec_blocks_done) begin
+        psel <= 1'b0;
+        repeat (100) @(posedge clk);
+        final_checks();
+        finished = 1'b1;
+        break;
+      end else begin
+        psel <= 1'b0;
+        @(posedge clk);
+      end
+    end
+  end
+
+  // cover points of the test plan
+  localparam int unsigned NUM_COVERS = 40;
+  localparam int unsigned COVER_CODES = 0;
+  localparam int unsigned COVER_EARLY_EXIT = 9;
+  localparam int unsigned COVER_ZERO_EXIT = 10;
+  localparam int unsigned COVER_NOT_CONVERGED = 11;
+  localparam int unsigned COVER_REDUCED = 12;
+  localparam int unsigned COVER_SKIPPED = 13;
+  localparam int unsigned COVER_OVERLOAD = 14;
+  localparam int unsigned COVER_EARLY_TLAST = 15;
+  localparam int unsigned COVER_CUT_BY_TUSER = 16;
+  localparam int unsigned COVER_MISSING_TLAST = 17;
+  localparam int unsigned COVER_LONG = 18;
+  localparam int unsigned COVER_STRAY = 19;
+  localparam int unsigned COVER_DROPPED_AFTER_RESET = 20;
+  localparam int unsigned COVER_DEC_FULL = 21;
+  localparam int unsigned COVER_ENC_FULL = 22;
+  localparam int unsigned COVER_INVALID = 23;
+  localparam int unsigned COVER_DEC_STALL = 24;
+  localparam int unsigned COVER_ENC_STALL = 25;
+  localparam int unsigned COVER_RESET_MID = 26;
+  localparam int unsigned COVER_APB_AFTER_RESET = 30;
+  localparam int unsigned COVER_LLR_AFTER_RESET = 31;
+  localparam int unsigned COVER_ENC_AFTER_RESET = 32;
+  localparam int unsigned COVER_SHADOW_RACE = 33;
+  localparam int unsigned COVER_IRQ = 34;
+  localparam int unsigned COVER_FAILED_BLOCK = 35;
+  localparam int unsigned COVER_LLR_STALL = 36;
+  localparam int unsigned COVER_ENC_IN_STALL = 37;
+  localparam int unsigned COVER_FIRST_BEAT_AFTER_RESET = 38;
+  localparam int unsigned COVER_ENGINE_BEAT = 39;
+
+  logic [NUM_COVERS-1:0] cover_hit;
+  int unsigned cover_count[NUM_COVERS];
+  string cover_name[NUM_COVERS];
+  logic first_cycle_after_reset;
+  logic first_dec_beat_after_reset;
+
+  assign first_cycle_after_reset = tb_rst_n && reset_taken && release_edges == 0;
+
+  always_comb begin
+    cover_hit = '0;
+    for (int unsigned code = 0; code < 9; code++) begin
+      cover_hit[COVER_CODES+code] = block_done_pulse &&
+          block_done_flags[FLAG_CODES+:4] == 4'({code / 3, 2'(code % 3)});
+    end
+    cover_hit[COVER_EARLY_EXIT] = block_done_pulse && block_done_flags[FLAG_EARLY_EXIT];
+    cover_hit[COVER_ZERO_EXIT] = block_done_pulse && block_done_flags[FLAG_ZERO_EXIT];
+    cover_hit[COVER_NOT_CONVERGED] = block_done_pulse && block_done_flags[FLAG_NOT_CONVERGED];
+    cover_hit[COVER_REDUCED] = block_done_pulse && block_done_flags[FLAG_REDUCED];
+    cover_hit[COVER_SKIPPED] = block_done_pulse && block_done_flags[FLAG_SKIPPED];
+    cover_hit[COVER_OVERLOAD] = block_done_pulse && block_done_flags[FLAG_OVERLOAD];
+    cover_hit[COVER_EARLY_TLAST] = block_done_pulse && block_done_flags[FLAG_EARLY_TLAST];
+    cover_hit[COVER_CUT_BY_TUSER] = block_done_pulse && block_done_flags[FLAG_CUT_BY_TUSER];
+    cover_hit[COVER_MISSING_TLAST] = block_done_pulse && block_done_flags[FLAG_MISSING_TLAST];
+    cover_hit[COVER_LONG] = block_done_pulse && block_done_flags[FLAG_LONG];
+    cover_hit[COVER_STRAY] = block_done_pulse && block_done_flags[FLAG_STRAY_BEFORE];
+    cover_hit[COVER_DROPPED_AFTER_RESET] = reset_taken && s_llr_tvalid && s_llr_tready &&
+        llr_pointer < reset_marker;
+    cover_hit[COVER_DEC_FULL] = dec_full_refusals != refusals_seen[0];
+    cover_hit[COVER_ENC_FULL] = enc_full_refusals != refusals_seen[1];
+    cover_hit[COVER_INVALID] = invalid_refusals != refusals_seen[2];
+    cover_hit[COVER_DEC_STALL] = tb_rst_n && m_dec_tvalid && !m_dec_tready;
+    cover_hit[COVER_ENC_STALL] = tb_rst_n && m_enc_tvalid && !m_enc_tready;
+    for (int unsigned stream = 0; stream < 4; stream++) begin
+      cover_hit[COVER_RESET_MID+stream] = reset_taken && !reset_sampled && reset_mid[stream];
+    end
+    cover_hit[COVER_APB_AFTER_RESET] = first_cycle_after_reset && psel && !penable;
+    cover_hit[COVER_LLR_AFTER_RESET] = first_cycle_after_reset && s_llr_tvalid;
+    cover_hit[COVER_ENC_AFTER_RESET] = first_cycle_after_reset && s_enc_tvalid;
+    cover_hit[COVER_SHADOW_RACE] = races_reached != races_reached_seen;
+    cover_hit[COVER_IRQ] = tb_rst_n && irq;
+    cover_hit[COVER_FAILED_BLOCK] = block_done_pulse && !block_done_flags[FLAG_SUCCESS];
+    cover_hit[COVER_LLR_STALL] = tb_rst_n && !ports_closed && s_llr_tvalid && !s_llr_tready;
+    cover_hit[COVER_ENC_IN_STALL] = tb_rst_n && !ports_closed && s_enc_tvalid && !s_enc_tready;
+    cover_hit[COVER_FIRST_BEAT_AFTER_RESET] = first_dec_beat_after_reset && m_dec_tvalid &&
+        m_dec_tready && m_dec_tuser[0];
+    cover_hit[COVER_ENGINE_BEAT] = tb_rst_n && u_dut.engine_out_valid == '1;
+  end
+
+  for (genvar i = 0; i < NUM_COVERS; i++) begin : g_cover
+    cover property (@(posedge clk) cover_hit[i]);
+  end
+
+  initial begin
+    for (int unsigned i = 0; i < NUM_COVERS; i++) cover_count[i] = 0;
+    first_dec_beat_after_reset = 1'b0;
+    for (int unsigned code = 0; code < 9; code++) begin
+      cover_name[COVER_CODES+code] =
+          $sformatf("code row %0d column %0d decoded", code % 3, code / 3);
+    end
+    cover_name[COVER_EARLY_EXIT] = "early exit";
+    cover_name[COVER_ZERO_EXIT] = "zero-iteration exit";
+    cover_name[COVER_NOT_CONVERGED] = "half-iteration limit without convergence";
+    cover_name[COVER_REDUCED] = "pattern reduction";
+    cover_name[COVER_SKIPPED] = "skipped line";
+    cover_name[COVER_OVERLOAD] = "erasure overload";
+    cover_name[COVER_EARLY_TLAST] = "framing, early tlast";
+    cover_name[COVER_CUT_BY_TUSER] = "framing, tuser inside a block";
+    cover_name[COVER_MISSING_TLAST] = "framing, missing tlast";
+    cover_name[COVER_LONG] = "framing, long block";
+    cover_name[COVER_STRAY] = "framing, beats before a start marker";
+    cover_name[COVER_DROPPED_AFTER_RESET] = "framing, beat dropped after reset";
+    cover_name[COVER_DEC_FULL] = "decoder push refused, queue full";
+    cover_name[COVER_ENC_FULL] = "encoder push refused, queue full";
+    cover_name[COVER_INVALID] = "push refused, invalid field";
+    cover_name[COVER_DEC_STALL] = "decoded output stall";
+    cover_name[COVER_ENC_STALL] = "encoder output stall";
+    cover_name[COVER_RESET_MID+STREAM_LLR] = "reset in mid-block, llr input";
+    cover_name[COVER_RESET_MID+STREAM_DEC_OUT] = "reset in mid-block, decoded output";
+    cover_name[COVER_RESET_MID+STREAM_ENC_IN] = "reset in mid-block, encoder input";
+    cover_name[COVER_RESET_MID+STREAM_ENC_OUT] = "reset in mid-block, encoder output";
+    cover_name[COVER_APB_AFTER_RESET] = "apb access in the first cycle after reset";
+    cover_name[COVER_LLR_AFTER_RESET] = "llr beat offered in the first cycle after reset";
+    cover_name[COVER_ENC_AFTER_RESET] = "encoder beat offered in the first cycle after reset";
+    cover_name[COVER_SHADOW_RACE] = "last status replaced during its reads";
+    cover_name[COVER_IRQ] = "irq asserted";
+    cover_name[COVER_FAILED_BLOCK] = "block without success";
+    cover_name[COVER_LLR_STALL] = "llr input stall";
+    cover_name[COVER_ENC_IN_STALL] = "encoder input stall";
+    cover_name[COVER_FIRST_BEAT_AFTER_RESET] = "first decoded beat after reset";
+    cover_name[COVER_ENGINE_BEAT] = "engine output beat";
+  end
+
+  always @(posedge clk) begin
+    refusals_seen[0]   <= dec_full_refusals;
+    refusals_seen[1]   <= enc_full_refusals;
+    refusals_seen[2]   <= invalid_refusals;
+    races_reached_seen <= races_reached;
+    if (!tb_rst_n) first_dec_beat_after_reset <= reset_taken;
+    else if (m_dec_tvalid && m_dec_tready) first_dec_beat_after_reset <= 1'b0;
+    for (int unsigned i = 0; i < NUM_COVERS; i++) begin
+      if (cover_hit[i]) cover_count[i] <= cover_count[i] + 1;
+    end
+  end
+
+  task automatic cover_summary();
+    int unsigned hit;
+    hit = 0;
+    for (int unsigned i = 0; i < NUM_COVERS; i++) begin
+      $display("cover %0d %s: %0d", i, cover_name[i], cover_count[i]);
+      if (cover_count[i] != 0) hit++;
+    end
+    $display("cover: %0d of %0d points hit in %s", hit, NUM_COVERS, test_name);
+  endtask
   // protocol checks at the ports
   tb_axis_check #(
       .DATA_W(AXIS_IN_W),
@@ -692,8 +1347,8 @@ module tb_tpc;
       .NAME("s_llr")
   ) u_llr_check (
       .clk(clk),
-      .rst_n(rst_n),
-      .closed(ports_closed),
+      .rst_n(tb_rst_n),
+      .closed(ports_closed && started),
       .tvalid(s_llr_tvalid),
       .tready(s_llr_tready),
       .tdata(s_llr_tdata),
@@ -709,8 +1364,8 @@ module tb_tpc;
       .NAME("m_dec")
   ) u_dec_check (
       .clk(clk),
-      .rst_n(rst_n),
-      .closed(ports_closed),
+      .rst_n(tb_rst_n),
+      .closed(ports_closed && started),
       .tvalid(m_dec_tvalid),
       .tready(m_dec_tready),
       .tdata(m_dec_tdata),
@@ -726,8 +1381,8 @@ module tb_tpc;
       .NAME("s_enc")
   ) u_enc_in_check (
       .clk(clk),
-      .rst_n(rst_n),
-      .closed(ports_closed),
+      .rst_n(tb_rst_n),
+      .closed(ports_closed && started),
       .tvalid(s_enc_tvalid),
       .tready(s_enc_tready),
       .tdata(s_enc_tdata),
@@ -743,8 +1398,8 @@ module tb_tpc;
       .NAME("m_enc")
   ) u_enc_out_check (
       .clk(clk),
-      .rst_n(rst_n),
-      .closed(ports_closed),
+      .rst_n(tb_rst_n),
+      .closed(ports_closed && started),
       .tvalid(m_enc_tvalid),
       .tready(m_enc_tready),
       .tdata(m_enc_tdata),
@@ -754,23 +1409,23 @@ module tb_tpc;
   );
 
   property apb_closed;
-    @(posedge clk) ports_closed |-> !pready;
+    @(posedge clk) ports_closed && started |-> !pready;
   endproperty
 
   property apb_known_read;
-    @(posedge clk) disable iff (!rst_n) psel && penable && pready |-> !$isunknown(
+    @(posedge clk) disable iff (!tb_rst_n) psel && penable && pready |-> !$isunknown(
         {prdata, pslverr}
     );
   endproperty
 
   property irq_known;
-    @(posedge clk) disable iff (!rst_n) !$isunknown(
+    @(posedge clk) disable iff (!tb_rst_n) !$isunknown(
         irq
     );
   endproperty
 
   property engine_valid_known;
-    @(posedge clk) disable iff (!rst_n) !$isunknown(
+    @(posedge clk) disable iff (!tb_rst_n) !$isunknown(
         u_dut.engine_out_valid
     );
   endproperty
@@ -823,16 +1478,31 @@ module tb_tpc;
     return average <= plan[PLAN_BLOCK_BUDGET];
   endfunction
 
+  // enable counts of the power test against the model
+  function automatic logic power_matched();
+    real ratio;
+    if (out_block < num_dec_blocks) return 1'b0;
+    ratio = real'(power_enable_rtl) / real'(baseline_enable_rtl);
+    $display("power: %0d engine enable cycles against %0d for the baseline, ratio %0.4f",
+             power_enable_rtl, baseline_enable_rtl, ratio);
+    return power_enable_rtl == longint'(plan[PLAN_POWER_ENABLE]) &&
+        baseline_enable_rtl == longint'(plan[PLAN_BASELINE_ENABLE]);
+  endfunction
+
   // end of test and watchdog
   always @(posedge clk) begin
     int unsigned all_errors;
     int unsigned all_checks;
-    all_errors = apb_errors + out_errors + engine_errors + enc_errors + assert_errors +
-        stream_errors[0] + stream_errors[1] + stream_errors[2] + stream_errors[3];
-    all_checks = apb_checks + out_checks + engine_checks + enc_checks;
-    if (all_errors > max_errors) fail_now($sformatf("%0d errors, stopped early", all_errors));
+    all_errors = apb_errors + out_errors + engine_errors + enc_errors + irq_errors +
+        assert_errors + stream_errors[0] + stream_errors[1] + stream_errors[2] + stream_errors[3];
+    all_checks = apb_checks + out_checks + engine_checks + enc_checks + irq_checks;
+    if (all_errors > max_errors) begin
+      cover_summary();
+      fail_now($sformatf("%0d errors, stopped early", all_errors));
+    end
     if (cycle > watchdog_cycles) begin
       if (plan[PLAN_MEASURE_FIRST] != NONE) void'(throughput_met());
+      cover_summary();
       fail_now($sformatf(
                "watchdog at cycle %0d: %0d of %0d decoded beats, %0d of %0d engine beats, %0d of %0d encoder beats",
                cycle,
@@ -852,10 +1522,23 @@ module tb_tpc;
           all_errors++;
         end
       end
-      if (reset_beat != NONE && !source_cut) begin
-        $display("error: the reset did not cut an input block, so the reset case was not reached");
+      if (power_blocks != 0) begin
+        all_checks++;
+        if (!power_matched()) begin
+          $display("error: enable counts differ from the model's %0d and %0d",
+                   plan[PLAN_POWER_ENABLE], plan[PLAN_BASELINE_ENABLE]);
+          all_errors++;
+        end
+      end
+      if (reset_beat != NONE && !reset_taken) begin
+        $display("error: the reset beat was never reached");
         all_errors++;
       end
+      if (races_done != shadow_races) begin
+        $display("error: %0d of %0d last status races run", races_done, shadow_races);
+        all_errors++;
+      end
+      cover_summary();
       $display("%s: %0d checks, %0d decoded beats, %0d engine beats, %0d encoder beats", test_name,
                all_checks, out_pointer, engine_pointer, enc_out_pointer);
       if (all_errors == 0 && all_checks != 0) begin

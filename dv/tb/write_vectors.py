@@ -20,6 +20,27 @@ KIND_USER = 0x01
 KIND_LAST = 0x02
 KIND_RESET = 0x10
 
+# streams on which a reset can be triggered
+STREAM_LLR = 0
+STREAM_DEC_OUT = 1
+STREAM_ENC_IN = 2
+STREAM_ENC_OUT = 3
+
+# per-block flags for the cover points
+FLAG_EARLY_EXIT = 1 << 0
+FLAG_ZERO_EXIT = 1 << 1
+FLAG_NOT_CONVERGED = 1 << 2
+FLAG_REDUCED = 1 << 3
+FLAG_SKIPPED = 1 << 4
+FLAG_OVERLOAD = 1 << 5
+FLAG_EARLY_TLAST = 1 << 6
+FLAG_CUT_BY_TUSER = 1 << 7
+FLAG_MISSING_TLAST = 1 << 8
+FLAG_LONG = 1 << 9
+FLAG_STRAY_BEFORE = 1 << 10
+FLAG_SUCCESS = 1 << 11
+FLAG_CODES_SHIFT = 16
+
 RECOMMENDED = {
     "max_half_iters": 8,
     "p": 4,
@@ -65,6 +86,15 @@ PLAN_WORDS = (
     "stat_enable_hi",
     "num_noise",
     "irq_status",
+    "reset_stream",
+    "enc_first_after_reset",
+    "irq_enable",
+    "register_checks",
+    "shadow_races",
+    "power_blocks",
+    "power_enable",
+    "baseline_enable",
+    "reset_tail",
 )
 
 
@@ -151,6 +181,39 @@ def engine_words(result):
     return words
 
 
+def framing_flags(beats, desc):
+    """Framing case of one block, from its beats up to the next start marker."""
+    expected = code_length(desc["row_code"]) * code_length(desc["col_code"]) // 16
+    ends = [i for i, beat in enumerate(beats[:expected]) if beat["tlast"]]
+    if ends and ends[0] + 1 < expected:
+        return FLAG_EARLY_TLAST
+    if len(beats) < expected:
+        return FLAG_CUT_BY_TUSER
+    if not beats[expected - 1]["tlast"]:
+        return FLAG_LONG if len(beats) > expected else FLAG_MISSING_TLAST
+    return FLAG_LONG if len(beats) > expected else 0
+
+
+def block_flags(result, desc):
+    flags = (desc["row_code"] | desc["col_code"] << 2) << FLAG_CODES_SHIFT
+    converged = bool(result.halves) and result.halves[-1].failing == 0
+    if result.success:
+        flags |= FLAG_SUCCESS
+    if desc["early_term_en"] and 0 < result.half_iters < desc["max_half_iters"] and converged:
+        flags |= FLAG_EARLY_EXIT
+    if result.half_iters == 0 and desc["max_half_iters"] > 0:
+        flags |= FLAG_ZERO_EXIT
+    if result.half_iters == desc["max_half_iters"] > 0 and not converged:
+        flags |= FLAG_NOT_CONVERGED
+    if any(half.p != desc["p"] for half in result.halves):
+        flags |= FLAG_REDUCED
+    if any(half.skipped.any() for half in result.halves):
+        flags |= FLAG_SKIPPED
+    if result.erasure_overload:
+        flags |= FLAG_OVERLOAD
+    return flags
+
+
 class Case:
     def __init__(self, name):
         self.name = name
@@ -163,8 +226,16 @@ class Case:
         self.noise = []
         self.loop_blocks = []
         self.loop = 0
-        self.reset_after_block = None
+        self.reset_at = None
+        self.reset_tail = 1
         self.first_after_reset = 0
+        self.enc_first_after_reset = 0
+        self.block_llr_start = []
+        self.block_framing = []
+        self.irq_enable = 0
+        self.register_checks = 0
+        self.shadow_races = 0
+        self.power_blocks = 0
         self.measure = (NONE, 0)
         self.watchdog = 200000
         self.percents = (70, 70, 70, 70)
@@ -177,6 +248,7 @@ class Case:
 
     def add_block(self, soft, erased, desc):
         beats = model.llr_stream_beats(soft, erased, desc)
+        self.block_llr_start.append(len(self.llr))
         self.add_llr_beats(beats)
         self.dec_descs.append(desc)
         return beats
@@ -184,6 +256,7 @@ class Case:
     def mark_reset(self):
         self.llr.append((KIND_RESET, 0))
         self.first_after_reset = len(self.dec_descs)
+        self.enc_first_after_reset = len(self.enc_descs)
 
     def decode_stream(self):
         """Model view of every decoder block, split at the start markers of each section."""
@@ -194,8 +267,17 @@ class Case:
             else:
                 sections[-1].append({"tdata": data, "tuser": kind & KIND_USER, "tlast": (kind >> 1) & 1})
         blocks = []
+        self.block_framing = []
         for section in sections:
-            blocks.extend(model.split_blocks(section))
+            section_blocks = model.split_blocks(section)
+            stray = len(section) - sum(len(beats) for beats in section_blocks)
+            for index, beats in enumerate(section_blocks):
+                desc = self.dec_descs[len(blocks) + index]
+                flags = framing_flags(beats, desc)
+                if index == 0 and stray:
+                    flags |= FLAG_STRAY_BEFORE
+                self.block_framing.append(flags)
+            blocks.extend(section_blocks)
         assert len(blocks) == len(self.dec_descs), (self.name, len(blocks), len(self.dec_descs))
         self.dec_results = []
         for beats, desc in zip(blocks, self.dec_descs):
@@ -241,25 +323,53 @@ class Case:
             out_words.extend(beat["tdata"] | (beat["tuser"] | beat["tlast"] << 2) << 64 for beat in beats)
             engine.extend(words)
 
-        reset_beat = NONE
-        if self.reset_after_block is not None:
-            block = self.reset_after_block
-            start = table[block] & NONE
-            count = (table[block] >> 32) & NONE
-            reset_beat = start + count // 2
+        enc_table = []
+        in_start = 0
+        out_start = 0
+        for desc in self.enc_descs:
+            row_code, col_code = desc["row_code"], desc["col_code"]
+            in_count = model.user_beat_count(row_code, col_code)
+            out_count = code_length(row_code) * code_length(col_code) // model.OUT_BEAT_BITS
+            enc_table.append(in_start | in_count << 32 | out_start << 64 | out_count << 96)
+            in_start += in_count
+            out_start += out_count
+        assert in_start == len(self.enc_in) and out_start == len(self.enc_out)
 
+        reset_beat = NONE
+        reset_stream = STREAM_DEC_OUT
+        if self.reset_at is not None:
+            reset_stream, block, offset = self.reset_at
+            if reset_stream == STREAM_LLR:
+                reset_beat = self.block_llr_start[block] + offset
+            elif reset_stream == STREAM_DEC_OUT:
+                reset_beat = (table[block] & NONE) + offset
+            elif reset_stream == STREAM_ENC_IN:
+                reset_beat = (enc_table[block] & NONE) + offset
+            else:
+                reset_beat = ((enc_table[block] >> 64) & NONE) + offset
+
+        flags = []
+        for result, desc, framing in zip(self.dec_results, self.dec_descs, self.block_framing or [0] * len(self.dec_descs)):
+            flags.append(block_flags(result, desc) | framing)
+
+        power_enable = sum(result.enable_cycles for result in self.dec_results[: self.power_blocks])
+        baseline_enable = sum(result.enable_cycles for result in self.dec_results[self.power_blocks :])
+        if not self.power_blocks:
+            power_enable = baseline_enable = 0
+
+        post_enc = self.enc_descs[self.enc_first_after_reset :]
         enable = sum(result.enable_cycles for result in post)
         failed = sum(1 for result in post if not result.success)
         stats = {
             "stat_dec_blocks": len(post),
             "stat_dec_failed": failed,
-            "stat_enc_blocks": len(self.enc_descs),
+            "stat_enc_blocks": len(post_enc),
             "stat_half_iters": sum(result.half_iters for result in post),
             "stat_corrected": sum(result.corrected_bits for result in post),
             "stat_dec_framing": sum(1 for result in post if result.framing_error),
             "stat_enable_lo": enable & NONE,
             "stat_enable_hi": enable >> 32,
-            "irq_status": (1 if post else 0) | (2 if failed else 0) | (4 if self.enc_descs else 0),
+            "irq_status": (1 if post else 0) | (2 if failed else 0) | (4 if post_enc else 0),
         }
         plan = {
             "num_llr": len(self.llr),
@@ -281,6 +391,15 @@ class Case:
             "enc_ready_percent": self.percents[3],
             "block_budget": BLOCK_BUDGET,
             "num_noise": len(self.noise),
+            "reset_stream": reset_stream,
+            "enc_first_after_reset": self.enc_first_after_reset,
+            "irq_enable": self.irq_enable,
+            "register_checks": self.register_checks,
+            "shadow_races": self.shadow_races,
+            "power_blocks": self.power_blocks,
+            "power_enable": power_enable,
+            "baseline_enable": baseline_enable,
+            "reset_tail": self.reset_tail,
             **stats,
         }
         model.write_memh(os.path.join(folder, "plan.hex"), [plan[name] for name in PLAN_WORDS], 32, header)
@@ -293,6 +412,8 @@ class Case:
             dec_descs.append(sum(value << (32 * i) for i, value in enumerate(registers)))
         model.write_memh(os.path.join(folder, "dec_desc.hex"), dec_descs, 160, header)
         model.write_memh(os.path.join(folder, "dec_block.hex"), table, 128, header)
+        model.write_memh(os.path.join(folder, "dec_flags.hex"), flags, 32, header)
+        model.write_memh(os.path.join(folder, "enc_block.hex"), enc_table or [0], 128, header)
         model.write_memh(os.path.join(folder, "dec_out.hex"), out_words, 68, header)
         model.write_memh(os.path.join(folder, "engine.hex"), engine or [0], ENGINE_BITS, header)
         enc_descs = [registers[0] | registers[1] << 32 for registers in map(enc_registers, self.enc_descs)]
@@ -314,6 +435,9 @@ class Case:
             f"{result.tag:04x}:{result.half_iters}{'s' if result.success else 'f'}" for result in self.dec_results
         )
         print(f"{self.name}: {len(self.dec_results)} decoder blocks ({summary}), {len(self.enc_descs)} encoder blocks")
+        if self.power_blocks:
+            print(f"{self.name}: model enable count {power_enable} against {baseline_enable} for the baseline, "
+                  f"ratio {power_enable / baseline_enable:.4f}")
 
 
 def find_noisy(row_code, col_code, desc, ebn0_db, rng, low, high, need_success=True, erased=None, tries=40):
@@ -382,6 +506,7 @@ def case_modes():
         user, _ = random_codeword(row_code, col_code, rng)
         case.add_encoder_block(user, enc_descriptor(row_code, col_code, 0x0280 + index, stride, offset))
     case.decode_stream()
+    case.irq_enable = 0x7
     case.watchdog = 400000
     return case
 
@@ -486,14 +611,20 @@ def case_framing():
     return case
 
 
-def case_reset():
-    rng = np.random.default_rng(505)
-    case = Case("top_reset")
-    for index in range(6):
-        desc = dec_descriptor(0, 0, 0x0500 + index)
-        soft, erased = find_noisy(0, 0, desc, 3.5, rng, 2, 8, need_success=False)
-        case.add_block(soft, erased, desc)
-    case.reset_after_block = 1
+def reset_case(name, seed, tag_base, reset_at, tail=1, pre_encoder=2, post_encoder=3):
+    """Blocks before a reset at a given beat of one stream, then ten blocks with distinct descriptors."""
+    rng = np.random.default_rng(seed)
+    case = Case(name)
+    for index in range(5):
+        desc = dec_descriptor(0, 0, tag_base + index, stride=2 * index + 1, offset=5 * index)
+        _, codeword = random_codeword(0, 0, rng)
+        soft = noisy_soft(codeword, sigma_for(0, 0, 3.5), rng)
+        case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
+    encoder_modes = [(0, 0), (1, 2), (2, 1), (0, 1), (1, 1), (2, 0), (0, 0), (1, 0)]
+    for index in range(pre_encoder):
+        row_code, col_code = encoder_modes[index]
+        user, _ = random_codeword(row_code, col_code, rng)
+        case.add_encoder_block(user, enc_descriptor(row_code, col_code, tag_base + 0x80 + index, 3, index))
     case.mark_reset()
     modes = [(0, 0), (1, 1), (0, 1), (1, 0), (0, 0), (1, 1), (0, 0), (1, 0), (0, 1), (0, 0)]
     for index, (row_code, col_code) in enumerate(modes):
@@ -506,13 +637,68 @@ def case_reset():
             skip_en=index % 2,
             reduce_en=int(index % 3 == 1),
         )
-        desc = dec_descriptor(row_code, col_code, 0x0510 + index, **fields)
+        desc = dec_descriptor(row_code, col_code, tag_base + 0x10 + index, **fields)
         _, codeword = random_codeword(row_code, col_code, rng)
         soft = noisy_soft(codeword, sigma_for(row_code, col_code, 4.5), rng)
         case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
+    for index in range(post_encoder):
+        row_code, col_code = encoder_modes[-1 - index]
+        user, _ = random_codeword(row_code, col_code, rng)
+        case.add_encoder_block(user, enc_descriptor(row_code, col_code, tag_base + 0x90 + index, 5, 3 * index))
+    case.reset_at = reset_at
+    case.reset_tail = tail
+    case.irq_enable = 0x7
     case.decode_stream()
     case.percents = (80, 50, 70, 70)
     case.watchdog = 300000
+    return case
+
+
+def case_apb():
+    rng = np.random.default_rng(808)
+    case = Case("top_apb")
+    modes = [(0, 0), (0, 1), (1, 0), (0, 0), (0, 2), (0, 0), (1, 1)]
+    for index, (row_code, col_code) in enumerate(modes):
+        desc = dec_descriptor(row_code, col_code, 0x0800 + index, stride=4 * index + 1, offset=3 * index)
+        _, codeword = random_codeword(row_code, col_code, rng)
+        soft = noisy_soft(codeword, sigma_for(row_code, col_code, 4.0), rng)
+        case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
+    for index, (row_code, col_code) in enumerate([(0, 0), (1, 0), (0, 1), (2, 2), (0, 0), (1, 1)]):
+        user, _ = random_codeword(row_code, col_code, rng)
+        case.add_encoder_block(user, enc_descriptor(row_code, col_code, 0x0880 + index, 2 * index + 1, index))
+    case.decode_stream()
+    case.register_checks = 1
+    case.shadow_races = 2
+    case.irq_enable = 0xF
+    case.percents = (80, 60, 80, 60)
+    case.watchdog = 300000
+    return case
+
+
+def case_power(blocks):
+    """The first blocks of the model's power figure, with the power features on and then as the baseline."""
+    import figures
+
+    case = Case("top_power")
+    ebn0_db = 4.9
+    seed = 2
+    rng = np.random.default_rng(seed)
+    sigma = figures.noise_sigma(2, ebn0_db)
+    channel_blocks = []
+    for _ in range(blocks):
+        _, word = figures.random_block(2, rng)
+        _, fixed = figures.channel(word, sigma, rng, figures.CHANNEL_SCALE)
+        channel_blocks.append(fixed)
+    erased = np.zeros(channel_blocks[0].shape, dtype=bool)
+    for index, soft in enumerate(channel_blocks):
+        case.add_block(soft, erased, dict(figures.POWER_DESCRIPTOR, tag=0x0A00 + index))
+    for index, soft in enumerate(channel_blocks):
+        desc = model.baseline_descriptor(dict(figures.POWER_DESCRIPTOR, tag=0x0A80 + index))
+        case.add_block(soft, erased, desc)
+    case.decode_stream()
+    case.power_blocks = blocks
+    case.percents = (95, 95, 70, 70)
+    case.watchdog = 120000 + 9000 * 2 * blocks
     return case
 
 
@@ -557,7 +743,16 @@ CASES = {
     "top_modes": case_modes,
     "top_erasures": case_erasures,
     "top_framing": case_framing,
-    "top_reset": case_reset,
+    "top_reset": lambda: reset_case("top_reset", 505, 0x0500, (STREAM_DEC_OUT, 1, 25), tail=0),
+    "top_reset_input": lambda: reset_case("top_reset_input", 515, 0x0520, (STREAM_LLR, 2, 100)),
+    "top_reset_encoder": lambda: reset_case(
+        "top_reset_encoder", 525, 0x0540, (STREAM_ENC_OUT, 1, 30), pre_encoder=3, post_encoder=4
+    ),
+    "top_reset_encoder_input": lambda: reset_case(
+        "top_reset_encoder_input", 535, 0x0560, (STREAM_ENC_IN, 2, 20), pre_encoder=4, post_encoder=4
+    ),
+    "top_apb": case_apb,
+    "top_power": lambda: case_power(20),
     "top_throughput": lambda: case_throughput(6),
     "top_loop": case_loop,
 }
