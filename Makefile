@@ -169,7 +169,7 @@ formal:
 	echo "$$passed passed, $$((total - passed)) failed"; \
 	[[ $$total -gt 0 && $$passed -eq $$total ]]
 
-mutants:
+mutants: vectors
 	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS)
 
 versions:

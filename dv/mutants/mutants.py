@@ -147,6 +147,10 @@ def run_row(row, args):
             target = copy / name
             target.parent.mkdir(parents=True, exist_ok=True)
             shutil.copy2(source, target)
+    # the copy reads the test inputs of the tree instead of writing its own
+    (copy / "build").mkdir(parents=True, exist_ok=True)
+    for folder in ("vectors", "cases"):
+        (copy / "build" / folder).symlink_to(ROOT / "build" / folder)
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -165,7 +169,7 @@ def run_row(row, args):
     if build.returncode != 0:
         return row, "does not build"
     result = subprocess.run(["make", "test-one", f"T={row['test']}", "JOBS=1", "BUILD=build",
-                             "KNOWN_FAILURES=/dev/null"],
+                             "VECTORS=", "KNOWN_FAILURES=/dev/null"],
                             cwd=copy, capture_output=True, text=True)
     (copy / "result.log").write_text(result.stdout + result.stderr)
     return row, "killed" if result.returncode != 0 else "survived"
