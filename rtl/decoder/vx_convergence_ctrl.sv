@@ -1,0 +1,458 @@
+module vx_convergence_ctrl
+  import vx_pkg::*;
+#(
+    parameter vx_cfg_t CFG = VX_CFG
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   block_start,
+    input  load_info_t                             block_info,
+    input  logic                                   half_start,
+    input  logic         [   HALF_ITER_W-1:0]      half_index,
+    input  logic                                   half_end,
+    output logic                                   decision_valid,
+    output logic                                   decision_stop,
+    output logic                                   decision_reduced,
+    output logic                                   block_done,
+    output status_t                                block_status,
+    input  logic         [   NUM_ENGINES-1:0]      report_valid,
+    input  line_report_t [   NUM_ENGINES-1:0]      report,
+    input  logic                                   write_valid,
+    input  region_t                                write_region,
+    input  engine_out_t  [   NUM_ENGINES-1:0]      write_data,
+    input  logic         [   NUM_ENGINES-1:0][3:0] stage_enable,
+    output logic         [ENABLE_COUNT_W-1:0]      enable_count
+);
+
+  localparam int unsigned NUM_GROUPS = MAX_N / NUM_ENGINES;
+  localparam int unsigned GROUP_W = $clog2(NUM_GROUPS);
+  localparam int unsigned MAP_COUNT_W = $clog2(MAX_N + 1);
+  localparam int unsigned FAILING_W = MAP_COUNT_W + 1;
+  localparam int unsigned PARTIAL_W = COUNT_W + 2;
+  localparam int unsigned REPORT_SUM_W = COUNT_W + 4;
+  localparam int unsigned EVALUATE_STEPS = 4;
+
+  typedef enum logic [2:0] {
+    CONTROL_IDLE,
+    CONTROL_EVALUATE,
+    CONTROL_RUN,
+    CONTROL_SETTLE,
+    CONTROL_DRAIN
+  } control_state_e;
+
+  function automatic logic [MAX_N-1:0] line_mask(code_e code);
+    return {MAX_N{1'b1}} >> (MAX_N - code_n(code));
+  endfunction
+
+  control_state_e                          control_state;
+
+  // block settings
+  tag_t                                    block_tag;
+  logic           [       HALF_ITER_W-1:0] max_half_iters;
+  logic                                    early_term_en;
+  logic                                    reduce_en;
+  logic           [REDUCE_THRESHOLD_W-1:0] reduce_threshold;
+  code_e                                   row_code;
+  code_e                                   col_code;
+  logic                                    framing_error;
+  logic                                    erasure_overload;
+  logic           [     BLOCK_COUNT_W-1:0] erasure_count;
+  logic           [             MAX_N-1:0] heavy_rows;
+  logic           [             MAX_N-1:0] stuck_cols;
+  logic           [             MAX_N-1:0] row_mask;
+  logic           [             MAX_N-1:0] col_mask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_tag        <= '0;
+      max_half_iters   <= '0;
+      early_term_en    <= 1'b0;
+      reduce_en        <= 1'b0;
+      reduce_threshold <= '0;
+      row_code         <= CODE_N64;
+      col_code         <= CODE_N64;
+      framing_error    <= 1'b0;
+      erasure_overload <= 1'b0;
+      erasure_count    <= '0;
+      heavy_rows       <= '0;
+      stuck_cols       <= '0;
+      row_mask         <= '0;
+      col_mask         <= '0;
+    end else if (block_start) begin
+      block_tag        <= block_info.desc.tag;
+      max_half_iters   <= block_info.desc.max_half_iters;
+      early_term_en    <= block_info.desc.early_term_en;
+      reduce_en        <= block_info.desc.reduce_en;
+      reduce_threshold <= block_info.desc.reduce_threshold;
+      row_code         <= block_info.desc.row_code;
+      col_code         <= block_info.desc.col_code;
+      framing_error    <= block_info.framing_error;
+      erasure_overload <= block_info.erasure_overload;
+      erasure_count    <= block_info.erasure_count;
+      heavy_rows       <= block_info.heavy_rows & line_mask(block_info.desc.col_code);
+      stuck_cols       <= block_info.stuck_cols & line_mask(block_info.desc.row_code);
+      row_mask         <= line_mask(block_info.desc.col_code);
+      col_mask         <= line_mask(block_info.desc.row_code);
+    end
+  end
+
+  // half-iteration settings
+  logic                    half_column;
+  code_e                   cross_code;
+  logic  [            3:0] cross_last_group;
+  logic  [HALF_ITER_W-1:0] halves_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_column      <= 1'b0;
+      cross_code       <= CODE_N64;
+      cross_last_group <= '0;
+    end else if (half_start) begin
+      half_column      <= half_index[0];
+      cross_code       <= half_index[0] ? row_code : col_code;
+      cross_last_group <= 4'(code_n(half_index[0] ? row_code : col_code) / CFG.num_engines - 1);
+    end
+  end
+
+  // engine reports
+  logic                                    report_captured;
+  logic [  NUM_ENGINES-1:0]                report_codeword;
+  logic [  NUM_ENGINES-1:0][  COUNT_W-1:0] report_diff;
+  logic [      GROUP_W-1:0]                report_group;
+  logic                                    partial_valid;
+  logic [              3:0][PARTIAL_W-1:0] partial_sum;
+  logic                                    report_sum_valid;
+  logic [ REPORT_SUM_W-1:0]                report_sum;
+  logic [BLOCK_COUNT_W-1:0]                corrected_sum;
+  logic                                    report_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_captured  <= 1'b0;
+      partial_valid    <= 1'b0;
+      report_sum_valid <= 1'b0;
+    end else begin
+      report_captured  <= report_valid[0];
+      partial_valid    <= report_captured;
+      report_sum_valid <= partial_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_valid[0]) begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        report_codeword[e] <= report[e].codeword;
+        report_diff[e]     <= report[e].diff_count;
+      end
+    end
+    if (report_captured) begin
+      for (int q = 0; q < 4; q++) begin
+        partial_sum[q] <= PARTIAL_W'(report_diff[4*q]) + PARTIAL_W'(report_diff[4*q+1])
+            + PARTIAL_W'(report_diff[4*q+2]) + PARTIAL_W'(report_diff[4*q+3]);
+      end
+    end
+    if (partial_valid) begin
+      report_sum <= REPORT_SUM_W'(partial_sum[0]) + REPORT_SUM_W'(partial_sum[1])
+          + REPORT_SUM_W'(partial_sum[2]) + REPORT_SUM_W'(partial_sum[3]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_sum <= '0;
+    end else if (block_start || half_start) begin
+      corrected_sum <= '0;
+    end else if (report_sum_valid) begin
+      corrected_sum <= corrected_sum + BLOCK_COUNT_W'(report_sum);
+    end
+  end
+
+  assign report_busy = report_valid[0] || report_captured || partial_valid || report_sum_valid;
+
+  // syndromes of the crossing lines
+  logic             syndrome_busy;
+  logic [MAX_N-1:0] cross_valid;
+
+  vx_convergence_syndrome u_syndrome (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (half_start),
+      .cross_code  (cross_code),
+      .last_group  (cross_last_group),
+      .write_valid (write_valid),
+      .write_region(write_region),
+      .write_data  (write_data),
+      .busy        (syndrome_busy),
+      .line_valid  (cross_valid)
+  );
+
+  // valid lines of the block
+  logic [MAX_N-1:0] row_valid;
+  logic [MAX_N-1:0] col_valid;
+  logic             settled;
+
+  assign settled = control_state == CONTROL_SETTLE && !syndrome_busy && !report_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid    <= '0;
+      col_valid    <= '0;
+      report_group <= '0;
+    end else if (block_start) begin
+      row_valid    <= block_info.row_valid;
+      col_valid    <= block_info.col_valid;
+      report_group <= '0;
+    end else if (half_start) begin
+      report_group <= '0;
+    end else if (report_captured) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (report_group == GROUP_W'(g)) begin
+          if (half_column) begin
+            col_valid[NUM_ENGINES*g+:NUM_ENGINES] <= report_codeword;
+          end else begin
+            row_valid[NUM_ENGINES*g+:NUM_ENGINES] <= report_codeword;
+          end
+        end
+      end
+      report_group <= report_group + 1'b1;
+    end else if (settled) begin
+      if (half_column) begin
+        row_valid <= cross_valid;
+      end else begin
+        col_valid <= cross_valid;
+      end
+    end
+  end
+
+  // failing lines and their counts
+  logic [EVALUATE_STEPS-1:0] evaluate_step;
+  logic [         MAX_N-1:0] invalid_rows;
+  logic [         MAX_N-1:0] invalid_cols;
+  logic [         MAX_N-1:0] fail_rows;
+  logic [         MAX_N-1:0] fail_cols;
+  logic [   MAP_COUNT_W-1:0] invalid_row_count;
+  logic [   MAP_COUNT_W-1:0] invalid_col_count;
+  logic [   MAP_COUNT_W-1:0] fail_row_count;
+  logic [   MAP_COUNT_W-1:0] fail_col_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      invalid_rows <= '0;
+      invalid_cols <= '0;
+      fail_rows    <= '0;
+      fail_cols    <= '0;
+    end else begin
+      invalid_rows <= ~row_valid & row_mask;
+      invalid_cols <= ~col_valid & col_mask;
+      fail_rows    <= (~row_valid & row_mask) | (erasure_overload ? heavy_rows : '0);
+      fail_cols    <= (~col_valid & col_mask) | (erasure_overload ? stuck_cols : '0);
+    end
+  end
+
+  vx_convergence_popcount #(
+      .WIDTH(MAX_N)
+  ) u_invalid_row_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bits (invalid_rows),
+      .count(invalid_row_count)
+  );
+
+  vx_convergence_popcount #(
+      .WIDTH(MAX_N)
+  ) u_invalid_col_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bits (invalid_cols),
+      .count(invalid_col_count)
+  );
+
+  vx_convergence_popcount #(
+      .WIDTH(MAX_N)
+  ) u_fail_row_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bits (fail_rows),
+      .count(fail_row_count)
+  );
+
+  vx_convergence_popcount #(
+      .WIDTH(MAX_N)
+  ) u_fail_col_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bits (fail_cols),
+      .count(fail_col_count)
+  );
+
+  // decision
+  logic [FAILING_W-1:0] failing;
+  logic                 converged;
+  logic                 stop;
+  logic                 reduce_now;
+  logic                 reduced;
+  logic                 evaluate_done;
+
+  assign evaluate_done = evaluate_step[EVALUATE_STEPS-1];
+  assign failing = FAILING_W'(invalid_row_count) + FAILING_W'(invalid_col_count);
+  assign converged = failing == '0;
+  assign stop = (early_term_en && converged) || halves_run >= max_half_iters;
+  assign reduce_now = halves_run != '0 && reduce_en
+      && REDUCE_THRESHOLD_W'(failing) <= reduce_threshold;
+
+  // enable counts
+  logic [BLOCK_ENABLE_W-1:0] block_enable_count;
+  logic                      engines_idle;
+
+  vx_convergence_enable_counter u_enable_counter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .block_clear (block_start),
+      .stage_enable(stage_enable),
+      .enable_count(enable_count),
+      .block_count (block_enable_count),
+      .idle        (engines_idle)
+  );
+
+  // control sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_state    <= CONTROL_IDLE;
+      evaluate_step    <= '0;
+      halves_run       <= '0;
+      reduced          <= 1'b0;
+      decision_valid   <= 1'b0;
+      decision_stop    <= 1'b0;
+      decision_reduced <= 1'b0;
+      block_done       <= 1'b0;
+      block_status     <= '0;
+    end else begin
+      decision_valid <= 1'b0;
+      block_done     <= 1'b0;
+      evaluate_step  <= {evaluate_step[EVALUATE_STEPS-2:0], 1'b0};
+      unique case (control_state)
+        CONTROL_IDLE: begin
+          if (block_start) begin
+            halves_run    <= '0;
+            reduced       <= 1'b0;
+            evaluate_step <= 1;
+            control_state <= CONTROL_EVALUATE;
+          end
+        end
+        CONTROL_EVALUATE: begin
+          if (evaluate_done) begin
+            decision_valid   <= 1'b1;
+            decision_stop    <= stop;
+            decision_reduced <= reduced || reduce_now;
+            reduced          <= reduced || reduce_now;
+            if (stop) begin
+              block_status.tag              <= block_tag;
+              block_status.half_iters       <= halves_run;
+              block_status.success          <= converged && !erasure_overload;
+              block_status.erasure_overload <= erasure_overload;
+              block_status.framing_error    <= framing_error;
+              block_status.erasure_count    <= erasure_count;
+              block_status.corrected_bits   <= corrected_sum;
+              block_status.fail_row_map     <= fail_rows;
+              block_status.fail_col_map     <= fail_cols;
+              block_status.fail_row_count   <= COUNT_W'(fail_row_count);
+              block_status.fail_col_count   <= COUNT_W'(fail_col_count);
+              block_status.enable_cycles    <= '0;
+              control_state                 <= CONTROL_DRAIN;
+            end else begin
+              control_state <= CONTROL_RUN;
+            end
+          end
+        end
+        CONTROL_RUN: begin
+          if (half_end) begin
+            halves_run    <= half_index + 1'b1;
+            control_state <= CONTROL_SETTLE;
+          end
+        end
+        CONTROL_SETTLE: begin
+          if (settled) begin
+            evaluate_step <= 1;
+            control_state <= CONTROL_EVALUATE;
+          end
+        end
+        CONTROL_DRAIN: begin
+          if (engines_idle) begin
+            block_done                 <= 1'b1;
+            block_status.enable_cycles <= block_enable_count;
+            control_state              <= CONTROL_IDLE;
+          end
+        end
+        default: begin
+          control_state <= CONTROL_IDLE;
+        end
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  // handshakes with the scheduler
+  a_block_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_start |-> control_state == CONTROL_IDLE)
+  else $error("vx_convergence_ctrl: block_start while a block is decoded");
+
+  a_half_start_after_go :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      half_start |-> control_state == CONTROL_RUN && half_index == halves_run)
+  else $error("vx_convergence_ctrl: unexpected half_start for half-iteration %0d", half_index);
+
+  a_half_end_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      half_end |-> control_state == CONTROL_RUN && half_index == halves_run)
+  else $error("vx_convergence_ctrl: unexpected half_end");
+
+  a_decision_after_block_start :
+  assert property (@(posedge clk) disable iff (!rst_n) block_start |-> ##[1:8] decision_valid)
+  else $error("vx_convergence_ctrl: no decision within 8 cycles of block_start");
+
+  a_decision_after_half_end :
+  assert property (@(posedge clk) disable iff (!rst_n) half_end |-> ##[1:16] decision_valid)
+  else $error("vx_convergence_ctrl: no decision within 16 cycles of half_end");
+
+  a_done_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_valid && decision_stop |-> ##[1:64] block_done)
+  else $error("vx_convergence_ctrl: block not done within 64 cycles of the stop decision");
+
+  a_one_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) decision_valid |=> !decision_valid)
+  else $error("vx_convergence_ctrl: decision held for more than one cycle");
+
+  a_writes_in_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid || report_valid[0] |-> control_state == CONTROL_RUN)
+  else $error("vx_convergence_ctrl: write or report outside a half-iteration");
+
+  a_reports_lockstep :
+  assert property (@(posedge clk) disable iff (!rst_n) report_valid == '0 || report_valid == '1)
+  else $error("vx_convergence_ctrl: engine reports out of lockstep");
+
+  // status
+  a_success_only_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done && block_status.success |->
+      (row_valid | ~row_mask) == '1 && (col_valid | ~col_mask) == '1 && !erasure_overload)
+  else $error("vx_convergence_ctrl: success with a failing line");
+
+  a_iteration_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done |-> block_status.half_iters <= max_half_iters)
+  else $error("vx_convergence_ctrl: more half-iterations than allowed");
+
+  a_counts_match_maps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done |-> 32'(block_status.fail_row_count) == $countones(
+      block_status.fail_row_map
+  ) && 32'(block_status.fail_col_count) == $countones(
+      block_status.fail_col_map
+  ))
+  else $error("vx_convergence_ctrl: failing counts differ from the maps");
+`endif
+
+endmodule
