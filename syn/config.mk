@@ -1,0 +1,42 @@
+REPO_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= vx_engine
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# SYNTH_NETLIST_FILES names the gate netlist of the synthesis step
+export SDC_FILE = $(REPO_DIR)/syn/vx_tpc.sdc
+export POST_FINAL_REPORT_TCL = $(REPO_DIR)/syn/layout_checks.tcl
+
+# macros, every one that the RAM wrappers can choose
+MACRO_NAMES = $(basename $(notdir $(filter rtl/common/macros/fake%,\
+	$(file < $(REPO_DIR)/rtl/macros.f))))
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 6 6
+export MACRO_PLACEMENT_TCL = $(REPO_DIR)/syn/macro_place.tcl
+
+# slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The clock gates of vx_clock_gate are the integrated cell ICGx1, which the
+# platform bars, so the list is given again without ICG.
+export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+
+# timing repair
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 0
+export TNS_END_PERCENT = 100
+
+export NUM_CORES ?= 2
+export OR_SEED ?= 1
