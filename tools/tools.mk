@@ -16,15 +16,48 @@ TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr --version; eqcheck --
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIST ?= rtl/vx_tpc.f
 SYNTH_TOP ?= $(basename $(notdir $(SYNTH_LIST)))
+# the sixteen engines are built once, from one copy
+SYNTH_KEEP ?= $(if $(filter vx_tpc,$(SYNTH_TOP)),vx_engine,none)
 SYNTH_THREADS ?= 2
 SYNTH_CELL_LIBS = $(foreach group,AO INVBUF OA SEQ SIMPLE,\
 	$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
 SYNTH_MACRO_LIBS = $(patsubst rtl/common/macros/%.sv,$(ASAP7_LIB_DIR)/%.lib,\
 	$(filter rtl/common/macros/fake%,$(MACRO_MODELS)))
-SYNTH_COMMAND = gatesyn --top $(SYNTH_TOP) \
+# arguments: top module, file list, output folder, kept modules or none
+SYNTH_COMMAND = gatesyn tools/synth.tcl $(1) $(2) syn/vx_tpc.sdc $(3) \
+	$(SYNTH_THREADS) $(4) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+
+# the layout estimate of synthesis decides whether the clock is met
+SYNTH_TIMING_CHECK = grep -q 'FLOW-040.*is met' $(1)
+SYNTH_RESULT_LINES = grep -E '^(ERROR|Note: \[FLOW-04[06]\])' $(1) || true
+
+# layout under OpenROAD-flow-scripts from the synthesized netlist
+PNR_TOOL_PATH = $(shell command -v laypnr)
+PNR_COMMAND = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk OPENROAD_EXE=$(PNR_TOOL_PATH)
+
+# equivalence of the routed netlist with the RTL
+# arguments: top module, file list, output folder
+EQUIV_REF_COMMAND = gatesyn ref --top $(1) \
 	$(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
-	--dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' \
-	--sdc syn/vx_tpc.sdc --same-polarity --threads $(SYNTH_THREADS) \
-	-o $(BUILD)/synth/$(SYNTH_TOP).v -f $(SYNTH_LIST)
-SYNTH_LOG = $(BUILD)/synth/synth.log
-SYNTH_TIMING_CHECK = grep -q 'FLOW-040.*is met' $(SYNTH_LOG)
+	-o $(3)/reference.v --findings $(3)/reference.findings -f $(2)
+EQUIV_BUDGET_S ?= 3000
+EQUIV_LIBS = $(subst $(eval) ,$(comma) ,$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)'))
+comma := ,
+# arguments: top module; the inputs lie one folder below the job
+EQUIV_JOB = printf '%s\n' \
+	"input_paths:" \
+	"  - ['inputs/reference.v', 'inputs/reference.v.boxes']" \
+	"  - ['inputs/routed.v', 'inputs/reference.v.boxes']" \
+	"verilog_design1_top: '$(1)'" \
+	"verilog_design2_top: '$(1)'" \
+	"liberty_files: [$(EQUIV_LIBS)]" \
+	"mode: replace" \
+	"golden_x: free" \
+	"coarse_cells: true" \
+	"clock: ['clk']" \
+	"hints: ['inputs/stages']" \
+	"budget_wall_s: $(EQUIV_BUDGET_S)" \
+	"threads: 2" \
+	"report_json: report.json"
+EQUIV_COMMAND = eqcheck --config job.yaml

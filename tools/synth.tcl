@@ -1,0 +1,204 @@
+# arguments: top, file list, SDC, output folder, threads, kept modules
+# (comma-separated, or none), then the Liberty files with the cells first,
+# because the first file sets the units
+
+lassign $argv top file_list sdc_file out_dir threads kept_modules
+set liberty_files [lrange $argv 6 end]
+set path_count 200
+set endpoint_count 50000
+set summary_count 15
+
+file mkdir $out_dir
+set_thread_count $threads
+
+# libraries
+foreach liberty $liberty_files {
+  read_liberty $liberty
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
+
+# sources
+set sources {}
+set handle [open $file_list]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  lappend sources $line
+}
+close $handle
+read_rtl -top $top {*}$sources
+
+foreach module [split $kept_modules ","] {
+  if {$module ne "none"} {
+    set_keep_hierarchy $module
+  }
+}
+
+# registers keep their polarity so that the equivalence check can pair them
+set_design_rules -same_polarity
+read_sdc $sdc_file
+
+synthesize -stages $out_dir/stages
+write_netlist $out_dir/$top.v
+
+# reports
+report_results > $out_dir/results.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+report_checks -path_count $path_count > $out_dir/paths.rpt
+report_checks -path_count $endpoint_count -slack_max 0 -format end > $out_dir/endpoints.rpt
+
+proc read_lines {path} {
+  set handle [open $path]
+  set text [read $handle]
+  close $handle
+  return [split $text "\n"]
+}
+
+# paths of the layout estimate, by module
+set estimate_paths {}
+foreach line [read_lines $out_dir/estimate.rpt] {
+  if {[regexp {^Path from (\S+) to (\S+): .* slack (-?[0-9.]+)$} $line -> startpoint endpoint slack]} {
+    lappend estimate_paths [list $slack $startpoint $endpoint]
+  }
+}
+set estimate_paths [lsort -real -index 0 $estimate_paths]
+
+# logic depth of each reported path
+set paths {}
+set endpoint ""
+foreach line [read_lines $out_dir/paths.rpt] {
+  if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> endpoint slack]} {
+    set depth -1
+    set startpoint ""
+  } elseif {[regexp {^Startpoint (\S+),} $line -> startpoint]} {
+  } elseif {[regexp {^\s+[-0-9.]+\s+[-0-9.]+ [v^]\s} $line]} {
+    incr depth
+  } elseif {$endpoint ne "" && [regexp -nocase {slack \((met|violated)\)} $line]} {
+    lappend paths [list $slack $depth $startpoint $endpoint]
+    set endpoint ""
+  }
+}
+
+# counts
+set cells [get_cells *]
+set flop_count 0
+set gate_count 0
+set macro_count 0
+foreach cell $cells {
+  set reference [get_property $cell ref_name]
+  if {[get_property $cell is_macro]} {
+    incr macro_count
+  } elseif {[string match "ICG*" $reference]} {
+    incr gate_count
+  } elseif {[string match "*DFF*" $reference]} {
+    incr flop_count
+  }
+}
+
+# worst slack, ideal clocks
+set clock_names {}
+foreach clock [all_clocks] {
+  lappend clock_names [get_name $clock]
+}
+set output_worst 1e30
+foreach port [all_outputs] {
+  set slack [get_property $port slack_max]
+  if {$slack < $output_worst} {
+    set output_worst $slack
+  }
+}
+set worst [worst_slack -max]
+
+# bits of one register or macro pin count as one path
+proc signal_name {name} {
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  regsub {\$_[A-Za-z0-9_]+(/[A-Z]+)?$} $name {} name
+  return $name
+}
+set depths {}
+foreach path $paths {
+  lassign $path slack depth startpoint endpoint
+  set key "[signal_name $startpoint] -> [signal_name $endpoint]"
+  if {![dict exists $depths $key]} {
+    dict set depths $key $depth
+  }
+}
+set groups {}
+set group_ends {}
+foreach line [read_lines $out_dir/endpoints.rpt] {
+  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> endpoint slack startpoint]} {
+    continue
+  }
+  set key "[signal_name $startpoint] -> [signal_name $endpoint]"
+  if {![dict exists $groups $key]} {
+    dict set groups $key [list $slack 0]
+    dict set group_ends $key $endpoint
+  }
+  lassign [dict get $groups $key] worst_slack count
+  dict set groups $key [list $worst_slack [expr {$count + 1}]]
+}
+
+# logic depth of the worst path of each group that is shown
+set group_index 0
+dict for {key endpoint} $group_ends {
+  if {$group_index == $summary_count} {
+    break
+  }
+  incr group_index
+  if {[dict exists $depths $key]} {
+    continue
+  }
+  set group_file $out_dir/group_$group_index.rpt
+  if {[catch {report_checks -to [get_pins $endpoint] > $group_file}]
+      && [catch {report_checks -to [get_ports $endpoint] > $group_file}]} {
+    continue
+  }
+  set depth -1
+  foreach line [read_lines $group_file] {
+    if {[regexp {^\s+[-0-9.]+\s+[-0-9.]+ [v^]\s} $line]} {
+      incr depth
+    }
+  }
+  if {$depth >= 0} {
+    dict set depths $key $depth
+  }
+}
+
+# summary
+set summary [open $out_dir/summary.txt w]
+proc say {channel text} {
+  puts $text
+  puts $channel $text
+}
+say $summary "synthesis summary of $top"
+say $summary [format "  %-28s %d" "cells" [llength $cells]]
+say $summary [format "  %-28s %d" "flip-flops" $flop_count]
+say $summary [format "  %-28s %d" "clock gates" $gate_count]
+say $summary [format "  %-28s %d" "macros" $macro_count]
+say $summary [format "  %-28s %s" "clocks" [join $clock_names ", "]]
+say $summary [format "  %-28s %.1f ps" "worst setup slack, ideal" $worst]
+say $summary [format "  %-28s %.1f ps" "worst slack at outputs" $output_worst]
+say $summary "failing paths with ideal clocks (worst slack ps, cells on the worst path, endpoints, start -> end)"
+set shown 0
+dict for {key value} $groups {
+  if {$shown == $summary_count} {
+    break
+  }
+  lassign $value slack count
+  set depth "-"
+  if {[dict exists $depths $key]} {
+    set depth [dict get $depths $key]
+  }
+  say $summary [format "  %9.1f %4s %6d  %s" $slack $depth $count $key]
+  incr shown
+}
+say $summary [format "  %d groups of failing endpoints in all" [dict size $groups]]
+say $summary "worst paths of the layout estimate (slack ps, start -> end)"
+foreach path [lrange $estimate_paths 0 [expr {$summary_count - 1}]] {
+  lassign $path slack startpoint endpoint
+  say $summary [format "  %9.1f  %s -> %s" $slack $startpoint $endpoint]
+}
+close $summary
