@@ -7,7 +7,7 @@ module tb_tpc;
   localparam int unsigned MAX_BLOCKS = 64;
   localparam int unsigned MAX_ENC = 4096;
   localparam int unsigned MAX_NOISE = 131072;
-  localparam int unsigned PLAN_WORDS = 37;
+  localparam int unsigned PLAN_WORDS = 39;
   localparam int unsigned ENGINE_W = NUM_ENGINES * $bits(engine_out_t);
   localparam int unsigned DETAIL_ERRORS = 4;
   localparam logic [31:0] NONE = 32'hffff_ffff;
@@ -44,6 +44,8 @@ module tb_tpc;
   localparam int unsigned PLAN_POWER_ENABLE = 34;
   localparam int unsigned PLAN_BASELINE_ENABLE = 35;
   localparam int unsigned PLAN_RESET_TAIL = 36;
+  localparam int unsigned PLAN_ENC_FRAMING_TAG = 37;
+  localparam int unsigned PLAN_ENABLE_READS = 38;
 
   // streams that can trigger the reset
   localparam int unsigned STREAM_LLR = 0;
@@ -66,6 +68,13 @@ module tb_tpc;
   localparam int unsigned FLAG_SUCCESS = 11;
   localparam int unsigned FLAG_CODES = 16;
 
+  // encoder input beat fields
+  localparam int unsigned ENC_BEAT_W = 84;
+  localparam int unsigned ENC_USER = 64;
+  localparam int unsigned ENC_LAST = 65;
+  localparam int unsigned ENC_EVENT = 66;
+  localparam int unsigned ENC_EVENT_TAG = 68;
+
   // llr beat kinds
   localparam int unsigned KIND_USER = 0;
   localparam int unsigned KIND_LAST = 1;
@@ -80,6 +89,7 @@ module tb_tpc;
   localparam logic [11:0] ADDR_ENC_PUSH = 12'h038;
   localparam logic [11:0] ADDR_QUEUE_LEVEL = 12'h040;
   localparam logic [11:0] ADDR_ERROR = 12'h044;
+  localparam logic [11:0] ADDR_ENC_FRAMING_TAG = 12'h048;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h050;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h054;
   localparam logic [11:0] ADDR_STAT = 12'h060;
@@ -89,12 +99,14 @@ module tb_tpc;
   localparam int unsigned STAT_COUNT = 8;
   localparam int unsigned LAST_STATUS_WORDS = 2 * STATUS_BEATS;
   localparam int unsigned STAT_ENABLE_LO = 6;
+  localparam int unsigned STAT_ENABLE_HI = 7;
 
   // error and interrupt bits
   localparam int unsigned ERROR_DEC_FULL = 0;
   localparam int unsigned ERROR_DEC_INVALID = 1;
   localparam int unsigned ERROR_ENC_FULL = 2;
   localparam int unsigned ERROR_ENC_INVALID = 3;
+  localparam int unsigned ERROR_ENC_FRAMING = 4;
   localparam int unsigned IRQ_DEC_DONE = 0;
   localparam int unsigned IRQ_DEC_FAIL = 1;
   localparam int unsigned IRQ_ENC_DONE = 2;
@@ -186,7 +198,7 @@ module tb_tpc;
   logic [ENGINE_W-1:0] engine_expect[MAX_ENGINE];
   logic [63:0] enc_desc[MAX_BLOCKS];
   logic [127:0] enc_block[MAX_BLOCKS];
-  logic [67:0] enc_in[MAX_ENC];
+  logic [ENC_BEAT_W-1:0] enc_in[MAX_ENC];
   logic [67:0] enc_out[MAX_ENC];
   logic [7:0] noise[MAX_NOISE];
 
@@ -341,6 +353,21 @@ module tb_tpc;
 
   int unsigned stream_errors[4];
 
+  // encoder framing events, each checked over APB before the next block is let in
+  localparam int unsigned ENC_FRAMING_SETTLE = 4;
+  int unsigned framing_seen;
+  int unsigned framing_checked;
+  int unsigned framing_settle;
+  logic [15:0] framing_tag_seen[MAX_BLOCKS];
+
+  // enable counter pairs read while blocks decode
+  int unsigned enable_reads;
+  int unsigned enable_reads_done;
+  int unsigned llr_blocks_started;
+  int unsigned last_engine_cycle;
+  int unsigned next_enable_read;
+  longint unsigned enable_previous;
+
   initial begin
     cycle = 0;
     apb_errors = 0;
@@ -406,6 +433,14 @@ module tb_tpc;
     baseline_enable_rtl = 0;
     block_done_pulse = 1'b0;
     block_done_flags = '0;
+    framing_seen = 0;
+    framing_checked = 0;
+    framing_settle = 0;
+    enable_reads_done = 0;
+    llr_blocks_started = 0;
+    last_engine_cycle = 0;
+    next_enable_read = 0;
+    enable_previous = 0;
     for (int unsigned b = 0; b < MAX_BLOCKS; b++) first_beat_cycle[b] = 0;
     psel = 1'b0;
     penable = 1'b0;
@@ -453,6 +488,7 @@ module tb_tpc;
     irq_enable_setting = plan[PLAN_IRQ_ENABLE][IRQ_W-1:0];
     shadow_races = plan[PLAN_SHADOW_RACES];
     power_blocks = plan[PLAN_POWER_BLOCKS];
+    enable_reads = plan[PLAN_ENABLE_READS];
     if (num_llr > MAX_LLR || num_dec_blocks > MAX_BLOCKS || num_out > MAX_OUT ||
         num_engine > MAX_ENGINE || num_enc_blocks > MAX_BLOCKS || num_enc_in > MAX_ENC ||
         num_enc_out > MAX_ENC || plan[PLAN_NUM_NOISE] > MAX_NOISE) begin
@@ -962,19 +998,19 @@ module tb_tpc;
   end
 
   // encoder source, which stops before the blocks meant for after the reset
-  logic [67:0] enc_beat;
+  logic [ENC_BEAT_W-1:0] enc_beat;
   int unsigned enc_limit;
   assign enc_beat = enc_in[enc_in_pointer];
   assign s_enc_tdata = enc_beat[63:0];
-  assign s_enc_tuser = enc_beat[64];
-  assign s_enc_tlast = enc_beat[65];
+  assign s_enc_tuser = enc_beat[ENC_USER];
+  assign s_enc_tlast = enc_beat[ENC_LAST];
   assign enc_limit = (reset_beat != NONE && !reset_taken) ? enc_post_in : num_enc_in;
 
   always @(posedge clk) begin
     if (!tb_rst_n && reset_taken) begin
       if (!enc_drop_tail) begin
         enc_drop_tail <= 1'b1;
-        if (enc_in_pointer < enc_post_in && !enc_beat[64]) begin
+        if (enc_in_pointer < enc_post_in && !enc_beat[ENC_USER]) begin
           s_enc_tvalid <= 1'b1;
         end else begin
           enc_in_pointer <= enc_post_in;
@@ -984,7 +1020,7 @@ module tb_tpc;
     end else if (tb_rst_n && !(s_enc_tvalid && !s_enc_tready)) begin
       int unsigned next;
       next = (s_enc_tvalid && s_enc_tready) ? enc_in_pointer + 1 : enc_in_pointer;
-      if (enc_drop_tail && next < enc_post_in && enc_in[next][64]) next = enc_post_in;
+      if (enc_drop_tail && next < enc_post_in && enc_in[next][ENC_USER]) next = enc_post_in;
       enc_in_pointer <= next;
       s_enc_tvalid <= enc_enabled && next < enc_limit && (reset_trigger || $urandom_range(
           99
@@ -1050,6 +1086,9 @@ module tb_tpc;
 
   // interrupt status, enable and error bits as the testbench expects them
   logic apb_write_done;
+  logic refused_push;
+  logic enc_framing_event;
+  logic [4:0] error_set;
   logic dec_done_event;
   logic dec_fail_event;
   logic enc_done_event;
@@ -1062,12 +1101,13 @@ module tb_tpc;
       out_block
   )][20];
   assign enc_done_event = m_enc_tvalid && m_enc_tready && m_enc_tlast;
+  assign enc_framing_event = tb_rst_n && s_enc_tvalid && s_enc_tready && enc_beat[ENC_EVENT];
+  assign refused_push = apb_write_done && expected_refusal != '0 &&
+      (paddr[11:2] == ADDR_DEC_PUSH[11:2] || paddr[11:2] == ADDR_ENC_PUSH[11:2]);
+  assign error_set = (refused_push ? expected_refusal : '0) |
+      (enc_framing_event ? 5'(1 << ERROR_ENC_FRAMING) : '0);
   assign irq_set = {
-    apb_write_done && expected_refusal != '0 &&
-        (paddr[11:2] == ADDR_DEC_PUSH[11:2] || paddr[11:2] == ADDR_ENC_PUSH[11:2]),
-    enc_done_event,
-    dec_fail_event,
-    dec_done_event
+    refused_push || enc_framing_event, enc_done_event, dec_fail_event, dec_done_event
   };
   assign irq_clear = (apb_write_done && paddr[11:2] == ADDR_IRQ_STATUS[11:2]) ?
       pwdata[IRQ_W-1:0] : '0;
@@ -1085,10 +1125,24 @@ module tb_tpc;
         irq_enable_model <= pwdata[IRQ_W-1:0];
       end
       if (apb_write_done && paddr[11:2] == ADDR_ERROR[11:2]) begin
-        error_model <= (error_model & ~pwdata[4:0]) | (irq_set[IRQ_ERROR] ? expected_refusal : '0);
-      end else if (irq_set[IRQ_ERROR]) begin
-        error_model <= error_model | expected_refusal;
+        error_model <= (error_model & ~pwdata[4:0]) | error_set;
+      end else begin
+        error_model <= error_model | error_set;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (enc_framing_event) begin
+      framing_seen   <= framing_seen + 1;
+      framing_settle <= ENC_FRAMING_SETTLE;
+      if (framing_seen < MAX_BLOCKS) framing_tag_seen[framing_seen] <= enc_beat[ENC_EVENT_TAG+:16];
+    end else if (framing_settle != 0) begin
+      framing_settle <= framing_settle - 1;
+    end
+    if (tb_rst_n && u_dut.engine_out_valid != '0) last_engine_cycle <= cycle;
+    if (tb_rst_n && s_llr_tvalid && s_llr_tready && s_llr_tuser) begin
+      llr_blocks_started <= llr_blocks_started + 1;
     end
   end
 
@@ -1104,6 +1158,78 @@ module tb_tpc;
       end
     end
   end
+
+  // one encoder framing case in ERROR, ENC_FRAMING_TAG and IRQ_STATUS, then cleared
+  task automatic check_enc_framing();
+    string what;
+    what = $sformatf("encoder framing case %0d", framing_checked);
+    apb_check(ADDR_ERROR, {27'd0, error_model}, {"ERROR after ", what});
+    apb_check(ADDR_ENC_FRAMING_TAG, {16'd0, framing_tag_seen[framing_checked]}, {
+              "ENC_FRAMING_TAG after ", what});
+    apb_check(ADDR_IRQ_STATUS, {28'd0, irq_status_model}, {"IRQ_STATUS after ", what});
+    apb_write(ADDR_ERROR, 32'(1 << ERROR_ENC_FRAMING));
+    apb_write(ADDR_IRQ_STATUS, 32'(1 << IRQ_ERROR));
+    apb_check(ADDR_ERROR, {27'd0, error_model}, {"ERROR cleared after ", what});
+    framing_checked++;
+  endtask
+
+  function automatic int unsigned framing_expected();
+    int unsigned events;
+    events = 0;
+    for (int unsigned i = 0; i < num_enc_in; i++) begin
+      if (enc_in[i][ENC_EVENT]) events++;
+    end
+    return events;
+  endfunction
+
+  // encoder blocks whose start lies past an unchecked framing case wait
+  function automatic logic encoder_push_allowed(int unsigned block);
+    int unsigned events;
+    events = 0;
+    for (int unsigned i = 0; i < enc_in_start(block) && i < num_enc_in; i++) begin
+      if (enc_in[i][ENC_EVENT]) events++;
+    end
+    return framing_checked >= events;
+  endfunction
+
+  // model enable counts of decoded blocks 0 to count-1, from their status beats
+  function automatic longint unsigned model_enable(int unsigned count);
+    longint unsigned sum;
+    sum = 0;
+    for (int unsigned b = 0; b < count && b < num_dec_blocks; b++) begin
+      sum += longint'(dec_out[status_start(b)+2][31:0]);
+    end
+    return sum;
+  endfunction
+
+  // STAT_ENABLE_LO, then STAT_ENABLE_HI, which must return bits 63:32 held at the LO read
+  task automatic enable_pair_read();
+    logic [31:0] low;
+    logic [31:0] high;
+    longint unsigned lower;
+    longint unsigned upper;
+    longint unsigned value;
+    lower = model_enable(dec_blocks_done);
+    apb_read(ADDR_STAT + 12'(4 * STAT_ENABLE_LO), low);
+    upper = model_enable(llr_blocks_started);
+    apb_read(ADDR_STAT + 12'(4 * STAT_ENABLE_HI), high);
+    apb_checks++;
+    value = {high, low};
+    $display("enable counter read %0d while decoding, model bounds %0d to %0d", value, lower,
+             upper);
+    if (value < lower || value > upper || value < enable_previous) begin
+      $display("error: STAT_ENABLE pair %0d outside %0d to %0d or below the previous read %0d",
+               value, lower, upper, enable_previous);
+      apb_errors++;
+    end
+    if (lower[63:32] == upper[63:32] && high !== upper[63:32]) begin
+      $display("error: STAT_ENABLE_HI read %h, expected %h", high, upper[63:32]);
+      apb_errors++;
+    end
+    enable_previous = value;
+    enable_reads_done++;
+    next_enable_read = cycle + 600;
+  endtask
 
   // apb sequence
   task automatic final_checks();
@@ -1125,6 +1251,9 @@ module tb_tpc;
       apb_check(ADDR_STAT + 12'(4 * i), plan[PLAN_STATS+i], names[i]);
     end
     apb_check(ADDR_ERROR, {27'd0, error_model}, "ERROR");
+    if (plan[PLAN_ENC_FRAMING_TAG] != NONE) begin
+      apb_check(ADDR_ENC_FRAMING_TAG, plan[PLAN_ENC_FRAMING_TAG], "ENC_FRAMING_TAG at the end");
+    end
     apb_check(ADDR_IRQ_STATUS, {28'd0, irq_status_model}, "IRQ_STATUS");
     apb_check(ADDR_IRQ_ENABLE, {28'd0, irq_enable_setting}, "IRQ_ENABLE");
     apb_check(ADDR_QUEUE_LEVEL, '0, "QUEUE_LEVEL");
@@ -1164,6 +1293,11 @@ module tb_tpc;
         after_release();
       end else if (status_checked < dec_blocks_done) begin
         check_last_status();
+      end else if (framing_checked < framing_seen && framing_settle == 0) begin
+        check_enc_framing();
+      end else if (enable_reads_done < enable_reads && cycle >= next_enable_read &&
+                   cycle - last_engine_cycle < 4 && !reset_taken) begin
+        enable_pair_read();
       end else if (race_armed && !race_release && m_dec_tvalid && !m_dec_tready &&
                    out_pointer < num_out && dec_out[out_pointer][66]) begin
         shadow_race();
@@ -1176,12 +1310,16 @@ module tb_tpc;
           push_decoder(dec_pushed);
           if (!apb_aborted) dec_pushed++;
         end
-        if (!apb_aborted && enc_pushed < enc_limit_blocks && 32'(level[10:8]) < QUEUE_DEPTH) begin
+        if (!apb_aborted && enc_pushed < enc_limit_blocks && 32'(level[10:8]) < QUEUE_DEPTH &&
+            encoder_push_allowed(
+                enc_pushed
+            )) begin
           push_encoder(enc_pushed);
           if (!apb_aborted) enc_pushed++;
         end
       end else if (out_pointer == num_out && enc_out_pointer == num_enc_out &&
-                   engine_pointer == num_engine && status_checked == dec_blocks_done) begin
+                   engine_pointer == num_engine && status_checked == dec_blocks_done &&
+                   framing_checked == framing_seen && framing_settle == 0) begin
         psel <= 1'b0;
         repeat (100) @(posedge clk);
         final_checks();
@@ -1195,7 +1333,7 @@ module tb_tpc;
   end
 
   // cover points of the test plan
-  localparam int unsigned NUM_COVERS = 40;
+  localparam int unsigned NUM_COVERS = 42;
   localparam int unsigned COVER_CODES = 0;
   localparam int unsigned COVER_EARLY_EXIT = 9;
   localparam int unsigned COVER_ZERO_EXIT = 10;
@@ -1225,6 +1363,8 @@ module tb_tpc;
   localparam int unsigned COVER_ENC_IN_STALL = 37;
   localparam int unsigned COVER_FIRST_BEAT_AFTER_RESET = 38;
   localparam int unsigned COVER_ENGINE_BEAT = 39;
+  localparam int unsigned COVER_ENC_FRAMING = 40;
+  localparam int unsigned COVER_ENABLE_READ = 41;
 
   logic [NUM_COVERS-1:0] cover_hit;
   int unsigned cover_count[NUM_COVERS];
@@ -1272,6 +1412,9 @@ module tb_tpc;
     cover_hit[COVER_FIRST_BEAT_AFTER_RESET] = first_dec_beat_after_reset && m_dec_tvalid &&
         m_dec_tready && m_dec_tuser[0];
     cover_hit[COVER_ENGINE_BEAT] = tb_rst_n && u_dut.engine_out_valid == '1;
+    cover_hit[COVER_ENC_FRAMING] = enc_framing_event;
+    cover_hit[COVER_ENABLE_READ] = psel && penable && pready && !pwrite &&
+        paddr == ADDR_STAT + 12'(4 * STAT_ENABLE_LO) && u_dut.engine_out_valid != '0;
   end
 
   for (genvar i = 0; i < NUM_COVERS; i++) begin : g_cover
@@ -1316,6 +1459,8 @@ module tb_tpc;
     cover_name[COVER_ENC_IN_STALL] = "encoder input stall";
     cover_name[COVER_FIRST_BEAT_AFTER_RESET] = "first decoded beat after reset";
     cover_name[COVER_ENGINE_BEAT] = "engine output beat";
+    cover_name[COVER_ENC_FRAMING] = "encoder framing case";
+    cover_name[COVER_ENABLE_READ] = "STAT_ENABLE_LO read while the engines run";
   end
 
   always @(posedge clk) begin
@@ -1536,6 +1681,15 @@ module tb_tpc;
       end
       if (races_done != shadow_races) begin
         $display("error: %0d of %0d last status races run", races_done, shadow_races);
+        all_errors++;
+      end
+      if (framing_seen != framing_expected()) begin
+        $display("error: %0d of %0d encoder framing cases seen", framing_seen, framing_expected());
+        all_errors++;
+      end
+      if (enable_reads_done != enable_reads) begin
+        $display("error: %0d of %0d enable counter reads made while decoding", enable_reads_done,
+                 enable_reads);
         all_errors++;
       end
       cover_summary();

@@ -95,6 +95,8 @@ PLAN_WORDS = (
     "power_enable",
     "baseline_enable",
     "reset_tail",
+    "enc_framing_tag",
+    "enable_reads",
 )
 
 
@@ -223,6 +225,9 @@ class Case:
         self.enc_descs = []
         self.enc_in = []
         self.enc_out = []
+        self.enc_in_blocks = []
+        self.enc_framing_tag = NONE
+        self.enable_reads = 0
         self.noise = []
         self.loop_blocks = []
         self.loop = 0
@@ -287,10 +292,49 @@ class Case:
     # encoder blocks
     def add_encoder_block(self, user, desc):
         self.enc_descs.append(desc)
-        self.enc_in.extend(model.encoder_input_beats(user))
+        beats = model.encoder_input_beats(user)
+        self.enc_in_blocks.append((len(self.enc_in), len(beats)))
+        self.enc_in.extend(beats)
         codeword = model.encode_block(user, desc)
         self.enc_out.extend(model.encoder_output_beats(codeword, desc))
         return codeword
+
+    def encode_stream(self, beats, descs):
+        """Encoder blocks of a raw input stream, split at its start markers.
+
+        The beat that decides a framing error carries an event mark, which the
+        testbench takes as the earliest point at which ERROR.ENC_FRAMING can be set.
+        """
+        blocks = model.split_blocks(beats)
+        assert len(blocks) == len(descs), (self.name, len(blocks), len(descs))
+        stray = len(beats) - sum(len(block) for block in blocks)
+        marked = [dict(beat, event=0) for beat in beats]
+        base = len(self.enc_in)
+        start = stray
+        for index, (block, desc) in enumerate(zip(blocks, descs)):
+            expected = model.user_beat_count(desc["row_code"], desc["col_code"])
+            user, framing_error = model.encoder_user_bits_from_beats(block, desc)
+            ends = [i for i, beat in enumerate(block[:expected]) if beat["tlast"]]
+            if ends and ends[0] + 1 < expected:
+                event = start + ends[0]
+            elif len(block) < expected:
+                assert index + 1 < len(blocks), "a short last block is never ended"
+                event = start + len(block)
+            elif not block[expected - 1]["tlast"]:
+                event = start + expected - 1
+            else:
+                event = None
+            assert framing_error == (event is not None), (self.name, index)
+            if event is not None:
+                marked[event]["event"] = 1
+                marked[event]["event_tag"] = desc["tag"]
+                self.enc_framing_tag = desc["tag"]
+            self.enc_descs.append(desc)
+            self.enc_in_blocks.append((base + start, len(block)))
+            codeword = model.encode_block(user, desc)
+            self.enc_out.extend(model.encoder_output_beats(codeword, desc))
+            start += len(block)
+        self.enc_in.extend(marked)
 
     def add_loop_block(self, row_code, desc, enc_desc, ebn0_db, rng):
         """Encoder output through the testbench read channel into the decoder."""
@@ -324,16 +368,14 @@ class Case:
             engine.extend(words)
 
         enc_table = []
-        in_start = 0
         out_start = 0
-        for desc in self.enc_descs:
+        for desc, (in_start, in_count) in zip(self.enc_descs, self.enc_in_blocks):
             row_code, col_code = desc["row_code"], desc["col_code"]
-            in_count = model.user_beat_count(row_code, col_code)
             out_count = code_length(row_code) * code_length(col_code) // model.OUT_BEAT_BITS
             enc_table.append(in_start | in_count << 32 | out_start << 64 | out_count << 96)
-            in_start += in_count
             out_start += out_count
-        assert in_start == len(self.enc_in) and out_start == len(self.enc_out)
+        assert out_start == len(self.enc_out)
+        assert sum(count for _, count in self.enc_in_blocks) <= len(self.enc_in)
 
         reset_beat = NONE
         reset_stream = STREAM_DEC_OUT
@@ -369,7 +411,10 @@ class Case:
             "stat_dec_framing": sum(1 for result in post if result.framing_error),
             "stat_enable_lo": enable & NONE,
             "stat_enable_hi": enable >> 32,
-            "irq_status": (1 if post else 0) | (2 if failed else 0) | (4 if post_enc else 0),
+            "irq_status": (1 if post else 0)
+            | (2 if failed else 0)
+            | (4 if post_enc else 0)
+            | (8 if self.enc_framing_tag != NONE else 0),
         }
         plan = {
             "num_llr": len(self.llr),
@@ -400,6 +445,8 @@ class Case:
             "power_enable": power_enable,
             "baseline_enable": baseline_enable,
             "reset_tail": self.reset_tail,
+            "enc_framing_tag": self.enc_framing_tag,
+            "enable_reads": self.enable_reads,
             **stats,
         }
         model.write_memh(os.path.join(folder, "plan.hex"), [plan[name] for name in PLAN_WORDS], 32, header)
@@ -420,8 +467,13 @@ class Case:
         model.write_memh(os.path.join(folder, "enc_desc.hex"), enc_descs or [0], 64, header)
         model.write_memh(
             os.path.join(folder, "enc_in.hex"),
-            [beat["tdata"] | (beat["tuser"] | beat["tlast"] << 1) << 64 for beat in self.enc_in] or [0],
-            68,
+            [
+                beat["tdata"] | (beat["tuser"] | beat["tlast"] << 1 | beat.get("event", 0) << 2) << 64
+                | beat.get("event_tag", 0) << 68
+                for beat in self.enc_in
+            ]
+            or [0],
+            84,
             header,
         )
         model.write_memh(
@@ -611,6 +663,190 @@ def case_framing():
     return case
 
 
+def codeword_pattern(code, rng):
+    """Positions below n-1 of a minimum-weight codeword whose extension bit is 0."""
+    weight = code.d if code.d % 2 == 0 else code.d + 1
+    for _ in range(100):
+        chosen = [int(j) for j in rng.choice(code.n - 1, weight - code.t, replace=False)]
+        line = np.zeros(code.n, dtype=np.uint8)
+        line[chosen] = 1
+        s1, s3, _ = model.syndromes(line, code)
+        ok, first, second = (int(value) for value in model.solve(s1, s3, code))
+        solved = [j for j in (first, second) if j >= 0]
+        if not ok or len(solved) != code.t or set(solved) & set(chosen):
+            continue
+        line[solved] = 1
+        if model.is_codeword_lines(line[np.newaxis, :], code)[0]:
+            return sorted(chosen + solved)
+    raise SystemExit(f"no codeword of weight {weight} for n={code.n}")
+
+
+def case_extension():
+    """Clean blocks with wrong extension bits in a few rows and a few columns.
+
+    The wrong bits of the columns lie in row n-1, where they form a codeword, so
+    the first row half-iteration keeps them and the first column half-iteration
+    meets each one as a single error in its extension position.
+    """
+    rng = np.random.default_rng(909)
+    case = Case("top_extension")
+    wrong = 20
+    expected = []
+    for index, code in enumerate([0, 1, 2]):
+        n = code_length(code)
+        rows = sorted(int(r) for r in rng.choice(n - 1, 3, replace=False))
+        columns = codeword_pattern(model.CODES[code], rng)
+        for early in (1, 0):
+            _, codeword = random_codeword(code, code, rng)
+            magnitude = rng.integers(8, 17, codeword.shape)
+            sign = 1 - 2 * codeword.astype(np.int64)
+            soft = sign * magnitude
+            for row in rows:
+                soft[row, n - 1] = -sign[row, n - 1] * wrong
+            for column in columns:
+                soft[n - 1, column] = -sign[n - 1, column] * wrong
+            tag = 0x0B00 + 2 * index + (1 - early)
+            stride = 4 * index + 2 * early + 1
+            desc = dec_descriptor(code, code, tag, early_term_en=early, stride=stride, offset=(3 * tag) & 0xFF)
+            erased = np.zeros(soft.shape, dtype=bool)
+            case.add_block(soft, erased, desc)
+            expected.append((soft, erased, desc, codeword, rows, columns))
+    case.decode_stream()
+
+    # the wrong bits stay outside L0..L4 of every line that decodes them
+    for soft, erased, desc, codeword, rows, columns in expected:
+        n = codeword.shape[0]
+        result = model.decode_block(model.formatter_llr(soft, erased), erased, desc, details=True)
+        if half_iteration_limit is not None:
+            continue
+        first, second = result.halves[0], result.halves[1]
+        for row in rows:
+            assert n - 1 not in first.lines[row].least_reliable, (desc["tag"], row)
+            assert first.decisions[row, n - 1] == codeword[row, n - 1], (desc["tag"], row)
+        for column in columns:
+            assert column not in first.lines[n - 1].least_reliable, (desc["tag"], column)
+            assert first.decisions[n - 1, column] != codeword[n - 1, column], (desc["tag"], column)
+            assert n - 1 not in second.lines[column].least_reliable, (desc["tag"], column)
+        assert second.dimension == "col"
+        assert result.success and np.array_equal(result.decisions, codeword), desc["tag"]
+        assert not desc["early_term_en"] or result.half_iters < desc["max_half_iters"], desc["tag"]
+    case.irq_enable = 0x7
+    case.watchdog = 300000
+    return case
+
+
+def case_encoder_framing():
+    rng = np.random.default_rng(1010)
+    case = Case("top_encoder_framing")
+    beats = []
+    descs = []
+
+    def block(row_code, col_code, stride=1, offset=0):
+        desc = enc_descriptor(row_code, col_code, 0x0C00 + len(descs), stride, offset)
+        descs.append(desc)
+        user, _ = random_codeword(row_code, col_code, rng)
+        return model.encoder_input_beats(user)
+
+    def stray(count):
+        return [{"tdata": int(rng.integers(0, 1 << 63)), "tuser": 0, "tlast": 0} for _ in range(count)]
+
+    beats += stray(3)
+    beats += block(0, 0, 3, 5)
+
+    # early tlast
+    cut = block(1, 0, 5, 1)[:40]
+    cut[-1]["tlast"] = 1
+    beats += cut
+
+    # start marker inside a block
+    beats += block(0, 1, 7, 2)[:30]
+    beats += block(0, 0)
+
+    # long block, surplus beats end with tlast, then stray beats
+    long_block = block(0, 0, 9, 60)
+    long_block[-1]["tlast"] = 0
+    surplus = stray(6)
+    surplus[-1]["tlast"] = 1
+    beats += long_block + surplus + stray(4)
+
+    # missing tlast
+    missing = block(1, 1, 11, 100)
+    missing[-1]["tlast"] = 0
+    beats += missing
+
+    beats += block(2, 0, 13, 7)
+    case.encode_stream(beats, descs)
+    framing = [model.encoder_user_bits_from_beats(b, d)[1] for b, d in zip(model.split_blocks(beats), descs)]
+    assert framing == [False, True, True, False, True, True, False], framing
+    assert case.enc_framing_tag == descs[5]["tag"]
+
+    # one decoder block keeps the decoded side busy meanwhile
+    desc = dec_descriptor(0, 0, 0x0C80, stride=5, offset=9)
+    _, codeword = random_codeword(0, 0, rng)
+    case.add_block(clean_soft(codeword, rng), np.zeros(codeword.shape, dtype=bool), desc)
+    case.decode_stream()
+    case.irq_enable = 0x8
+    case.percents = (80, 70, 75, 60)
+    case.watchdog = 200000
+    return case
+
+
+def case_stats():
+    rng = np.random.default_rng(1111)
+    case = Case("top_stats")
+
+    def noisy(row_code, col_code, tag, ebn0_db, **fields):
+        desc = dec_descriptor(row_code, col_code, tag, **fields)
+        _, codeword = random_codeword(row_code, col_code, rng)
+        soft = noisy_soft(codeword, sigma_for(row_code, col_code, ebn0_db), rng)
+        return soft, desc
+
+    soft, desc = noisy(0, 0, 0x0D00, 3.5, stride=3, offset=1)
+    case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
+    soft, desc = noisy(1, 1, 0x0D01, 4.5, p=5, reduced_p=3, stride=5, offset=20)
+    case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
+
+    # a block that cannot converge in two half-iterations
+    desc = dec_descriptor(0, 0, 0x0D02, max_half_iters=2, skip_en=0)
+    soft, erased = find_noisy(0, 0, desc, 1.5, rng, 2, 2, need_success=False)
+    case.add_block(soft, erased, desc)
+
+    # early tlast
+    soft, desc = noisy(0, 1, 0x0D03, 4.0, stride=7, offset=3)
+    beats = model.llr_stream_beats(soft, np.zeros(soft.shape, dtype=bool), desc)[:300]
+    beats[-1]["tlast"] = 1
+    case.block_llr_start.append(len(case.llr))
+    case.add_llr_beats(beats)
+    case.dec_descs.append(desc)
+
+    # erasure overload
+    erased = np.zeros((64, 64), dtype=bool)
+    erased[[8, 9, 10, 11, 50, 51, 52, 53]] = True
+    _, codeword = random_codeword(0, 0, rng)
+    case.add_block(clean_soft(codeword, rng), erased, dec_descriptor(0, 0, 0x0D04, early_term_en=0, max_half_iters=3))
+
+    soft, desc = noisy(2, 2, 0x0D05, 4.5, stride=9, offset=77)
+    case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
+    soft, desc = noisy(1, 0, 0x0D06, 4.5, early_term_en=0, max_half_iters=4, skip_en=0, reduce_en=0)
+    case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
+    _, codeword = random_codeword(1, 2, rng)
+    case.add_block(clean_soft(codeword, rng), np.zeros(codeword.shape, dtype=bool), dec_descriptor(1, 2, 0x0D07))
+
+    for index, (row_code, col_code) in enumerate([(0, 0), (2, 1), (1, 1)]):
+        user, _ = random_codeword(row_code, col_code, rng)
+        case.add_encoder_block(user, enc_descriptor(row_code, col_code, 0x0D80 + index, 2 * index + 3, index))
+    case.decode_stream()
+    results = case.dec_results
+    assert half_iteration_limit is not None or not results[2].success
+    assert results[3].framing_error and results[4].erasure_overload and not results[4].success
+    assert sum(result.corrected_bits for result in results) > 0
+    case.enable_reads = 6
+    case.irq_enable = 0x7
+    case.percents = (85, 70, 70, 70)
+    case.watchdog = 250000
+    return case
+
+
 def reset_case(name, seed, tag_base, reset_at, tail=1, pre_encoder=2, post_encoder=3):
     """Blocks before a reset at a given beat of one stream, then ten blocks with distinct descriptors."""
     rng = np.random.default_rng(seed)
@@ -755,6 +991,9 @@ CASES = {
     "top_power": lambda: case_power(20),
     "top_throughput": lambda: case_throughput(6),
     "top_loop": case_loop,
+    "top_extension": case_extension,
+    "top_encoder_framing": case_encoder_framing,
+    "top_stats": case_stats,
 }
 
 
