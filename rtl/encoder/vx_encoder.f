@@ -1,8 +1,6 @@
 rtl/vx_pkg.sv
 rtl/common/vx_ram_sp.sv
 rtl/common/vx_sync_fifo.sv
-rtl/common/macros/vx_fakeram_model.sv
-rtl/common/macros/fakeram_512x8.sv
 rtl/encoder/vx_encoder_divider.sv
 rtl/encoder/vx_encoder_parity_tail.sv
 rtl/encoder/vx_encoder_input.sv

@@ -13,6 +13,9 @@ module vx_encoder_column (
   localparam int unsigned ROWS = vx_pkg::LANES;
   localparam int unsigned GROUP_W = 4;
   localparam int unsigned STEP_W = 5;
+  localparam int unsigned PARTIAL_N64 = 57 - 56;
+  localparam int unsigned PARTIAL_N128 = 120 - 112;
+  localparam int unsigned PARTIAL_N256 = 239 - 232;
 
   typedef enum logic [1:0] {
     IDLE,
@@ -26,6 +29,8 @@ module vx_encoder_column (
   logic [STEP_W-1:0] step_q;
   logic read_valid_q;
   logic [STEP_W-1:0] read_step_q;
+  logic read_first_q;
+  logic read_partial_q;
   logic [NUM_LANES-1:0][15:0] remainder_q;
   logic [NUM_LANES-1:0] data_parity_q;
 
@@ -34,6 +39,7 @@ module vx_encoder_column (
   logic [STEP_W-1:0] first_write_step;
   logic [STEP_W-1:0] last_write_step;
   logic [vx_pkg::POS_W-1:0] code_k;
+  logic [ROWS-1:0] partial_rows;
   logic [ROWS-1:0] row_valid;
   logic [NUM_LANES-1:0][ROWS-1:0] lane_bits;
   logic [NUM_LANES-1:0][15:0] remainder_next;
@@ -77,9 +83,13 @@ module vx_encoder_column (
       step_q <= '0;
       read_valid_q <= 1'b0;
       read_step_q <= '0;
+      read_first_q <= 1'b0;
+      read_partial_q <= 1'b0;
     end else begin
       read_valid_q <= state_q == READ;
-      read_step_q  <= step_q;
+      read_step_q <= step_q;
+      read_first_q <= step_q == '0;
+      read_partial_q <= step_q == last_read_step;
       case (state_q)
         IDLE: begin
           if (start) begin
@@ -119,9 +129,16 @@ module vx_encoder_column (
   assign done = (state_q == WRITE) && (step_q == last_write_step) && (group_q == last_group);
 
   // lane select of the region, rows past k_c are stale and skipped
+  // Only the last region of a column can hold such rows, so the division
+  // takes eight rows or the constant count of that region.
   always_comb begin
+    case (col_code)
+      vx_pkg::CODE_N64: partial_rows = ROWS'((1 << PARTIAL_N64) - 1);
+      vx_pkg::CODE_N128: partial_rows = ROWS'((1 << PARTIAL_N128) - 1);
+      default: partial_rows = ROWS'((1 << PARTIAL_N256) - 1);
+    endcase
+    row_valid = read_partial_q ? partial_rows : '1;
     for (int unsigned i = 0; i < ROWS; i++) begin
-      row_valid[i] = {1'b0, read_step_q, 3'(i)} < {1'b0, code_k};
       for (int unsigned w = 0; w < 2; w++) begin
         for (int unsigned b = 0; b < 8; b++) begin
           lane_bits[8*w+b][i] = rsp.rdata[i+8*(w^32'(read_step_q[0]))][b];
@@ -132,17 +149,33 @@ module vx_encoder_column (
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     logic [15:0] remainder_in;
+    logic [15:0] full_remainder;
+    logic [15:0] partial_remainder;
 
-    assign remainder_in = (read_step_q == '0) ? '0 : remainder_q[l];
+    assign remainder_in = read_first_q ? '0 : remainder_q[l];
+    assign remainder_next[l] = read_partial_q ? partial_remainder : full_remainder;
 
     vx_encoder_divider #(
         .DATA_W(ROWS)
-    ) divider (
+    ) full_divider (
         .code(col_code),
         .state_in(remainder_in),
         .data(lane_bits[l]),
-        .data_valid(row_valid),
-        .state_out(remainder_next[l])
+        .data_valid('1),
+        .state_out(full_remainder)
+    );
+
+    vx_encoder_divider #(
+        .DATA_W(ROWS),
+        .USED_N64(ROWS'((1 << PARTIAL_N64) - 1)),
+        .USED_N128(ROWS'((1 << PARTIAL_N128) - 1)),
+        .USED_N256(ROWS'((1 << PARTIAL_N256) - 1))
+    ) partial_divider (
+        .code(col_code),
+        .state_in(remainder_in),
+        .data(lane_bits[l]),
+        .data_valid('1),
+        .state_out(partial_remainder)
     );
 
     vx_encoder_parity_tail parity_tail (
@@ -158,7 +191,7 @@ module vx_encoder_column (
         data_parity_q[l] <= 1'b0;
       end else if (read_valid_q) begin
         remainder_q[l] <= remainder_next[l];
-        data_parity_q[l] <= ((read_step_q == '0) ? 1'b0 : data_parity_q[l]) ^
+        data_parity_q[l] <= (read_first_q ? 1'b0 : data_parity_q[l]) ^
             (^(lane_bits[l] & row_valid));
       end
     end
@@ -196,6 +229,13 @@ module vx_encoder_column (
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state_q == IDLE)
   else $error("vx_encoder_column: start while busy");
+
+  for (genvar i = 0; i < ROWS; i++) begin : g_row_checks
+    user_rows_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid_q |-> row_valid[i] == ({1'b0, read_step_q, 3'(i)} < {1'b0, code_k}))
+    else $error("vx_encoder_column: row %0d of step %0d taken wrongly", i, read_step_q);
+  end
 
   parity_rows_only :
   assert property (@(posedge clk) disable iff (!rst_n)

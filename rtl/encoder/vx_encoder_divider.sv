@@ -1,5 +1,9 @@
 module vx_encoder_divider #(
-    parameter int unsigned DATA_W = 16
+    parameter int unsigned DATA_W = 16,
+    // bits that each code divides, on top of data_valid
+    parameter logic [DATA_W-1:0] USED_N64 = '1,
+    parameter logic [DATA_W-1:0] USED_N128 = '1,
+    parameter logic [DATA_W-1:0] USED_N256 = '1
 ) (
     input  vx_pkg::code_e              code,
     input  logic          [      15:0] state_in,
@@ -36,9 +40,10 @@ module vx_encoder_divider #(
 
   always_comb begin
     case (code)
-      vx_pkg::CODE_N64: state_out = divide(state_in, data, data_valid, 6, GENERATOR_N64);
-      vx_pkg::CODE_N128: state_out = divide(state_in, data, data_valid, 7, GENERATOR_N128);
-      default: state_out = divide(state_in, data, data_valid, 16, GENERATOR_N256);
+      vx_pkg::CODE_N64: state_out = divide(state_in, data, data_valid & USED_N64, 6, GENERATOR_N64);
+      vx_pkg::CODE_N128:
+      state_out = divide(state_in, data, data_valid & USED_N128, 7, GENERATOR_N128);
+      default: state_out = divide(state_in, data, data_valid & USED_N256, 16, GENERATOR_N256);
     endcase
   end
 

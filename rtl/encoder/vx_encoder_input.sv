@@ -14,7 +14,8 @@ module vx_encoder_input (
     input  logic                 buffer_free,
     output logic          [15:0] fifo_bits,
     output logic          [ 6:0] fifo_count,
-    input  logic          [ 4:0] take,
+    input  logic                 take_valid,
+    input  logic          [ 4:0] need,
     output logic                 framing_error,
     output vx_pkg::tag_t         framing_tag
 );
@@ -68,6 +69,8 @@ module vx_encoder_input (
   logic [FIFO_W-1:0] bits_q;
   logic [COUNT_W-1:0] count_q;
 
+  logic room_with_take;
+  logic room_without_take;
   logic space;
   logic start_allowed;
   logic beat_valid;
@@ -78,20 +81,23 @@ module vx_encoder_input (
   logic start;
   logic data_beat;
   logic fill_beat;
-  logic [BITS_W-1:0] beat_remaining;
+  logic [BITS_W-1:0] remaining_next;
   logic expected_last;
   logic [COUNT_W-1:0] append_count;
   logic [BEAT_W-1:0] append_mask;
   logic [BEAT_W-1:0] append_data;
   logic append;
-  logic [COUNT_W-1:0] kept_count;
   logic short_block;
   logic long_block;
   logic early_start;
 
   // bit fifo room for a whole beat after this cycle's take
-  assign kept_count = count_q - COUNT_W'(take);
-  assign space = kept_count <= COUNT_W'(16);
+  // A take is zero or the whole of need. Both outcomes of the fifo are
+  // formed from flops, and take_valid only selects between them at the end,
+  // because it arrives late and drives the whole fifo.
+  assign room_with_take = count_q <= COUNT_W'(16) + COUNT_W'(need);
+  assign room_without_take = count_q <= COUNT_W'(16);
+  assign space = take_valid ? room_with_take : room_without_take;
   assign start_allowed = desc_valid && buffer_free && space;
 
   // a start beat held back from a cut block goes first
@@ -121,14 +127,24 @@ module vx_encoder_input (
   assign desc_pop = start;
 
   // bits of this beat that belong to the block
-  assign beat_remaining = (state_q == WAIT_START) ? block_bits(row_code, col_code) : remaining_q;
-  assign expected_last = beat_remaining <= BITS_W'(BEAT_W);
-  assign append_count = expected_last ? COUNT_W'(beat_remaining) : COUNT_W'(BEAT_W);
-  assign append_mask = expected_last ? BEAT_W'((65'd1 << append_count) - 65'd1) : '1;
-  assign append_data = data_beat ? (beat_data & append_mask) : '0;
+  // Every block is longer than a beat, so a start beat is never the last.
+  assign expected_last = (state_q != WAIT_START) && (remaining_q <= BITS_W'(BEAT_W));
+  assign append_count = expected_last ? COUNT_W'(remaining_q) : COUNT_W'(BEAT_W);
+  assign append_mask = expected_last ? BEAT_W'((65'd1 << remaining_q[COUNT_W-1:0]) - 65'd1) : '1;
+  assign append_data = (state_q == FILL) ? '0 : (beat_data & append_mask);
   assign append = data_beat || fill_beat;
 
-  assign long_block = data_beat && expected_last && !beat_last;
+  always_comb begin
+    if (state_q == WAIT_START) begin
+      remaining_next = block_bits(row_code, col_code) - BITS_W'(BEAT_W);
+    end else if (expected_last) begin
+      remaining_next = '0;
+    end else begin
+      remaining_next = remaining_q - BITS_W'(BEAT_W);
+    end
+  end
+
+  assign long_block  = data_beat && expected_last && !beat_last;
   assign short_block = data_beat && !expected_last && beat_last;
 
   // framing
@@ -163,7 +179,7 @@ module vx_encoder_input (
       end
 
       if (append) begin
-        remaining_q <= beat_remaining - BITS_W'(append_count);
+        remaining_q <= remaining_next;
       end
 
       case (state_q)
@@ -195,18 +211,35 @@ module vx_encoder_input (
   end
 
   // bit fifo
+  logic [COUNT_W-1:0] count_taken;
+  logic [ FIFO_W-1:0] bits_taken;
+  logic [ FIFO_W-1:0] appended_taken;
+  logic [ FIFO_W-1:0] appended_kept;
+  logic [ FIFO_W-1:0] bits_next;
+  logic [COUNT_W-1:0] count_next;
+
+  assign count_taken = count_q - COUNT_W'(need);
+  assign bits_taken = bits_q >> need;
+  assign appended_taken = FIFO_W'(append_data) << count_taken;
+  assign appended_kept = FIFO_W'(append_data) << count_q;
+
+  always_comb begin
+    if (take_valid) begin
+      bits_next  = append ? bits_taken | appended_taken : bits_taken;
+      count_next = append ? count_taken + append_count : count_taken;
+    end else begin
+      bits_next  = append ? bits_q | appended_kept : bits_q;
+      count_next = append ? count_q + append_count : count_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bits_q  <= '0;
       count_q <= '0;
     end else begin
-      if (append) begin
-        bits_q  <= (bits_q >> take) | (FIFO_W'(append_data) << kept_count);
-        count_q <= kept_count + append_count;
-      end else begin
-        bits_q  <= bits_q >> take;
-        count_q <= kept_count;
-      end
+      bits_q  <= bits_next;
+      count_q <= count_next;
     end
   end
 
@@ -215,8 +248,8 @@ module vx_encoder_input (
 
 `ifndef SYNTHESIS
   take_within_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(take) <= count_q)
-  else $error("vx_encoder_input: take of %0d bits from %0d", take, count_q);
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> COUNT_W'(need) <= count_q)
+  else $error("vx_encoder_input: take of %0d bits from %0d", need, count_q);
 
   fifo_within_width :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(FIFO_W))

@@ -7,7 +7,8 @@ module vx_encoder_row (
     input  vx_pkg::code_e           col_code,
     input  logic             [15:0] fifo_bits,
     input  logic             [ 6:0] fifo_count,
-    output logic             [ 4:0] take,
+    output logic                    take_valid,
+    output logic             [ 4:0] need,
     output logic                    block_issued,
     output logic                    block_written,
     output logic                    write_buffer,
@@ -16,20 +17,39 @@ module vx_encoder_row (
 
   localparam int unsigned CHUNK_W = 16;
   localparam int unsigned CHUNK_INDEX_W = 4;
+  localparam int unsigned PARTIAL_N64 = 57 - 48;
+  localparam int unsigned PARTIAL_N128 = 120 - 112;
+  localparam int unsigned PARTIAL_N256 = 239 - 224;
+
+  typedef enum logic [1:0] {
+    CHUNK_FULL,
+    CHUNK_PARTIAL,
+    CHUNK_PARITY
+  } chunk_kind_e;
 
   logic [vx_pkg::POS_W-1:0] row_q;
   logic [CHUNK_INDEX_W-1:0] chunk_q;
+  chunk_kind_e kind_q;
+  logic first_chunk_q;
   logic [15:0] remainder_q;
   logic data_parity_q;
 
   logic [CHUNK_INDEX_W-1:0] last_chunk;
+  logic [CHUNK_INDEX_W-1:0] partial_chunk;
+  logic [4:0] partial_need;
+  logic [CHUNK_W-1:0] partial_mask;
   logic [vx_pkg::POS_W-1:0] last_row;
-  logic [9:0] data_left;
-  logic [4:0] need;
-  logic [CHUNK_W-1:0] need_mask;
+  logic [CHUNK_INDEX_W-1:0] next_chunk;
+  chunk_kind_e next_kind;
   logic step;
+  logic [4:0] need_q;
+  logic [CHUNK_W-1:0] need_mask_q;
+  logic [4:0] next_need;
+  logic [CHUNK_W-1:0] next_mask;
   logic [CHUNK_W-1:0] chunk_data;
   logic [15:0] remainder_in;
+  logic [15:0] full_remainder;
+  logic [15:0] partial_remainder;
   logic [15:0] remainder_next;
 
   // write stage
@@ -42,22 +62,26 @@ module vx_encoder_row (
   logic write_buffer_q;
   logic [31:0] tail;
   logic [CHUNK_W-1:0] line_bits;
-  logic [vx_pkg::POS_W-1:0] code_k;
 
   // chunk c holds line positions 16c to 16c+15
+  // Chunks before partial_chunk hold 16 user bits, partial_chunk holds the
+  // last partial_need user bits and any chunk after it parity only.
   always_comb begin
     case (row_code)
       vx_pkg::CODE_N64: begin
         last_chunk = CHUNK_INDEX_W'(3);
-        code_k = vx_pkg::POS_W'(57);
+        partial_chunk = CHUNK_INDEX_W'(3);
+        partial_need = 5'(PARTIAL_N64);
       end
       vx_pkg::CODE_N128: begin
         last_chunk = CHUNK_INDEX_W'(7);
-        code_k = vx_pkg::POS_W'(120);
+        partial_chunk = CHUNK_INDEX_W'(7);
+        partial_need = 5'(PARTIAL_N128);
       end
       default: begin
         last_chunk = CHUNK_INDEX_W'(15);
-        code_k = vx_pkg::POS_W'(239);
+        partial_chunk = CHUNK_INDEX_W'(14);
+        partial_need = 5'(PARTIAL_N256);
       end
     endcase
     case (col_code)
@@ -67,50 +91,98 @@ module vx_encoder_row (
     endcase
   end
 
-  // user bits of this chunk
-  assign data_left = 10'(code_k) - 10'({chunk_q, 4'b0000});
+  assign partial_mask = CHUNK_W'((17'd1 << partial_need) - 17'd1);
+
+  // user bits of the next chunk, kept in flops for the take
   always_comb begin
-    if (data_left[9]) begin
-      need = '0;
-    end else if (data_left >= 10'(CHUNK_W)) begin
-      need = 5'(CHUNK_W);
-    end else begin
-      need = data_left[4:0];
-    end
+    case (next_kind)
+      CHUNK_FULL: begin
+        next_need = 5'(CHUNK_W);
+        next_mask = '1;
+      end
+      CHUNK_PARTIAL: begin
+        next_need = partial_need;
+        next_mask = partial_mask;
+      end
+      default: begin
+        next_need = '0;
+        next_mask = '0;
+      end
+    endcase
   end
-  assign need_mask = CHUNK_W'((17'd1 << need) - 17'd1);
+
+  assign need = need_q;
   assign step = active && (fifo_count >= 7'(need));
-  assign take = step ? need : '0;
-  assign chunk_data = fifo_bits & need_mask;
+  assign take_valid = step;
+  assign chunk_data = fifo_bits & need_mask_q;
   assign block_issued = step && (chunk_q == last_chunk) && (row_q == last_row);
 
+  // kind of the next chunk, which is 0 of the next row after the last chunk
+  always_comb begin
+    next_chunk = (chunk_q == last_chunk) ? '0 : chunk_q + 1'b1;
+    if (next_chunk < partial_chunk) begin
+      next_kind = CHUNK_FULL;
+    end else if (next_chunk == partial_chunk) begin
+      next_kind = CHUNK_PARTIAL;
+    end else begin
+      next_kind = CHUNK_PARITY;
+    end
+  end
+
   // division by the row generator
-  assign remainder_in = (chunk_q == '0) ? '0 : remainder_q;
+  assign remainder_in = first_chunk_q ? '0 : remainder_q;
 
   vx_encoder_divider #(
       .DATA_W(CHUNK_W)
-  ) divider (
+  ) full_divider (
       .code(row_code),
       .state_in(remainder_in),
-      .data(chunk_data),
-      .data_valid(need_mask),
-      .state_out(remainder_next)
+      .data(fifo_bits),
+      .data_valid('1),
+      .state_out(full_remainder)
   );
+
+  vx_encoder_divider #(
+      .DATA_W(CHUNK_W),
+      .USED_N64(CHUNK_W'((1 << PARTIAL_N64) - 1)),
+      .USED_N128(CHUNK_W'((1 << PARTIAL_N128) - 1)),
+      .USED_N256(CHUNK_W'((1 << PARTIAL_N256) - 1))
+  ) partial_divider (
+      .code(row_code),
+      .state_in(remainder_in),
+      .data(fifo_bits),
+      .data_valid('1),
+      .state_out(partial_remainder)
+  );
+
+  always_comb begin
+    case (kind_q)
+      CHUNK_FULL: remainder_next = full_remainder;
+      CHUNK_PARTIAL: remainder_next = partial_remainder;
+      default: remainder_next = remainder_in;
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_q <= '0;
       chunk_q <= '0;
+      kind_q <= CHUNK_FULL;
+      need_q <= 5'(CHUNK_W);
+      need_mask_q <= '1;
+      first_chunk_q <= 1'b1;
       remainder_q <= '0;
       data_parity_q <= 1'b0;
     end else if (step) begin
-      remainder_q   <= remainder_next;
-      data_parity_q <= ((chunk_q == '0) ? 1'b0 : data_parity_q) ^ (^chunk_data);
+      remainder_q <= remainder_next;
+      data_parity_q <= (first_chunk_q ? 1'b0 : data_parity_q) ^ (^chunk_data);
+      chunk_q <= next_chunk;
+      kind_q <= next_kind;
+      need_q <= next_need;
+      need_mask_q <= next_mask;
+      first_chunk_q <= next_chunk == '0;
       if (chunk_q == last_chunk) begin
-        chunk_q <= '0;
-        row_q   <= (row_q == last_row) ? '0 : row_q + 1'b1;
-      end else begin
-        chunk_q <= chunk_q + 1'b1;
+        row_q <= (row_q == last_row) ? '0 : row_q + 1'b1;
       end
     end
   end
@@ -186,8 +258,34 @@ module vx_encoder_row (
 
 `ifndef SYNTHESIS
   take_only_available :
-  assert property (@(posedge clk) disable iff (!rst_n) 7'(take) <= fifo_count)
+  assert property (@(posedge clk) disable iff (!rst_n) step |-> 7'(need) <= fifo_count)
   else $error("vx_encoder_row: take beyond the bit fifo");
+
+  // user bits of the chunk counted from k
+  logic [9:0] data_left;
+  logic [4:0] expected_need;
+
+  always_comb begin
+    case (row_code)
+      vx_pkg::CODE_N64: data_left = 10'(57) - 10'({chunk_q, 4'b0000});
+      vx_pkg::CODE_N128: data_left = 10'(120) - 10'({chunk_q, 4'b0000});
+      default: data_left = 10'(239) - 10'({chunk_q, 4'b0000});
+    endcase
+    if (data_left[9]) begin
+      expected_need = '0;
+    end else if (data_left >= 10'(CHUNK_W)) begin
+      expected_need = 5'(CHUNK_W);
+    end else begin
+      expected_need = data_left[4:0];
+    end
+  end
+
+  chunk_flops_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active |-> first_chunk_q == (chunk_q == '0) && need == expected_need
+    && need_mask_q == CHUNK_W'((17'd1 << expected_need) - 17'd1))
+  else
+    $error("vx_encoder_row: need of %0d at chunk %0d, expected %0d", need, chunk_q, expected_need);
 
   row_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) active |-> row_q <= last_row)

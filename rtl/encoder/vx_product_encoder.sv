@@ -45,8 +45,9 @@ module vx_product_encoder #(
   logic buffer_free;
   logic [15:0] fifo_bits;
   logic [6:0] fifo_count;
-  logic [4:0] take;
-  logic row_active;
+  logic take_valid;
+  logic [4:0] need;
+  logic row_active_q;
   logic block_issued;
   logic block_written;
   logic write_buffer;
@@ -59,21 +60,18 @@ module vx_product_encoder #(
   vx_pkg::bit_req_t output_req;
   vx_pkg::bit_req_t back_req;
   vx_pkg::bit_rsp_t back_rsp;
-  vx_pkg::code_e row_code;
-  vx_pkg::code_e col_code;
+  vx_pkg::code_e row_code_q;
+  vx_pkg::code_e col_code_q;
   vx_pkg::code_e back_row_code;
   vx_pkg::code_e back_col_code;
   logic [vx_pkg::POS_W-1:0] back_stride;
   logic [vx_pkg::POS_W-1:0] back_offset;
 
-  assign buffer_free = buffer_state_q[alloc_pointer_q] == BUFFER_FREE;
-  assign row_active = buffer_state_q[row_pointer_q] == BUFFER_FILL;
-  assign row_code = buffer_desc_q[row_pointer_q].row_code;
-  assign col_code = buffer_desc_q[row_pointer_q].col_code;
+  assign buffer_free   = buffer_state_q[alloc_pointer_q] == BUFFER_FREE;
   assign back_row_code = buffer_desc_q[back_pointer_q].row_code;
   assign back_col_code = buffer_desc_q[back_pointer_q].col_code;
-  assign back_stride = buffer_desc_q[back_pointer_q].stride;
-  assign back_offset = buffer_desc_q[back_pointer_q].offset;
+  assign back_stride   = buffer_desc_q[back_pointer_q].stride;
+  assign back_offset   = buffer_desc_q[back_pointer_q].offset;
 
   vx_encoder_input input_stage (
       .clk(clk),
@@ -91,7 +89,8 @@ module vx_product_encoder #(
       .buffer_free(buffer_free),
       .fifo_bits(fifo_bits),
       .fifo_count(fifo_count),
-      .take(take),
+      .take_valid(take_valid),
+      .need(need),
       .framing_error(framing_error),
       .framing_tag(framing_tag)
   );
@@ -99,13 +98,14 @@ module vx_product_encoder #(
   vx_encoder_row row_encoder (
       .clk(clk),
       .rst_n(rst_n),
-      .active(row_active),
+      .active(row_active_q),
       .buffer(row_pointer_q),
-      .row_code(row_code),
-      .col_code(col_code),
+      .row_code(row_code_q),
+      .col_code(col_code_q),
       .fifo_bits(fifo_bits),
       .fifo_count(fifo_count),
-      .take(take),
+      .take_valid(take_valid),
+      .need(need),
       .block_issued(block_issued),
       .block_written(block_written),
       .write_buffer(write_buffer),
@@ -184,31 +184,58 @@ module vx_product_encoder #(
   end
 
   // buffer ring
+  // The row pass reads its buffer's state and codes from flops loaded with
+  // the next state of the ring, because its take decides the whole input
+  // stage within the cycle.
+  buffer_state_e buffer_state_next[NUM_TRANSPOSE_BUFFERS];
+  vx_pkg::enc_desc_t buffer_desc_next[NUM_TRANSPOSE_BUFFERS];
+  logic row_pointer_next;
+  logic back_pointer_next;
+
+  always_comb begin
+    buffer_state_next = buffer_state_q;
+    buffer_desc_next  = buffer_desc_q;
+    row_pointer_next  = row_pointer_q;
+    back_pointer_next = back_pointer_q;
+    if (desc_pop) begin
+      buffer_state_next[alloc_pointer_q] = BUFFER_FILL;
+      buffer_desc_next[alloc_pointer_q]  = desc;
+    end
+    if (block_issued) begin
+      row_pointer_next = !row_pointer_q;
+    end
+    if (block_written) begin
+      buffer_state_next[write_buffer] = BUFFER_READY;
+    end
+    if ((back_state_q == BACK_OUTPUT) && output_done) begin
+      buffer_state_next[back_pointer_q] = BUFFER_FREE;
+      back_pointer_next = !back_pointer_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_pointer_q <= 1'b0;
-      row_pointer_q   <= 1'b0;
-      back_pointer_q  <= 1'b0;
+      row_pointer_q <= 1'b0;
+      back_pointer_q <= 1'b0;
+      row_active_q <= 1'b0;
+      row_code_q <= vx_pkg::code_e'('0);
+      col_code_q <= vx_pkg::code_e'('0);
       for (int unsigned b = 0; b < NUM_TRANSPOSE_BUFFERS; b++) begin
         buffer_state_q[b] <= BUFFER_FREE;
         buffer_desc_q[b]  <= '0;
       end
     end else begin
       if (desc_pop) begin
-        buffer_state_q[alloc_pointer_q] <= BUFFER_FILL;
-        buffer_desc_q[alloc_pointer_q] <= desc;
         alloc_pointer_q <= !alloc_pointer_q;
       end
-      if (block_issued) begin
-        row_pointer_q <= !row_pointer_q;
-      end
-      if (block_written) begin
-        buffer_state_q[write_buffer] <= BUFFER_READY;
-      end
-      if ((back_state_q == BACK_OUTPUT) && output_done) begin
-        buffer_state_q[back_pointer_q] <= BUFFER_FREE;
-        back_pointer_q <= !back_pointer_q;
-      end
+      row_pointer_q <= row_pointer_next;
+      back_pointer_q <= back_pointer_next;
+      buffer_state_q <= buffer_state_next;
+      buffer_desc_q <= buffer_desc_next;
+      row_active_q <= buffer_state_next[row_pointer_next] == BUFFER_FILL;
+      row_code_q <= buffer_desc_next[row_pointer_next].row_code;
+      col_code_q <= buffer_desc_next[row_pointer_next].col_code;
     end
   end
 
@@ -231,6 +258,13 @@ module vx_product_encoder #(
   assert property (@(posedge clk) disable iff (!rst_n)
     block_written |-> buffer_state_q[write_buffer] == BUFFER_FILL)
   else $error("vx_product_encoder: rows finished in a buffer that was not filling");
+
+  row_flops_follow_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_active_q == (buffer_state_q[row_pointer_q] == BUFFER_FILL)
+    && row_code_q == buffer_desc_q[row_pointer_q].row_code
+    && col_code_q == buffer_desc_q[row_pointer_q].col_code)
+  else $error("vx_product_encoder: row pass flops differ from the buffer ring");
 
   output_handshake_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -27,6 +27,7 @@ module vx_metric_extrinsic
   localparam int unsigned PRODUCT_W = V_W + SCALE_W;
   localparam int unsigned ROUNDING = 8;
   localparam int unsigned SCALE_SHIFT = 4;
+  localparam int unsigned ROUNDED_W = PRODUCT_W - SCALE_SHIFT;
 
   typedef struct packed {
     logic [SCALE_W-1:0] alpha;
@@ -65,11 +66,16 @@ module vx_metric_extrinsic
   end
 
   // buffer reads
+  // Beat 0 is read in the start cycle, straight from the line settings, to
+  // leave room for the extra rounding stage without moving the output.
   logic active;
+  logic issue;
   logic [BEAT_W-1:0] beat;
   logic [BEAT_W-1:0] beat_last;
   logic [SOFT_RING_W-LANE_W-1:0] soft_base;
   logic [COMPETITOR_RING_W-LANE_W-1:0] ring_base;
+
+  assign issue = start || active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,7 +83,7 @@ module vx_metric_extrinsic
       beat   <= '0;
     end else if (start) begin
       active <= 1'b1;
-      beat   <= '0;
+      beat   <= BEAT_W'(1);
     end else if (active) begin
       active <= beat != beat_last;
       beat   <= beat + 1'b1;
@@ -92,10 +98,12 @@ module vx_metric_extrinsic
     end
   end
 
-  assign soft_read = active;
-  assign soft_addr = soft_base + (SOFT_RING_W - LANE_W)'(beat);
-  assign ring_read = active;
-  assign ring_addr = ring_base + (COMPETITOR_RING_W - LANE_W)'(beat);
+  assign soft_read = issue;
+  assign soft_addr = start ? info.pos_base[SOFT_RING_W-1:LANE_W]
+      : soft_base + (SOFT_RING_W - LANE_W)'(beat);
+  assign ring_read = issue;
+  assign ring_addr = start ? info.pos_base[COMPETITOR_RING_W-1:LANE_W]
+      : ring_base + (COMPETITOR_RING_W - LANE_W)'(beat);
 
   logic read_valid;
   logic read_first;
@@ -104,12 +112,16 @@ module vx_metric_extrinsic
   logic [LANES-1:0][SCAN_SLOTS-1:0] read_match;
 
   // scan slot of every lane, the first one on a repeated position
+  logic [BEAT_W-1:0] issue_beat;
+  logic issue_parity;
   logic [SCAN_SLOTS-1:0] issue_valid;
   pos_t [SCAN_SLOTS-1:0] issue_pos;
   logic [LANES-1:0][SCAN_SLOTS-1:0] match;
 
-  assign issue_valid = output_line[line_parity].scan.valid;
-  assign issue_pos   = output_line[line_parity].scan.pos;
+  assign issue_beat = start ? '0 : beat;
+  assign issue_parity = start ? !line_parity : line_parity;
+  assign issue_valid = start ? scan.valid : output_line[line_parity].scan.valid;
+  assign issue_pos = start ? scan.pos : output_line[line_parity].scan.pos;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -117,7 +129,7 @@ module vx_metric_extrinsic
       matched  = 1'b0;
       match[l] = '0;
       for (int e = 0; e < SCAN_SLOTS; e++) begin
-        if (!matched && issue_valid[e] && issue_pos[e] == {beat, LANE_W'(l)}) begin
+        if (!matched && issue_valid[e] && issue_pos[e] == {issue_beat, LANE_W'(l)}) begin
           matched = 1'b1;
           match[l][e] = 1'b1;
         end
@@ -129,15 +141,15 @@ module vx_metric_extrinsic
     if (!rst_n) begin
       read_valid <= 1'b0;
     end else begin
-      read_valid <= active;
+      read_valid <= issue;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (active) begin
-      read_first  <= beat == '0;
-      read_last   <= beat == beat_last;
-      read_parity <= line_parity;
+    if (issue) begin
+      read_first  <= start;
+      read_last   <= !start && beat == beat_last;
+      read_parity <= issue_parity;
       read_match  <= match;
     end
   end
@@ -218,6 +230,47 @@ module vx_metric_extrinsic
     end
   end
 
+  // scaled and rounded difference
+  logic round_valid;
+  logic round_first;
+  logic round_last;
+  logic [SCALE_W-1:0] round_beta;
+  logic [LANES-1:0] round_decision;
+  logic [LANES-1:0] round_use_beta;
+  logic [LANES-1:0] round_differs;
+  logic [LANES-1:0][ROUNDED_W-1:0] round_value;
+  line_report_t round_report;
+  logic [LANES-1:0][ROUNDED_W-1:0] rounded;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic signed [PRODUCT_W-1:0] product;
+      product = signed'({1'b0, scale_alpha}) * PRODUCT_W'(signed'(scale_difference[l]));
+      rounded[l] = ROUNDED_W'((product + signed'(PRODUCT_W'(ROUNDING))) >>> SCALE_SHIFT);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_valid <= 1'b0;
+    end else begin
+      round_valid <= scale_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scale_valid) begin
+      round_first <= scale_first;
+      round_last <= scale_last;
+      round_beta <= scale_beta;
+      round_decision <= scale_decision;
+      round_use_beta <= scale_use_beta;
+      round_differs <= scale_differs;
+      round_value <= rounded;
+      round_report <= scale_report;
+    end
+  end
+
   // extrinsic
   llr_t [  LANES-1:0] extrinsic;
   logic [COUNT_W-1:0] count;
@@ -225,27 +278,25 @@ module vx_metric_extrinsic
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      logic signed [PRODUCT_W-1:0] product;
-      logic signed [PRODUCT_W-1:0] rounded;
+      logic signed [ROUNDED_W-1:0] value;
       logic signed [LLR_W:0] fallback;
       llr_t saturated;
-      product = signed'({1'b0, scale_alpha}) * PRODUCT_W'(signed'(scale_difference[l]));
-      rounded = (product + signed'(PRODUCT_W'(ROUNDING))) >>> SCALE_SHIFT;
-      if (rounded > PRODUCT_W'(LLR_MAX)) begin
+      value = round_value[l];
+      if (value > ROUNDED_W'(LLR_MAX)) begin
         saturated = llr_t'(LLR_MAX);
-      end else if (rounded < -PRODUCT_W'(LLR_MAX)) begin
+      end else if (value < -ROUNDED_W'(LLR_MAX)) begin
         saturated = llr_t'(-LLR_MAX);
       end else begin
-        saturated = llr_t'(rounded);
+        saturated = llr_t'(value);
       end
-      fallback = signed'({2'b0, scale_beta, 1'b0});
-      if (scale_use_beta[l]) begin
-        extrinsic[l] = llr_t'(scale_decision[l] ? -fallback : fallback);
+      fallback = signed'({2'b0, round_beta, 1'b0});
+      if (round_use_beta[l]) begin
+        extrinsic[l] = llr_t'(round_decision[l] ? -fallback : fallback);
       end else begin
         extrinsic[l] = saturated;
       end
     end
-    count_next = (scale_first ? '0 : count) + COUNT_W'($countones(scale_differs));
+    count_next = (round_first ? '0 : count) + COUNT_W'($countones(round_differs));
   end
 
   logic out_last;
@@ -256,18 +307,18 @@ module vx_metric_extrinsic
       out_valid <= 1'b0;
       report_valid <= 1'b0;
     end else begin
-      out_valid <= scale_valid;
+      out_valid <= round_valid;
       report_valid <= out_valid && out_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (scale_valid) begin
+    if (round_valid) begin
       count <= count_next;
-      out_last <= scale_last;
-      out_beat.decision <= scale_decision;
+      out_last <= round_last;
+      out_beat.decision <= round_decision;
       out_beat.ext <= extrinsic;
-      out_report <= scale_report;
+      out_report <= round_report;
       out_report.diff_count <= count_next;
     end
     if (out_valid && out_last) begin
@@ -277,7 +328,7 @@ module vx_metric_extrinsic
 
 `ifndef SYNTHESIS
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !active || beat == beat_last)
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !active)
   else $error("vx_engine: output stage started before the previous line was read");
 
   a_decision_metric_limit :

@@ -58,28 +58,18 @@ module vx_tp_decoder (
 
   localparam contribution_table_t CONTRIBUTION_S1 = build_contributions();
 
-  typedef element_t [GF_W-1:0] basis_t;
-
-  function automatic basis_t build_square_basis();
-    basis_t basis;
-    for (int unsigned i = 0; i < GF_W; i++) begin
-      basis[i] = gf_alpha_pow(2 * i, T2_M);
+  // contribution of every position to s3, for the t=2 code only
+  function automatic element_t [MAX_N-1:0] build_cube_contributions();
+    element_t [MAX_N-1:0] table_out;
+    element_t value;
+    for (int unsigned j = 0; j < MAX_N; j++) begin
+      value = CONTRIBUTION_S1[CODE_N256][j];
+      table_out[j] = gf_mul(gf_mul(value, value, T2_M), value, T2_M);
     end
-    return basis;
+    return table_out;
   endfunction
 
-  localparam basis_t SQUARE_BASIS = build_square_basis();
-
-  function automatic element_t cube(element_t value);
-    element_t square;
-    square = '0;
-    for (int i = 0; i < GF_W; i++) begin
-      if (value[i]) begin
-        square = square ^ SQUARE_BASIS[i];
-      end
-    end
-    return gf_mul(value, square, T2_M);
-  endfunction
+  localparam element_t [MAX_N-1:0] CONTRIBUTION_S3 = build_cube_contributions();
 
   // horner constants for s1 (q = 1) and s3 (q = 3)
   typedef element_t [NUM_CODES-1:0] code_constant_t;
@@ -220,16 +210,23 @@ module vx_tp_decoder (
   end
 
   // pattern start register
+  // The contributions of the least reliable positions are looked up here,
+  // one cycle ahead of the line context, because the lookup and the cube
+  // together do not fit one cycle.
   logic start_valid;
   code_e start_code;
   logic [P_W-1:0] start_p;
   element_t start_s1;
   element_t start_s3;
   logic start_parity;
+  element_t [MAX_LRP-1:0] start_lrp_s1;
+  element_t [MAX_LRP-1:0] start_lrp_s3;
+  logic [MAX_LRP-1:0] start_below_ext;
   logic unused_base_ext_bit;
+  pos_t ext_position;
 
   assign unused_base_ext_bit = pattern_base.ext_bit;
-  pos_t [MAX_LRP-1:0] start_lrp;
+  assign ext_position = pos_t'(code_n(pattern_code) - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,11 +239,15 @@ module vx_tp_decoder (
   always_ff @(posedge clk) begin
     if (pattern_start) begin
       start_code <= pattern_code;
-      start_p    <= pattern_p;
+      start_p <= pattern_p;
       start_s1 <= pattern_base.s1;
       start_s3 <= pattern_base.s3;
       start_parity <= pattern_base.parity;
-      start_lrp  <= pattern_lrp;
+      for (int k = 0; k < MAX_LRP; k++) begin
+        start_lrp_s1[k] <= CONTRIBUTION_S1[pattern_code][pattern_lrp[k]];
+        start_lrp_s3[k] <= (pattern_code == CODE_N256) ? CONTRIBUTION_S3[pattern_lrp[k]] : '0;
+        start_below_ext[k] <= pattern_lrp[k] != ext_position;
+      end
     end
   end
 
@@ -261,17 +262,6 @@ module vx_tp_decoder (
   element_t [MAX_LRP-1:0] issue_s1;
   element_t [MAX_LRP-1:0] issue_s3;
   logic [MAX_LRP-1:0] issue_below_ext;
-  pos_t ext_position;
-
-  assign ext_position = pos_t'(code_n(start_code) - 1);
-
-  element_t [MAX_LRP-1:0] lrp_s1;
-
-  always_comb begin
-    for (int k = 0; k < MAX_LRP; k++) begin
-      lrp_s1[k] = CONTRIBUTION_S1[start_code][start_lrp[k]];
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,11 +283,9 @@ module vx_tp_decoder (
       issue_base_s1 <= start_s1;
       issue_base_s3 <= start_s3;
       issue_base_parity <= start_parity;
-      for (int k = 0; k < MAX_LRP; k++) begin
-        issue_s1[k] <= lrp_s1[k];
-        issue_s3[k] <= (start_code == CODE_N256) ? cube(lrp_s1[k]) : '0;
-        issue_below_ext[k] <= start_lrp[k] != ext_position;
-      end
+      issue_s1 <= start_lrp_s1;
+      issue_s3 <= start_lrp_s3;
+      issue_below_ext <= start_below_ext;
     end
   end
 
