@@ -337,6 +337,7 @@ module tb_tpc;
   logic race_release;
   int unsigned races_reached;
   int unsigned races_reached_seen;
+  logic [3:0] counter_moved;
 
   // pushes refused on purpose
   int unsigned dec_full_refusals;
@@ -425,6 +426,7 @@ module tb_tpc;
     race_release = 1'b0;
     races_reached = 0;
     races_reached_seen = 0;
+    counter_moved = '0;
     dec_full_refusals = 0;
     enc_full_refusals = 0;
     invalid_refusals = 0;
@@ -1393,9 +1395,9 @@ module tb_tpc;
     cover_hit[COVER_STRAY] = block_done_pulse && block_done_flags[FLAG_STRAY_BEFORE];
     cover_hit[COVER_DROPPED_AFTER_RESET] = reset_taken && s_llr_tvalid && s_llr_tready &&
         llr_pointer < reset_marker;
-    cover_hit[COVER_DEC_FULL] = dec_full_refusals != refusals_seen[0];
-    cover_hit[COVER_ENC_FULL] = enc_full_refusals != refusals_seen[1];
-    cover_hit[COVER_INVALID] = invalid_refusals != refusals_seen[2];
+    cover_hit[COVER_DEC_FULL] = counter_moved[0];
+    cover_hit[COVER_ENC_FULL] = counter_moved[1];
+    cover_hit[COVER_INVALID] = counter_moved[2];
     cover_hit[COVER_DEC_STALL] = tb_rst_n && m_dec_tvalid && !m_dec_tready;
     cover_hit[COVER_ENC_STALL] = tb_rst_n && m_enc_tvalid && !m_enc_tready;
     for (int unsigned stream = 0; stream < 4; stream++) begin
@@ -1404,7 +1406,7 @@ module tb_tpc;
     cover_hit[COVER_APB_AFTER_RESET] = first_cycle_after_reset && psel && !penable;
     cover_hit[COVER_LLR_AFTER_RESET] = first_cycle_after_reset && s_llr_tvalid;
     cover_hit[COVER_ENC_AFTER_RESET] = first_cycle_after_reset && s_enc_tvalid;
-    cover_hit[COVER_SHADOW_RACE] = races_reached != races_reached_seen;
+    cover_hit[COVER_SHADOW_RACE] = counter_moved[3];
     cover_hit[COVER_IRQ] = tb_rst_n && irq;
     cover_hit[COVER_FAILED_BLOCK] = block_done_pulse && !block_done_flags[FLAG_SUCCESS];
     cover_hit[COVER_LLR_STALL] = tb_rst_n && !ports_closed && s_llr_tvalid && !s_llr_tready;
@@ -1463,11 +1465,21 @@ module tb_tpc;
     cover_name[COVER_ENABLE_READ] = "STAT_ENABLE_LO read while the engines run";
   end
 
-  always @(posedge clk) begin
+  // The counters move in the driver tasks at a rising edge, so their change
+  // is held from the falling edge for one cycle, where every simulator
+  // samples it.
+  always @(negedge clk) begin
+    counter_moved[0]   <= dec_full_refusals != refusals_seen[0];
+    counter_moved[1]   <= enc_full_refusals != refusals_seen[1];
+    counter_moved[2]   <= invalid_refusals != refusals_seen[2];
+    counter_moved[3]   <= races_reached != races_reached_seen;
     refusals_seen[0]   <= dec_full_refusals;
     refusals_seen[1]   <= enc_full_refusals;
     refusals_seen[2]   <= invalid_refusals;
     races_reached_seen <= races_reached;
+  end
+
+  always @(posedge clk) begin
     if (!tb_rst_n) first_dec_beat_after_reset <= reset_taken;
     else if (m_dec_tvalid && m_dec_tready) first_dec_beat_after_reset <= 1'b0;
     for (int unsigned i = 0; i < NUM_COVERS; i++) begin
