@@ -125,11 +125,12 @@ def draw(args):
         ).stdout.split()
         for entry in shuffled[: unit["quota"] - have]:
             file, line = entry.split(":")
-            code = (ROOT / file).read_text().splitlines()[int(line) - 1].split("//", 1)[0]
-            old, new = pick_operator(code)
+            text = (ROOT / file).read_text().splitlines()[int(line) - 1].split("//", 1)[0].strip()
+            operator, replacement = pick_operator(text)
             rows.append(
                 dict(id=str(len(rows) + 1), unit=name, kind=unit["kind"], file=file, line=line,
-                     old=old, new=new, test=unit["test"], waiver="")
+                     old=text, new=text.replace(operator, replacement, 1), test=unit["test"],
+                     waiver="")
             )
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
@@ -153,9 +154,13 @@ def run_row(row, args):
         (copy / "build" / folder).symlink_to(ROOT / "build" / folder)
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
+    # the line is found by its text, so that edits above it do not lose it
+    matches = [i for i, text in enumerate(lines) if text.split("//", 1)[0].strip() == row["old"]]
     index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index].split("//", 1)[0]:
-        return row, "gone"
+    if index not in matches:
+        if len(matches) != 1:
+            return row, "gone"
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     test_line = next((t for t in (copy / "dv/tests.txt").read_text().splitlines()
