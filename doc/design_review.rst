@@ -25,7 +25,7 @@ pass.
      - The solver corrects positions 0 to n-2 and the extension bit is
        recomputed for even parity. It can be an eighth changed position,
        enters the metric and the competitor scan.
-     - TEST_R1
+     - engine_extension_error (each code), top_extension (rows and columns, each square mode), model test
    * - R2
      - A reset in mid-stream shifts every later block onto the wrong
        descriptor, and a missing `tlast` swallows the next block.
@@ -34,27 +34,27 @@ pass.
        framing error are dropped up to the next marker and take no
        descriptor. An output block in flight at reset is abandoned without
        `tlast`.
-     - TEST_R2
+     - top_reset, top_reset_input, top_framing
    * - R3
      - A fully erased block decodes to the all-zero codeword and is
        reported as a clean success.
      - high
      - Erasure overload withholds success and marks the lines. One fully
        erased row is not an overload.
-     - TEST_R3
+     - top_erasures, model test
    * - R4
      - The power target cannot be met with early exit alone, and a baseline
        with skipping on bounds the ratio near 55%.
      - high
      - The baseline has early exit, the zero-iteration exit, skipping and
        pattern reduction off. The model predicts the enable count exactly.
-     - TEST_R4
+     - top_power (enable count of every block against the model), ``make model-power`` (200 blocks)
    * - R5
      - With R' up to 62 a five-position candidate saturates the metric and
        the extrinsic turns against the decision.
      - medium
      - R' saturates to -31..31, so a metric is at most 248.
-     - TEST_R5
+     - top_erasures (wrong-sign saturated inputs), engine_all_31, engine_wrong_sign
    * - R6
      - Two competitor table updates per cycle through a 256-entry
        multiplexer do not fit the clock, and the engine buffers were missing
@@ -62,19 +62,19 @@ pass.
      - medium
      - The table update is split or pipelined with forwarding, and the
        storage table includes the engine buffers.
-     - TEST_R6
+     - engine_same_correction, ``make synth`` and ``make pnr`` of vx_engine
    * - R7
      - With k_c = 239 the encoder's last 8-row column step reads a stale
        row of an earlier block into every column parity.
      - medium
      - Rows at or beyond k_c are masked and the column pass ends with a
        step of k_c mod 8 rows.
-     - TEST_R7
+     - encoder, encoder_backpressure (stale buffer contents before each block)
    * - R8
      - A descriptor with p = 4 and reduced p = 7 is accepted.
      - medium
      - A push with reduced p outside 3 to p is refused.
-     - TEST_R8
+     - apb_regs, top_apb
    * - R9
      - Six rows and six columns with six scattered erasures each, every
        erasure alone in its crossing line, decode correctly but the first
@@ -83,7 +83,7 @@ pass.
      - Only erasures in heavy rows count against the columns, and overload
        needs at least d_r stuck columns (decoding rules, Erasures and
        erasure overload).
-     - TEST_R9
+     - top_erasures, model test
    * - R10
      - Counting failing lines of the dimension just decoded starts pattern
        reduction after the first row half-iteration of a t=1 block, because
@@ -91,7 +91,7 @@ pass.
      - high
      - The count is failing rows plus failing columns after the
        half-iteration.
-     - TEST_R10
+     - model test (reduction stays off after a row half-iteration with failing columns), top_modes
    * - R11
      - The encoder had no rule for a short or long input block, so one
        design shifted every later block and wrote valid codewords of wrong
@@ -99,17 +99,17 @@ pass.
      - high
      - Encoder framing as on the decoder input, with zero padding, an error
        bit and the tag of the block.
-     - TEST_R11
+     - encoder, encoder_eager_descriptors, top_encoder_framing
    * - R12
      - After a reset in mid-block the receiver of either output stream
        cannot find the start of the next block.
      - high
      - `tuser[0]` marks the first beat of a block on both output streams.
-     - TEST_R12
+     - top_reset, top_reset_encoder
    * - R13
      - A status record read over APB in sixteen or more words can mix two
        blocks when the next block completes between the reads.
      - medium
      - A read of LAST_STATUS0 copies the whole record into a shadow that
        serves the other words.
-     - TEST_R13
+     - apb_regs, top_apb

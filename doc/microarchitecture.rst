@@ -93,8 +93,11 @@ assertion:
 * The unload port reads sixteen decisions of one row per cycle, with the
   same latency.
 
-Bank enables are the request valids of each port, so banks that are not
-addressed are not clocked.
+Every bank takes its enable, address and write data from registers placed
+beside it, loaded with the decoded request, so each access reaches the RAM
+one cycle after the request and no port drives a wide fan-out. Bank enables
+are the request valids of each port, so banks that are not addressed are
+not clocked.
 
 Decoding schedule
 -----------------

@@ -4,6 +4,7 @@ module vx_array_bank_group #(
     parameter int unsigned DEPTH = vx_pkg::BANK_DEPTH
 ) (
     input  logic clk,
+    input  logic rst_n,
     input  req_t request,
     output rsp_t response
 );
@@ -11,19 +12,57 @@ module vx_array_bank_group #(
   import vx_pkg::*;
 
   localparam int unsigned WIDTH = $bits(rsp_t) / NUM_BANKS;
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
 
+  // Every bank takes its request from registers of its own, so that no
+  // request net reaches the pins of more than one bank, and the RAM sees each
+  // access one cycle after the request. The registers are kept because banks
+  // often share a request, and joined copies would drive every bank again.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    (* keep *)logic              enable_q;
+    (* keep *)logic              write_q;
+    (* keep *)logic [ADDR_W-1:0] addr_q;
+    logic [ WIDTH-1:0] wdata_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        enable_q <= 1'b0;
+      end else begin
+        enable_q <= request.enable[b];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (request.enable[b]) begin
+        write_q <= request.write;
+        addr_q  <= ADDR_W'(request.addr[b]);
+      end
+      if (request.enable[b] && request.write) begin
+        wdata_q <= request.wdata[b];
+      end
+    end
+
     vx_ram_sp #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)
     ) ram (
         .clk(clk),
-        .enable(request.enable[b]),
-        .write(request.write),
-        .addr(request.addr[b]),
-        .wdata(request.wdata[b]),
+        .enable(enable_q),
+        .write(write_q),
+        .addr(addr_q),
+        .wdata(wdata_q),
         .rdata(response.rdata[b])
     );
   end
+
+`ifndef SYNTHESIS
+  a_request_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(request.enable));
+
+  a_access_known :
+  assert property (@(posedge clk) disable iff (!rst_n) |request.enable |-> !$isunknown(
+      request.write
+  ));
+`endif
 
 endmodule

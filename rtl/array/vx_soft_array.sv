@@ -174,6 +174,7 @@ module vx_soft_array #(
         .DEPTH(DEPTH)
     ) llr_store (
         .clk(clk),
+        .rst_n(rst_n),
         .request(llr_request[k]),
         .response(llr_response[k])
     );
@@ -184,6 +185,7 @@ module vx_soft_array #(
         .DEPTH(DEPTH)
     ) decision_store (
         .clk(clk),
+        .rst_n(rst_n),
         .request(decision_request[k]),
         .response(decision_response[k])
     );
@@ -203,46 +205,72 @@ module vx_soft_array #(
         .DEPTH(DEPTH)
     ) ext_store (
         .clk(clk),
+        .rst_n(rst_n),
         .request(ext_request[c]),
         .response(ext_response[c])
     );
   end
 
-  // read return stage
-  logic read_valid_q;
-  logic read_column_q;
-  logic read_swap_q;
-  logic read_ext_enable_q;
-  logic read_ext_copy_q;
-  logic [1:0] decode_buffer_q;
-  logic unload_valid_q;
-  logic [1:0] unload_buffer_q;
-  logic [3:0] unload_bank_q;
+  // read return selects, one stage per bank register and RAM
+  typedef struct packed {
+    logic       column;
+    logic       swap;
+    logic       ext_enable;
+    logic       ext_copy;
+    logic [1:0] buffer;
+  } read_select_t;
+
+  typedef struct packed {
+    logic [1:0] buffer;
+    logic [3:0] bank;
+  } unload_select_t;
+
+  read_select_t   read_select;
+  read_select_t   read_access_select;
+  read_select_t   read_return_select;
+  unload_select_t unload_select;
+  unload_select_t unload_access_select;
+  unload_select_t unload_return_select;
+  logic           read_access_valid;
+  logic           read_return_valid;
+  logic           unload_access_valid;
+  logic           unload_return_valid;
+
+  assign read_select = '{
+          column: read_region.column,
+          swap: read_region.step[0],
+          ext_enable: read_ext_enable,
+          ext_copy: read_ext_copy,
+          buffer: decode_buffer
+      };
+  assign unload_select = '{buffer: unload_buffer, bank: unload_row[3:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q <= 1'b0;
-      read_column_q <= 1'b0;
-      read_swap_q <= 1'b0;
-      read_ext_enable_q <= 1'b0;
-      read_ext_copy_q <= 1'b0;
-      decode_buffer_q <= '0;
-      unload_valid_q <= 1'b0;
-      unload_buffer_q <= '0;
-      unload_bank_q <= '0;
+      read_access_valid <= 1'b0;
+      read_return_valid <= 1'b0;
+      unload_access_valid <= 1'b0;
+      unload_return_valid <= 1'b0;
+      read_access_select <= '0;
+      read_return_select <= '0;
+      unload_access_select <= '0;
+      unload_return_select <= '0;
     end else begin
-      read_valid_q   <= read_valid;
-      unload_valid_q <= unload_valid;
+      read_access_valid   <= read_valid;
+      read_return_valid   <= read_access_valid;
+      unload_access_valid <= unload_valid;
+      unload_return_valid <= unload_access_valid;
       if (read_valid) begin
-        read_column_q <= read_region.column;
-        read_swap_q <= read_region.step[0];
-        read_ext_enable_q <= read_ext_enable;
-        read_ext_copy_q <= read_ext_copy;
-        decode_buffer_q <= decode_buffer;
+        read_access_select <= read_select;
+      end
+      if (read_access_valid) begin
+        read_return_select <= read_access_select;
       end
       if (unload_valid) begin
-        unload_buffer_q <= unload_buffer;
-        unload_bank_q   <= unload_row[3:0];
+        unload_access_select <= unload_select;
+      end
+      if (unload_access_valid) begin
+        unload_return_select <= unload_access_select;
       end
     end
   end
@@ -257,23 +285,24 @@ module vx_soft_array #(
     read_llr_words = '0;
     unload_words   = '0;
     for (int k = 0; k < NUM_BUFFERS; k++) begin
-      if (decode_buffer_q == 2'(k)) begin
+      if (read_return_select.buffer == 2'(k)) begin
         read_llr_words = llr_response[k].rdata;
       end
-      if (unload_buffer_q == 2'(k)) begin
+      if (unload_return_select.buffer == 2'(k)) begin
         unload_words = decision_response[k].rdata;
       end
     end
   end
 
   // half-iteration 0 has no extrinsic, so the read returns zero
-  assign read_ext_words = read_ext_enable_q ? ext_response[read_ext_copy_q].rdata : '0;
+  assign read_ext_words = read_return_select.ext_enable ?
+      ext_response[read_return_select.ext_copy].rdata : '0;
 
   vx_array_gather #(
       .LANE_W(LLR_W)
   ) llr_gather (
-      .column(read_column_q),
-      .swap(read_swap_q),
+      .column(read_return_select.column),
+      .swap(read_return_select.swap),
       .bank_word(read_llr_words),
       .engine_word(read_llr_lanes)
   );
@@ -281,22 +310,24 @@ module vx_soft_array #(
   vx_array_gather #(
       .LANE_W(LLR_W)
   ) ext_gather (
-      .column(read_column_q),
-      .swap(read_swap_q),
+      .column(read_return_select.column),
+      .swap(read_return_select.swap),
       .bank_word(read_ext_words),
       .engine_word(read_ext_lanes)
   );
 
   // output registers
   always_ff @(posedge clk) begin
-    if (read_valid_q) begin
+    if (read_return_valid) begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
         read_data[e].llr <= read_llr_lanes[e];
         read_data[e].ext <= read_ext_lanes[e];
       end
     end
-    if (unload_valid_q) begin
-      unload_data <= {unload_words[unload_bank_q^4'(HALF)], unload_words[unload_bank_q]};
+    if (unload_return_valid) begin
+      unload_data <= {
+        unload_words[unload_return_select.bank^4'(HALF)], unload_words[unload_return_select.bank]
+      };
     end
   end
 

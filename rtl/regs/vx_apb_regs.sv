@@ -110,8 +110,10 @@ module vx_apb_regs #(
   logic [ERROR_W-1:0] error_clear;
   logic [IRQ_W-1:0] irq_set;
   logic [IRQ_W-1:0] irq_clear;
-  logic [31:0] stat_increment[NUM_STATS];
+  logic [NUM_STATS-1:0] stat_event;
+  logic [31:0] stat_amount[NUM_STATS];
   logic [31:0] read_data;
+  logic enc_block_sent_q;
 
   function automatic logic [31:0] saturating_add(logic [31:0] value, logic [31:0] increment);
     logic [32:0] sum;
@@ -204,6 +206,16 @@ module vx_apb_regs #(
   assign dec_push = dec_push_write && !dec_invalid && !dec_full;
   assign enc_push = enc_push_write && !enc_invalid && !enc_full;
 
+  // Register the sent encoder block, because it arrives through logic from
+  // the encoder's output handshake. It counts and sets ENC_DONE one cycle late.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_block_sent_q <= 1'b0;
+    end else begin
+      enc_block_sent_q <= enc_block_sent;
+    end
+  end
+
   // error and interrupt events, where a set wins over a clear
   always_comb begin
     error_set = '0;
@@ -215,7 +227,7 @@ module vx_apb_regs #(
     irq_set = '0;
     irq_set[IRQ_DEC_DONE] = status_sent;
     irq_set[IRQ_DEC_FAIL] = status_sent && !sent_status.success;
-    irq_set[IRQ_ENC_DONE] = enc_block_sent;
+    irq_set[IRQ_ENC_DONE] = enc_block_sent_q;
     irq_set[IRQ_ERROR] = |error_set;
   end
 
@@ -223,13 +235,21 @@ module vx_apb_regs #(
   assign irq_clear   = (write_access && (word == ADDR_IRQ_STATUS)) ? pwdata[IRQ_W-1:0] : '0;
 
   // statistics
+  // The event only enables the counter, so that the sum is formed from
+  // registers alone and the late event does not pass through the adder.
   always_comb begin
-    stat_increment[STAT_DEC_BLOCKS]  = 32'(status_sent);
-    stat_increment[STAT_DEC_FAILED]  = 32'(status_sent && !sent_status.success);
-    stat_increment[STAT_ENC_BLOCKS]  = 32'(enc_block_sent);
-    stat_increment[STAT_HALF_ITERS]  = status_sent ? 32'(sent_status.half_iters) : '0;
-    stat_increment[STAT_CORRECTED]   = status_sent ? 32'(sent_status.corrected_bits) : '0;
-    stat_increment[STAT_DEC_FRAMING] = 32'(status_sent && sent_status.framing_error);
+    stat_event[STAT_DEC_BLOCKS] = status_sent;
+    stat_event[STAT_DEC_FAILED] = status_sent && !sent_status.success;
+    stat_event[STAT_ENC_BLOCKS] = enc_block_sent_q;
+    stat_event[STAT_HALF_ITERS] = status_sent;
+    stat_event[STAT_CORRECTED] = status_sent;
+    stat_event[STAT_DEC_FRAMING] = status_sent && sent_status.framing_error;
+    stat_amount[STAT_DEC_BLOCKS] = 32'd1;
+    stat_amount[STAT_DEC_FAILED] = 32'd1;
+    stat_amount[STAT_ENC_BLOCKS] = 32'd1;
+    stat_amount[STAT_HALF_ITERS] = 32'(sent_status.half_iters);
+    stat_amount[STAT_CORRECTED] = 32'(sent_status.corrected_bits);
+    stat_amount[STAT_DEC_FRAMING] = 32'd1;
   end
 
   // registers
@@ -267,7 +287,9 @@ module vx_apb_regs #(
       end
 
       for (int unsigned i = 0; i < NUM_STATS; i++) begin
-        stat_q[i] <= saturating_add(stat_q[i], stat_increment[i]);
+        if (stat_event[i]) begin
+          stat_q[i] <= saturating_add(stat_q[i], stat_amount[i]);
+        end
       end
 
       // two-word reads
