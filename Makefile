@@ -53,7 +53,7 @@ $(BUILD)/vectors/top/.done: dv/tb/write_vectors.py dv/model/vx_model.py dv/model
 	$(PYTHON) $< $(@D)
 	touch $@
 
-ci: lint test elab coverage formal mutants
+ci: model-test lint test elab coverage formal mutants
 
 # model self-test and the model's figures, which run outside CI
 model-test:

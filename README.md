@@ -52,10 +52,11 @@ The test command is
 
     make ci
 
-which runs `lint`, `test`, `elab`, `coverage`, `formal` and `mutants`.
+which runs the model's self-test against galois (`model-test`), `lint`,
+`test`, `elab`, `coverage`, `formal` and `mutants`.
 `.ci/run` installs the Python packages (numpy and galois, pinned in
 `dv/model/requirements.txt`) into `build/venv` and calls it. The release
-targets `synth` and `pnr`, the model's self-test `model-test` and its
+targets `synth` and `pnr` and the model's
 figures `model-gap` and `model-power` run outside CI. `tools/README.rst`
 names the tool behind each target.
 
