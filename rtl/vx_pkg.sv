@@ -79,11 +79,11 @@ package vx_pkg;
   } vx_cfg_t;
 
   localparam vx_cfg_t VX_CFG = '{
-    num_engines: NUM_ENGINES,
-    queue_depth: QUEUE_DEPTH,
-    bank_addr_w: BANK_ADDR_W,
-    max_n: MAX_N,
-    out_fifo_depth: 16
+      num_engines: NUM_ENGINES,
+      queue_depth: QUEUE_DEPTH,
+      bank_addr_w: BANK_ADDR_W,
+      max_n: MAX_N,
+      out_fifo_depth: 16
   };
 
   // decoder descriptor, as staged in DEC_DESC0..DEC_DESC4
@@ -206,9 +206,7 @@ package vx_pkg;
     logic [NUM_BANKS-1:0][LANES*LLR_W-1:0] wdata;
   } soft_req_t;
 
-  typedef struct packed {
-    logic [NUM_BANKS-1:0][LANES*LLR_W-1:0] rdata;
-  } soft_rsp_t;
+  typedef struct packed {logic [NUM_BANKS-1:0][LANES*LLR_W-1:0] rdata;} soft_rsp_t;
 
   typedef struct packed {
     logic [NUM_BANKS-1:0] enable;
@@ -217,32 +215,54 @@ package vx_pkg;
     logic [NUM_BANKS-1:0][LANES-1:0] wdata;
   } bit_req_t;
 
-  typedef struct packed {
-    logic [NUM_BANKS-1:0][LANES-1:0] rdata;
-  } bit_rsp_t;
+  typedef struct packed {logic [NUM_BANKS-1:0][LANES-1:0] rdata;} bit_rsp_t;
+
+  // status record as sent on the decoded output and read over apb
+  typedef logic [STATUS_BEATS-1:0][AXIS_OUT_W-1:0] status_beats_t;
+
+  function automatic status_beats_t status_beats(status_t status);
+    localparam int unsigned MapBeats = MAX_N / AXIS_OUT_W;
+    status_beats_t beats;
+    beats = '0;
+    beats[0][15:0] = status.tag;
+    beats[0][19:16] = status.half_iters;
+    beats[0][20] = status.success;
+    beats[0][21] = status.erasure_overload;
+    beats[0][22] = status.framing_error;
+    beats[0][48:32] = status.corrected_bits;
+    beats[1][16:0] = status.erasure_count;
+    beats[1][40:32] = status.fail_row_count;
+    beats[1][56:48] = status.fail_col_count;
+    beats[2][31:0] = status.enable_cycles;
+    for (int unsigned b = 0; b < MapBeats; b++) begin
+      beats[3+b] = status.fail_row_map[AXIS_OUT_W*b+:AXIS_OUT_W];
+      beats[3+MapBeats+b] = status.fail_col_map[AXIS_OUT_W*b+:AXIS_OUT_W];
+    end
+    return beats;
+  endfunction
 
   // code tables
   function automatic int unsigned code_n(code_e code);
     case (code)
-      CODE_N64: return 64;
+      CODE_N64:  return 64;
       CODE_N128: return 128;
-      default: return 256;
+      default:   return 256;
     endcase
   endfunction
 
   function automatic int unsigned code_k(code_e code);
     case (code)
-      CODE_N64: return 57;
+      CODE_N64:  return 57;
       CODE_N128: return 120;
-      default: return 239;
+      default:   return 239;
     endcase
   endfunction
 
   function automatic int unsigned code_m(code_e code);
     case (code)
-      CODE_N64: return 6;
+      CODE_N64:  return 6;
       CODE_N128: return 7;
-      default: return 8;
+      default:   return 8;
     endcase
   endfunction
 
@@ -304,7 +324,7 @@ package vx_pkg;
     logic [7:0] value;
     int unsigned reduced;
     reduced = exponent % ((1 << m) - 1);
-    value = 8'd1;
+    value   = 8'd1;
     for (int unsigned i = 0; i < reduced; i++) begin
       value = gf_mul_x(value, m);
     end

@@ -36,9 +36,6 @@ module vx_output_unit #(
   localparam int unsigned FILL_W = 7;
   localparam int unsigned ACCUMULATOR_W = AXIS_OUT_W + READ_W;
   localparam int unsigned STATUS_INDEX_W = 4;
-  localparam int unsigned MAP_BEATS = MAX_N / AXIS_OUT_W;
-  localparam int unsigned FIRST_ROW_MAP_BEAT = 3;
-  localparam int unsigned FIRST_COL_MAP_BEAT = FIRST_ROW_MAP_BEAT + MAP_BEATS;
   localparam int unsigned PIPE_STAGES = ARRAY_READ_LATENCY + 1;
   localparam int unsigned INFLIGHT_W = $clog2(PIPE_STAGES + 2);
   localparam int unsigned CREDIT_W = LEVEL_W + 1;
@@ -235,23 +232,7 @@ module vx_output_unit #(
   // status beats, padded to a power of two for the select
   logic [(1<<STATUS_INDEX_W)-1:0][AXIS_OUT_W-1:0] status_beat;
 
-  always_comb begin
-    status_beat = '0;
-    status_beat[0][15:0] = status_q.tag;
-    status_beat[0][19:16] = status_q.half_iters;
-    status_beat[0][20] = status_q.success;
-    status_beat[0][21] = status_q.erasure_overload;
-    status_beat[0][22] = status_q.framing_error;
-    status_beat[0][48:32] = status_q.corrected_bits;
-    status_beat[1][16:0] = status_q.erasure_count;
-    status_beat[1][40:32] = status_q.fail_row_count;
-    status_beat[1][56:48] = status_q.fail_col_count;
-    status_beat[2][31:0] = status_q.enable_cycles;
-    for (int w = 0; w < MAP_BEATS; w++) begin
-      status_beat[FIRST_ROW_MAP_BEAT+w] = status_q.fail_row_map[AXIS_OUT_W*w+:AXIS_OUT_W];
-      status_beat[FIRST_COL_MAP_BEAT+w] = status_q.fail_col_map[AXIS_OUT_W*w+:AXIS_OUT_W];
-    end
-  end
+  assign status_beat = $bits(status_beat)'(status_beats(status_q));
 
   // bit packing
   // bits above the fill level of the accumulator are kept at zero, so new

@@ -123,21 +123,7 @@ module vx_apb_regs #(
 
   function automatic logic [31:0] status_word(vx_pkg::status_t status, logic [4:0] index);
     logic [15:0][63:0] beats;
-    beats = '0;
-    beats[0][15:0] = status.tag;
-    beats[0][19:16] = status.half_iters;
-    beats[0][20] = status.success;
-    beats[0][21] = status.erasure_overload;
-    beats[0][22] = status.framing_error;
-    beats[0][48:32] = status.corrected_bits;
-    beats[1][16:0] = status.erasure_count;
-    beats[1][40:32] = status.fail_row_count;
-    beats[1][56:48] = status.fail_col_count;
-    beats[2][31:0] = status.enable_cycles;
-    for (int unsigned b = 0; b < 4; b++) begin
-      beats[3+b] = status.fail_row_map[64*b+:64];
-      beats[7+b] = status.fail_col_map[64*b+:64];
-    end
+    beats = 1024'(vx_pkg::status_beats(status));
     return beats[index[4:1]][32*index[0]+:32];
   endfunction
 
