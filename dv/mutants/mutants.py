@@ -154,13 +154,12 @@ def run_row(row, args):
         (copy / "build" / folder).symlink_to(ROOT / "build" / folder)
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    # the line is found by its text, so that edits above it do not lose it
+    # the line is found by its text, nearest to where it was drawn, so that
+    # edits above it do not lose it
     matches = [i for i, text in enumerate(lines) if text.split("//", 1)[0].strip() == row["old"]]
-    index = int(row["line"]) - 1
-    if index not in matches:
-        if len(matches) != 1:
-            return row, "gone"
-        index = matches[0]
+    if not matches:
+        return row, "gone"
+    index = min(matches, key=lambda i: abs(i - (int(row["line"]) - 1)))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     test_line = next((t for t in (copy / "dv/tests.txt").read_text().splitlines()
