@@ -291,10 +291,12 @@ an overload. Eight fully erased rows of a (256,239)-squared block make every
 column stuck. Erasures scattered over several rows and columns, each alone
 in its crossing line, make no column stuck.
 
-An overloaded block never reports success. Its failing maps mark the heavy
-rows and the stuck columns in addition to the invalid lines. Note that a
-heavy row whose erasures all lie in columns that are not stuck is still
-marked when the block is overloaded.
+An overloaded block never reports success. In addition to the invalid
+lines, its failing maps mark every stuck column and every heavy row that
+holds at least d_r erasures in stuck columns. Such a row is a dead row. A
+heavy row with fewer erasures in stuck columns is not marked, because its
+erasures in the other columns are resolved by those columns and fewer than
+d_r remain for the row code.
 
 Status
 ------
@@ -316,7 +318,7 @@ Status
        half-iteration ran
    * - fail_row_map, fail_col_map
      - the invalid lines after the last half-iteration (or at loading),
-       plus the heavy rows and stuck columns of an overloaded block
+       plus the dead rows and stuck columns of an overloaded block
    * - fail_row_count, fail_col_count
      - the number of bits set in each map
    * - erasure_count, erasure_overload
