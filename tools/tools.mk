@@ -61,3 +61,13 @@ EQUIV_JOB = printf '%s\n' \
 	"threads: 2" \
 	"report_json: report.json"
 EQUIV_COMMAND = eqcheck --config job.yaml
+
+# netlist simulation: the platform's cell models with paths and timing checks
+# off, from unknown values (no --two-state)
+NETLIST_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_CELL_MODELS = $(sort $(wildcard $(NETLIST_CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) \
+	$(wildcard $(NETLIST_CELL_DIR)/empty.v)
+NETLIST_BUILD_THREADS ?= 2
+NETLIST_SIM_COMMAND = poppy sim -f {list} -f $(abspath $(NETLIST_DIR))/gates.f --top {top} \
+	--seed {seed} -nospecify --timescale 1ns/1ps \
+	--threads 1 --build-threads $(NETLIST_BUILD_THREADS) {plusargs}
