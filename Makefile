@@ -28,6 +28,7 @@ VERILATOR_TEST_COMMAND = flock $(VERILATOR_OBJ).lock sh -c "test -x $(VERILATOR_
 
 .PHONY: model-test model-gap model-power model-figures
 .PHONY: ci lint test test-one elab coverage synth formal mutants pnr versions clean vectors
+.PHONY: netlist-test netlist-x netlist-files
 
 # generated test inputs, rebuilt on fixed seeds before every test run
 CASES = $(BUILD)/cases
@@ -112,6 +113,49 @@ synth:
 	if [[ $$status -ne 0 ]]; then echo "synth: failed, see $(SYNTH_DIR)" >&2; exit $$status; fi; \
 	if ! $(call SYNTH_TIMING_CHECK,$(SYNTH_DIR)/synth.log); then \
 	  echo "synth: negative setup slack by the layout estimate, the clock is not met" >&2; exit 1; \
+	fi
+
+# simulation of the synthesized netlist, four-state from unknown values
+NETLIST = $(BUILD)/syn/vx_tpc/vx_tpc.v
+NETLIST_DIR = $(BUILD)/netlist
+NETLIST_TESTS ?= dv/netlist/tests.txt
+NETLIST_TIMEOUT ?= 7200
+# the platform's own models cover the clock gate cell
+NETLIST_MACRO_MODELS = $(filter-out %_ASAP7_75t_R.sv,$(MACRO_MODELS))
+
+# The netlist's top is renamed, so that dv/netlist/vx_tpc.sv can stand in
+# its place and give the testbench the engine ports that it watches.
+netlist-files:
+	@if [[ ! -f $(NETLIST) ]]; then echo "netlist: $(NETLIST) does not exist, run make synth" >&2; exit 1; fi
+	@if [[ -z "$(NETLIST_CELL_MODELS)" ]]; then echo "netlist: no cell models found, is FLOW_HOME set?" >&2; exit 1; fi
+	@newer=$$(find $$(grep -v '^-' rtl/vx_tpc.f) -newer $(NETLIST)); \
+	if [[ -n "$$newer" ]]; then echo "netlist: older than $$newer, run make synth" >&2; exit 1; fi
+	mkdir -p $(NETLIST_DIR)
+	sed -E 's/^module vx_tpc *\(/module vx_tpc_gates (/' $(NETLIST) >$(NETLIST_DIR)/vx_tpc_gates.v
+	@if [[ $$(grep -c '^module vx_tpc_gates ' $(NETLIST_DIR)/vx_tpc_gates.v) -ne 1 ]]; then \
+	  echo "netlist: no single top module vx_tpc in $(NETLIST)" >&2; exit 1; \
+	fi
+	printf '%s\n' $(NETLIST_CELL_MODELS) $(abspath $(NETLIST_MACRO_MODELS) $(NETLIST_DIR)/vx_tpc_gates.v) \
+	  >$(NETLIST_DIR)/gates.f
+
+netlist-test: NETLIST_CASE = top_smoke
+netlist-x: NETLIST_CASE = netlist_x
+netlist-test: vectors
+
+netlist-test netlist-x: netlist-files
+	@rm -rf $(BUILD)/$@
+	@set +e; \
+	$(PYTHON) tools/run_tests.py --tests $(NETLIST_TESTS) --known $(KNOWN_FAILURES) --only $(NETLIST_CASE) \
+	  --out $(BUILD)/$@ --jobs 1 --timeout $(NETLIST_TIMEOUT) --seed $(SEED) \
+	  --command '$(NETLIST_SIM_COMMAND)' 2>&1 | tee $(BUILD)/$@.log; \
+	status=$${PIPESTATUS[0]}; \
+	set -e; \
+	if [[ $$status -eq 0 ]] && grep -q '^PASS  $(NETLIST_CASE) ' $(BUILD)/$@.log; then \
+	  echo "$@: $(NETLIST_CASE) passed on the synthesized netlist"; \
+	elif grep -q '^KNOWN $(NETLIST_CASE):' $(BUILD)/$@.log; then \
+	  echo "$@: $(NETLIST_CASE) FAILED on the synthesized netlist, listed in $(KNOWN_FAILURES)" >&2; exit 1; \
+	else \
+	  echo "$@: $(NETLIST_CASE) FAILED on the synthesized netlist, see $(BUILD)/$@/$(NETLIST_CASE)/run.log" >&2; exit 1; \
 	fi
 
 # blocks taken through layout, each with its own file list rtl/<block>.f
