@@ -127,7 +127,7 @@ NETLIST_MACRO_MODELS = $(filter-out %_ASAP7_75t_R.sv,$(MACRO_MODELS))
 # its place and give the testbench the engine ports that it watches.
 netlist-files:
 	@if [[ ! -f $(NETLIST) ]]; then echo "netlist: $(NETLIST) does not exist, run make synth" >&2; exit 1; fi
-	@if [[ -z "$(NETLIST_CELL_MODELS)" ]]; then echo "netlist: no cell models found, is FLOW_HOME set?" >&2; exit 1; fi
+	@if [[ -z "$(strip $(NETLIST_CELL_MODELS))" ]]; then echo "netlist: no cell models found, is FLOW_HOME set?" >&2; exit 1; fi
 	@newer=$$(find $$(grep -v '^-' rtl/vx_tpc.f) -newer $(NETLIST)); \
 	if [[ -n "$$newer" ]]; then echo "netlist: older than $$newer, run make synth" >&2; exit 1; fi
 	mkdir -p $(NETLIST_DIR)
@@ -152,10 +152,10 @@ netlist-test netlist-x: netlist-files
 	set -e; \
 	if [[ $$status -eq 0 ]] && grep -q '^PASS  $(NETLIST_CASE) ' $(BUILD)/$@.log; then \
 	  echo "$@: $(NETLIST_CASE) passed on the synthesized netlist"; \
-	elif grep -q '^KNOWN $(NETLIST_CASE):' $(BUILD)/$@.log; then \
-	  echo "$@: $(NETLIST_CASE) FAILED on the synthesized netlist, listed in $(KNOWN_FAILURES)" >&2; exit 1; \
 	else \
-	  echo "$@: $(NETLIST_CASE) FAILED on the synthesized netlist, see $(BUILD)/$@/$(NETLIST_CASE)/run.log" >&2; exit 1; \
+	  grep -q '^KNOWN $(NETLIST_CASE):' $(BUILD)/$@.log && known=", listed in $(KNOWN_FAILURES)" || known=""; \
+	  echo "$@: $(NETLIST_CASE) FAILED on the synthesized netlist$$known, see $(BUILD)/$@/$(NETLIST_CASE)/run.log" >&2; \
+	  exit 1; \
 	fi
 
 # blocks taken through layout, each with its own file list rtl/<block>.f
