@@ -344,23 +344,46 @@ behind their own clock gates, and a half-iteration runs in slots of
     S = max(n/8, 2^p)
 
 cycles, where n is the length of the lines being decoded and p the number of
-least reliable positions in use. Engine e takes line 16g + e in slot g. For
-every line it works on, a stage is enabled in a window of S + T cycles, with
-T = 16, that starts S + T cycles later for each later stage (see the engine
-in the microarchitecture chapter). The window holds the S cycles of its slot
-and a tail of T cycles in which the stage's pipeline drains. A stage's clock
-enable is on in the union of the windows of the lines that use it, so the
-tail of a line is hidden by the next line that uses the stage when that line
-starts within T cycles. Stages A and D work on every line. Stages B and C
-work on every line that is not skipped.
+least reliable positions in use. Engine e takes line 16g + e in slot g, and
+that line starts gS cycles after the first line start of the half-iteration.
+Stage X of the line, numbered 0 for A to 3 for D, starts X(S + 16) cycles
+after its line start, that is X(S + 16) + gS cycles after the first line
+start of the half-iteration. From its start the stage is enabled for W_X
+cycles, in [start, start + W_X). The window holds the work of the stage on
+the line and the cycles in which its pipeline drains.
 
-For one stage of one engine in one half-iteration, let the lines that use it
-be in slots g(1) < g(2) < ... < g(u). Its enabled cycles are
+.. list-table::
+   :header-rows: 1
 
-    (S + T) + sum over i < u of min((g(i+1) - g(i)) S, S + T)
+   * - stage
+     - work on one line
+     - W_X
+   * - A
+     - n/8 input beats, base syndrome and reliability sort
+     - n/8 + 5
+   * - B
+     - 2^p patterns through the solver, extension check, metric, best
+       candidate and minimum table
+     - 2^p + 11
+   * - C
+     - candidate scan over 2^p patterns and table copy of n/8 words
+     - max(2^p + 2, n/8 + 1)
+   * - D
+     - n/8 output beats and the report
+     - n/8 + 5
 
-and 0 when u = 0. Consecutive lines therefore add S each, and a gap of j
-unused slots before the next used line adds min(j S, T) for the tail. The
-enable count of a block is the sum over its half-iterations, engines and
-stages, and a block that runs no half-iteration counts 0. The global counter
-of the register block is the sum over blocks.
+A stage's clock enable is on in the union of the windows of the lines that
+use it. Stages A and D work on every line. Stages B and C work on every line
+that is not skipped. Because W_B and W_C can exceed S, the windows of two
+lines in consecutive slots can overlap, and a cycle in two windows is
+counted once.
+
+For one stage of one engine in one half-iteration, let W be its window
+length and the lines that use the stage be in slots g(1) < g(2) < ... < g(u).
+Its enabled cycles are
+
+    W + sum over i < u of min((g(i+1) - g(i)) S, W)
+
+and 0 when u = 0. The enable count of a block is the sum over its
+half-iterations, engines and stages, and a block that runs no half-iteration
+counts 0. The global counter of the register block is the sum over blocks.
