@@ -2,10 +2,7 @@ module vx_engine
   import vx_pkg::*;
   import vx_engine_pkg::*;
 #(
-    parameter vx_cfg_t CFG = VX_CFG,
-    parameter int unsigned SORTER_LATENCY = 3,
-    parameter int unsigned BASE_LATENCY = 2,
-    parameter int unsigned SOLVER_LATENCY = 7
+    parameter vx_cfg_t CFG = VX_CFG
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -20,23 +17,8 @@ module vx_engine
     output logic         [3:0] stage_enable
 );
 
-  localparam int unsigned STAGE_A = 0;
-  localparam int unsigned STAGE_B = 1;
-  localparam int unsigned STAGE_C = 2;
-  localparam int unsigned STAGE_D = 3;
-
-  // every result must land inside the window of its stage
-  localparam int unsigned SORTER_LATENCY_LIMIT = 6;
-  localparam int unsigned BASE_LATENCY_LIMIT = 10;
-  localparam int unsigned SOLVER_LATENCY_LIMIT = 10;
-
   if (CFG.max_n != MAX_N) begin : g_size_check
     $error("vx_engine: line buffers are sized for lines of %0d positions", MAX_N);
-  end
-
-  if (SORTER_LATENCY > SORTER_LATENCY_LIMIT || BASE_LATENCY > BASE_LATENCY_LIMIT
-      || SOLVER_LATENCY > SOLVER_LATENCY_LIMIT) begin : g_latency_check
-    $error("vx_engine: sorter or pattern decoder latency beyond its stage window");
   end
 
   // line control and stage windows
@@ -73,7 +55,9 @@ module vx_engine
   // Some simulators check disable iff only on a clock edge. The flops need no
   // clock to reset, and rst_n leaves the synchronizer on clk, so the enable
   // path is an ordinary one-cycle path. The pattern decoder works in stages A
-  // and B, so it runs on their union.
+  // and B, so it runs on their union. A stage clock stops only after the
+  // last edge that its lines need, and results handed to a later stage stay
+  // in flops or RAM words while it is stopped.
   logic [3:0] gate_enable;
   logic clk_a;
   logic clk_b;
@@ -392,6 +376,95 @@ module vx_engine
 
   a_no_reserved_code :
   assert property (@(posedge clk) disable iff (!rst_n) line_start |-> line_cfg.code != CODE_RESERVED);
+
+  // stage windows, rebuilt from a history of the stage starts
+  localparam int unsigned HISTORY = 1 << WINDOW_W;
+
+  logic [NUM_STAGES-1:0] window_start;
+  window_t [NUM_STAGES-1:0] window_length;
+  logic [NUM_STAGES-1:0][HISTORY-1:0] start_history;
+  window_t [NUM_STAGES-1:0][HISTORY-1:0] length_history;
+  logic [NUM_STAGES-1:0] in_window;
+
+  assign window_start = {start_d, start_c, start_b, line_start};
+  assign window_length = {
+    stage_window(STAGE_D, info_d.cfg.code, info_d.cfg.p),
+    stage_window(STAGE_C, info_c.cfg.code, info_c.cfg.p),
+    stage_window(STAGE_B, info_b.cfg.code, info_b.cfg.p),
+    stage_window(STAGE_A, line_cfg.code, line_cfg.p)
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_history  <= '0;
+      length_history <= '0;
+    end else begin
+      for (int x = 0; x < NUM_STAGES; x++) begin
+        start_history[x]  <= {start_history[x][HISTORY-2:0], window_start[x]};
+        length_history[x] <= {length_history[x][HISTORY-2:0], window_length[x]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int x = 0; x < NUM_STAGES; x++) begin
+      in_window[x] = window_start[x];
+      for (int age = 1; age < HISTORY; age++) begin
+        if (start_history[x][age-1] && int'(length_history[x][age-1]) > age) begin
+          in_window[x] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar x = 0; x < NUM_STAGES; x++) begin : g_stage_window
+    a_enable_inside_window :
+    assert property (@(posedge clk) disable iff (!rst_n) stage_enable[x] |-> in_window[x])
+    else $error("vx_engine: stage %0d enabled outside the window of every line", x);
+
+    a_window_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n) in_window[x] |-> gate_enable[x])
+    else $error("vx_engine: stage %0d clock stopped inside the window of a line", x);
+
+    for (genvar c = 0; c < 3; c++) begin : g_code
+      for (genvar p = MIN_P; p <= MAX_LRP; p++) begin : g_p
+        localparam window_t WINDOW = stage_window(x, code_e'(c), P_W'(p));
+
+        a_whole_window :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            window_start[x] && window_length[x] == WINDOW |-> gate_enable[x] [* WINDOW])
+        else $error("vx_engine: stage %0d clock stopped inside a window of %0d cycles", x, WINDOW);
+      end
+    end
+  end
+
+  // nothing is left in flight when a stage clock stops
+  a_intake_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gate_enable[STAGE_A] |-> !feed_valid && !soft_write && !rel_write && !sorter_valid)
+  else $error("vx_engine: intake work with the stage A clock stopped");
+
+  a_pattern_decoder_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gate_enable[STAGE_A] && !gate_enable[STAGE_B] |-> !base_valid && !result_valid)
+  else $error("vx_engine: pattern decoder work with its clock stopped");
+
+  a_patterns_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gate_enable[STAGE_B] |-> !pattern_start && lookup_enable == '0 && !u_metric.candidate_write
+      && u_metric.u_table.write_valid == '0)
+  else $error("vx_engine: pattern work with the stage B clock stopped");
+
+  a_competitors_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gate_enable[STAGE_C] |-> !u_metric.candidate_read && !u_metric.ring_write
+      && !u_metric.u_competitors.scan_valid)
+  else $error("vx_engine: competitor work with the stage C clock stopped");
+
+  a_output_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gate_enable[STAGE_D] |-> !soft_read && !out_valid && !report_valid)
+  else $error("vx_engine: output work with the stage D clock stopped");
 `endif
 
 endmodule

@@ -21,10 +21,6 @@ module vx_engine_control
     output logic           [3:0] stage_enable
 );
 
-  localparam int unsigned NUM_STAGES = 4;
-  localparam int unsigned STAGE_B = 1;
-  localparam int unsigned STAGE_D = 3;
-
   // line table
   logic [TIME_W-1:0] now;
   line_tag_t next_tag;
@@ -32,10 +28,10 @@ module vx_engine_control
   logic [CANDIDATE_RING_W-1:0] next_candidate_base;
   logic [GROUP_W-1:0] next_group_base;
   logic [GROUP_W-1:0] group_sum;
-  window_t start_window;
+  window_t start_period;
 
   half_cfg_t line_cfg_table[NUM_LINE_TAGS];
-  window_t window_table[NUM_LINE_TAGS];
+  window_t period_table[NUM_LINE_TAGS];
   logic [TIME_W-1:0] time_table[NUM_LINE_TAGS];
   logic [SOFT_RING_W-1:0] pos_base_table[NUM_LINE_TAGS];
   logic [CANDIDATE_RING_W-1:0] candidate_base_table[NUM_LINE_TAGS];
@@ -43,7 +39,7 @@ module vx_engine_control
   logic [NUM_LINE_TAGS-1:0] eligible_table;
   logic [NUM_LINE_TAGS-1:0] skipped_table;
 
-  assign start_window = line_window(line_cfg.code, line_cfg.p);
+  assign start_period = stage_period(line_cfg.code, line_cfg.p);
   assign group_sum = next_group_base + GROUP_W'(code_n(line_cfg.code) / GROUP_SIZE);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -67,7 +63,7 @@ module vx_engine_control
   always_ff @(posedge clk) begin
     if (line_start) begin
       line_cfg_table[next_tag] <= line_cfg;
-      window_table[next_tag] <= start_window;
+      period_table[next_tag] <= start_period;
       time_table[next_tag] <= now;
       pos_base_table[next_tag] <= next_pos_base;
       candidate_base_table[next_tag] <= next_candidate_base;
@@ -79,14 +75,14 @@ module vx_engine_control
     info_a = '0;
     info_a.tag = next_tag;
     info_a.cfg = line_cfg;
-    info_a.window = start_window;
+    info_a.period = start_period;
     info_a.pos_base = next_pos_base;
     info_a.candidate_base = next_candidate_base;
     info_a.group_base = next_group_base;
   end
 
   // stage starts
-  // Stage X of a line starts X windows after its line start. Lines reach
+  // Stage X of a line starts X periods after its line start. Lines reach
   // every stage in start order, so one pointer per stage names the next
   // line to start there.
   line_tag_t [NUM_STAGES-1:1] pointer;
@@ -112,11 +108,11 @@ module vx_engine_control
   for (genvar x = 1; x < NUM_STAGES; x++) begin : g_stage_start
     logic [TIME_W-1:0] elapsed;
     logic [TIME_W-1:0] target;
-    window_t window;
+    window_t period;
 
-    assign window  = window_table[pointer[x]];
+    assign period  = period_table[pointer[x]];
     assign elapsed = now - time_table[pointer[x]];
-    assign target  = TIME_W'(x) * TIME_W'(window) - 1'b1;
+    assign target  = TIME_W'(x) * TIME_W'(period) - 1'b1;
     assign due[x]  = pointer[x] != next_tag && elapsed == target;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -153,7 +149,7 @@ module vx_engine_control
     for (int x = 1; x < NUM_STAGES; x++) begin
       stage_info[x].tag = start_tag_q[x];
       stage_info[x].cfg = line_cfg_table[start_tag_q[x]];
-      stage_info[x].window = window_table[start_tag_q[x]];
+      stage_info[x].period = period_table[start_tag_q[x]];
       stage_info[x].pos_base = pos_base_table[start_tag_q[x]];
       stage_info[x].candidate_base = candidate_base_table[start_tag_q[x]];
       stage_info[x].group_base = group_base_table[start_tag_q[x]];
@@ -171,17 +167,31 @@ module vx_engine_control
   logic [NUM_STAGES-1:0] window_start;
   window_t [NUM_STAGES-1:0] window_length;
 
-  assign window_start  = {start_q, line_start};
-  assign window_length = {info_d.window, info_c.window, info_b.window, start_window};
+  assign window_start = {start_q, line_start};
+  assign window_length = {
+    stage_window(STAGE_D, info_d.cfg.code, info_d.cfg.p),
+    stage_window(STAGE_C, info_c.cfg.code, info_c.cfg.p),
+    stage_window(STAGE_B, info_b.cfg.code, info_b.cfg.p),
+    stage_window(STAGE_A, line_cfg.code, line_cfg.p)
+  };
 
+  // Windows of lines in consecutive slots can overlap, and lines of two
+  // codes with equal S have windows of different lengths, so a new window
+  // only ever extends the one in progress.
   for (genvar x = 0; x < NUM_STAGES; x++) begin : g_window
+    window_t left;
+    window_t opened;
+
+    assign left   = (remaining[x] != '0) ? remaining[x] - 1'b1 : '0;
+    assign opened = window_length[x] - 1'b1;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         remaining[x] <= '0;
       end else if (window_start[x]) begin
-        remaining[x] <= window_length[x] - 1'b1;
-      end else if (remaining[x] != '0) begin
-        remaining[x] <= remaining[x] - 1'b1;
+        remaining[x] <= (opened > left) ? opened : left;
+      end else begin
+        remaining[x] <= left;
       end
     end
 
@@ -200,7 +210,7 @@ module vx_engine_control
       started <= 1'b0;
     end else if (line_start) begin
       since_start <= 1;
-      last_slot <= start_window - window_t'(ENGINE_STAGE_TAIL);
+      last_slot <= start_period - window_t'(ENGINE_STAGE_TAIL);
       started <= 1'b1;
     end else if (since_start != '1) begin
       since_start <= since_start + 1'b1;

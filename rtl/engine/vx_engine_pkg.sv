@@ -10,6 +10,24 @@ package vx_engine_pkg;
   localparam int unsigned WINDOW_W = 6;
   localparam int unsigned TIME_W = 8;
 
+  // stages
+  localparam int unsigned NUM_STAGES = 4;
+  localparam int unsigned STAGE_A = 0;
+  localparam int unsigned STAGE_B = 1;
+  localparam int unsigned STAGE_C = 2;
+  localparam int unsigned STAGE_D = 3;
+
+  // pipeline depths behind the stage windows
+  localparam int unsigned INTAKE_DEPTH = 2;
+  localparam int unsigned SORTER_LATENCY = 3;
+  localparam int unsigned BASE_LATENCY = 2;
+  localparam int unsigned PATTERN_ISSUE_DEPTH = 1;
+  localparam int unsigned SOLVER_LATENCY = 7;
+  localparam int unsigned METRIC_DEPTH = 3;
+  localparam int unsigned SCAN_DEPTH = 2;
+  localparam int unsigned STEP_CLEAR_DEPTH = 1;
+  localparam int unsigned REPORT_DEPTH = 1;
+
   // line buffer rings, in positions
   // Every line takes n positions of each ring and keeps them from its intake
   // to its last read. With lines S apart that is at most six lines of 256 in
@@ -56,7 +74,7 @@ package vx_engine_pkg;
   typedef struct packed {
     line_tag_t tag;
     half_cfg_t cfg;
-    window_t window;
+    window_t period;
     logic [SOFT_RING_W-1:0] pos_base;
     logic [CANDIDATE_RING_W-1:0] candidate_base;
     logic [GROUP_W-1:0] group_base;
@@ -96,8 +114,36 @@ package vx_engine_pkg;
     metric_t [SCAN_SLOTS-1:0] metric;
   } scan_result_t;
 
-  function automatic window_t line_window(code_e code, logic [P_W-1:0] p);
+  // cycles from the start of one stage of a line to the start of the next
+  function automatic window_t stage_period(code_e code, logic [P_W-1:0] p);
     return window_t'(slot_cycles(code, p) + ENGINE_STAGE_TAIL);
+  endfunction
+
+  // enabled cycles of one stage for one line, from the stage start
+  // Each window ends with the last clock edge that the line needs, which
+  // also clears every valid flag of the line in that stage. Nothing is left
+  // in flight when the clock stops.
+  function automatic window_t stage_window(int unsigned stage, code_e code, logic [P_W-1:0] p);
+    int unsigned beats;
+    int unsigned patterns;
+    int unsigned intake;
+    int unsigned scan;
+    int unsigned copy;
+    beats = code_n(code) / LANES;
+    patterns = 1 << p;
+    case (stage)
+      STAGE_A: begin
+        intake = INTAKE_DEPTH + ((SORTER_LATENCY > BASE_LATENCY) ? SORTER_LATENCY : BASE_LATENCY);
+        return window_t'(beats + intake);
+      end
+      STAGE_B: return window_t'(patterns + PATTERN_ISSUE_DEPTH + SOLVER_LATENCY + METRIC_DEPTH);
+      STAGE_C: begin
+        scan = patterns + SCAN_DEPTH;
+        copy = beats + STEP_CLEAR_DEPTH;
+        return window_t'((scan > copy) ? scan : copy);
+      end
+      default: return window_t'(beats + ENGINE_OUT_DELAY + REPORT_DEPTH);
+    endcase
   endfunction
 
   function automatic pos_t ext_position(code_e code);
