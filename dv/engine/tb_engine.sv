@@ -133,8 +133,31 @@ module tb_engine;
     end
   endfunction
 
+  // stage periods and windows W_A to W_D of the engine enable count rule
+  function automatic int unsigned stage_period(int unsigned l);
+    return slot_list[l] + vx_pkg::ENGINE_STAGE_TAIL;
+  endfunction
+
+  function automatic int unsigned stage_window(int unsigned l, int unsigned x);
+    int unsigned patterns;
+    patterns = 1 << cfg_list[l].p;
+    case (x)
+      0: return beats_list[l] + 5;
+      1: return patterns + 11;
+      2: return (patterns + 2 > beats_list[l] + 1) ? patterns + 2 : beats_list[l] + 1;
+      default: return beats_list[l] + 5;
+    endcase
+  endfunction
+
   function automatic int unsigned line_end(int unsigned l);
-    return start_list[l] + NUM_STAGES * (slot_list[l] + vx_pkg::ENGINE_STAGE_TAIL);
+    int unsigned last;
+    last = 0;
+    for (int unsigned x = 0; x < NUM_STAGES; x++) begin
+      if (start_list[l] + x * stage_period(l) + stage_window(l, x) > last) begin
+        last = start_list[l] + x * stage_period(l) + stage_window(l, x);
+      end
+    end
+    return last;
   endfunction
 
   // a reset cancels every line that started before it
@@ -279,7 +302,9 @@ module tb_engine;
     beat_now = noise[IN_W-1:0];
     // a line cut by a reset gives way to the next one at once
     while (drive_line < num_lines &&
-           (c >= start_list[drive_line] + beats_list[drive_line] || cancelled(drive_line, c))) begin
+           (c >= start_list[drive_line] + beats_list[drive_line] || cancelled(
+        drive_line, c
+    ))) begin
       drive_line++;
     end
     if (drive_line < num_lines && c >= start_list[drive_line] && !cancelled(
@@ -309,7 +334,8 @@ module tb_engine;
     int unsigned out_line;
     int unsigned out_index;
     int unsigned report_line;
-    int unsigned window;
+    int unsigned stage_start;
+    int unsigned stage_end;
     int unsigned out_start;
     vx_pkg::engine_out_t expected_beat;
     vx_pkg::line_report_t expected_report;
@@ -335,10 +361,11 @@ module tb_engine;
         expect_report = 1'b1;
         report_line   = l;
       end
-      window = slot_list[l] + vx_pkg::ENGINE_STAGE_TAIL;
       for (int unsigned x = 0; x < NUM_STAGES; x++) begin
+        stage_start = start_list[l] + x * stage_period(l);
+        stage_end   = stage_start + stage_window(l, x);
         if ((x == 0 || x == STAGE_D || !report_list[l].skipped)
-            && c >= start_list[l] + x * window && c < start_list[l] + (x + 1) * window) begin
+            && c >= stage_start && c < stage_end) begin
           expect_stage[x] = 1'b1;
         end
       end

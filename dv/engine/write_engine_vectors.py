@@ -36,6 +36,13 @@ def engine_latency(slot):
     return 3 * (slot + TAIL) + ENGINE_OUT_DELAY
 
 
+def stage_windows(code, p):
+    # W_A to W_D of the engine enable count rule
+    beats = model.CODES[code].n // LANES
+    patterns = 1 << p
+    return [beats + 5, patterns + 11, max(patterns + 2, beats + 1), beats + 5]
+
+
 # line settings and soft values
 
 
@@ -447,39 +454,51 @@ def record(kind, payload):
     return (kind << KIND_SHIFT) | payload
 
 
-def segment_enables(segment):
-    # enable count of lines started back to back, by the rule of the
-    # engine enable count, and again through the model's own function
-    slot = segment[0]["slot"]
-    working = np.array([not entry["skipped"] for entry in segment])
-    a = model.stage_enable_cycles(np.ones(len(segment), dtype=bool), slot)
-    b = model.stage_enable_cycles(working, slot)
-    model_total = model.half_enable_cycles(
-        model.NUM_ENGINES * len(segment), LANES * slot, 3, np.repeat(~working, model.NUM_ENGINES)
-    )
-    assert model_total == model.NUM_ENGINES * 2 * (a + b)
-    return [a, b, b, a]
+def uses_stage(entry, stage):
+    return stage in (0, 3) or not entry["skipped"]
 
 
 def window_union(segment):
-    # cycles covered by the stage windows themselves
+    # cycles covered by the stage windows of lines started back to back
     slot = segment[0]["slot"]
-    window = slot + TAIL
-    covered = [set(), set()]
+    covered = [set() for _ in range(4)]
     for i, entry in enumerate(segment):
-        covered[0].update(range(i * slot, i * slot + window))
-        if not entry["skipped"]:
-            covered[1].update(range(i * slot, i * slot + window))
-    return [len(covered[0]), len(covered[1]), len(covered[1]), len(covered[0])]
+        for stage, window in enumerate(stage_windows(entry["code"], entry["p"])):
+            if uses_stage(entry, stage):
+                covered[stage].update(range(i * slot, i * slot + window))
+    return [len(stage_cycles) for stage_cycles in covered]
+
+
+def closed_form(segment):
+    # the sum over gaps of the engine enable count rule
+    slot = segment[0]["slot"]
+    counts = []
+    for stage, window in enumerate(stage_windows(segment[0]["code"], segment[0]["p"])):
+        slots = [i for i, entry in enumerate(segment) if uses_stage(entry, stage)]
+        counts.append(
+            window + sum(min((after - before) * slot, window) for before, after in zip(slots, slots[1:]))
+            if slots
+            else 0
+        )
+    return counts
 
 
 def add_segment(enables, segment):
-    formula = segment_enables(segment)
     union = window_union(segment)
-    if formula != union:
-        print("note: enable formula {} and window union {} differ for {} lines of slot {}".format(
-            formula, union, len(segment), segment[0]["slot"]))
-    return [x + y for x, y in zip(enables, formula)]
+    code = segment[0]["code"]
+    p = segment[0]["p"]
+    if all(entry["code"] == code and entry["p"] == p for entry in segment):
+        formula = closed_form(segment)
+        assert formula == union, "closed form {} against window union {}".format(formula, union)
+        # every engine of a half-iteration taking these lines
+        skipped = np.array([entry["skipped"] for entry in segment])
+        model_total = model.half_enable_cycles(
+            model.NUM_ENGINES * len(segment), model.CODES[code].n, p, np.repeat(skipped, model.NUM_ENGINES)
+        )
+        assert model_total == model.NUM_ENGINES * sum(union), "model enable count {} against {}".format(
+            model_total, model.NUM_ENGINES * sum(union)
+        )
+    return [x + y for x, y in zip(enables, union)]
 
 
 def build(entries, rng):
@@ -512,7 +531,13 @@ def build(entries, rng):
         if previous is not None and delta != slot:
             enables = add_segment(enables, segment)
             segment = []
-        info = {"slot": slot, "beats": n // LANES, "skipped": bool(result.skipped)}
+        info = {
+            "code": code,
+            "p": entry["p"],
+            "slot": slot,
+            "beats": n // LANES,
+            "skipped": bool(result.skipped),
+        }
         segment.append(info)
         previous = info
         words.append(record(KIND_LINE, (pack_cfg(entry) << 16) | delta))
