@@ -376,17 +376,20 @@ class FloatModel(unittest.TestCase):
 
 
 def union_enable_cycles(num_lines, n, p, skipped):
-    """Enable count by marking the enabled cycles of every stage."""
+    """Enable count by marking the enabled cycles of every stage, each line's
+    stage X starting X (S + 16) + g S cycles into the half-iteration."""
     slot = max(n // 8, 1 << p)
     slots = num_lines // 16
+    windows = {"A": n // 8 + 5, "B": (1 << p) + 11, "C": max((1 << p) + 2, n // 8 + 1), "D": n // 8 + 5}
     total = 0
     for engine in range(16):
-        for stage in "ABCD":
+        for number, stage in enumerate("ABCD"):
             enabled = set()
             for g in range(slots):
                 if stage in "BC" and skipped[16 * g + engine]:
                     continue
-                enabled.update(range(g * slot, g * slot + slot + 16))
+                begin = number * (slot + 16) + g * slot
+                enabled.update(range(begin, begin + windows[stage]))
             total += len(enabled)
     return total
 
@@ -398,7 +401,18 @@ class BlockRules(unittest.TestCase):
             for density in (0.0, 0.3, 0.8, 1.0):
                 skipped = rng.random(num_lines) < density
                 self.assertEqual(model.half_enable_cycles(num_lines, n, p, skipped), union_enable_cycles(num_lines, n, p, skipped))
-        self.assertEqual(model.half_enable_cycles(256, 256, 4, np.zeros(256, dtype=bool)), 16 * 2112)
+        self.assertEqual(model.half_enable_cycles(256, 256, 4, np.zeros(256, dtype=bool)), 16 * (517 + 432 + 513 + 517))
+        self.assertEqual(model.half_enable_cycles(256, 256, 3, np.zeros(256, dtype=bool)), 16 * (517 + 304 + 513 + 517))
+        self.assertEqual(model.half_enable_cycles(64, 64, 5, np.zeros(64, dtype=bool)), 16 * (52 + 139 + 130 + 52))
+
+    def test_stage_enable_gaps(self):
+        used = np.array([1, 1, 0, 0, 1, 0, 1], dtype=bool)
+        self.assertEqual(model.stage_enable_cycles(used, 32, 27), 27 + 27 + 27 + 27)
+        self.assertEqual(model.stage_enable_cycles(used, 32, 43), 43 + 32 + 43 + 43)
+        self.assertEqual(model.stage_enable_cycles(used, 8, 13), 13 + 8 + 13 + 13)
+        self.assertEqual(model.stage_enable_cycles(np.zeros(5, dtype=bool), 32, 27), 0)
+        self.assertEqual(model.stage_windows(256, 4), (37, 27, 33, 37))
+        self.assertEqual(model.stage_windows(64, 5), (13, 43, 34, 13))
 
     def test_clean_block_zero_iterations(self):
         rng = np.random.default_rng(10)
@@ -548,8 +562,19 @@ class BlockRules(unittest.TestCase):
         desc = block_desc(0, p=5, reduced_p=3, reduce_threshold=0, early_term_en=0, skip_en=0, max_half_iters=2)
         result = model.decode_block(llr, np.zeros(word.shape, dtype=bool), desc)
         self.assertEqual([h.p for h in result.halves], [5, 3])
-        self.assertEqual(result.halves[0].enable_cycles, 16 * (2 * (4 * 32 + 16) * 2))
-        self.assertEqual(result.halves[1].enable_cycles, 16 * (2 * (4 * 8 + 16) * 2))
+        self.assertEqual(result.halves[0].enable_cycles, 16 * (2 * (13 + 3 * 13) + (43 + 3 * 32) + (34 + 3 * 32)))
+        self.assertEqual(result.halves[1].enable_cycles, 16 * (2 * (13 + 3 * 8) + (19 + 3 * 8) + (10 + 3 * 8)))
+
+    def test_reduction_in_long_lines(self):
+        # the slot stays at 32 cycles, only stage B shrinks from 27 to 19 cycles a line
+        rng = np.random.default_rng(23)
+        _, word = random_codeword_block(2, rng)
+        llr = codeword_soft(word, 9)
+        llr[5, 7] = -llr[5, 7] // 3
+        desc = block_desc(2, p=4, reduced_p=3, reduce_threshold=0, early_term_en=0, skip_en=0, max_half_iters=2)
+        result = model.decode_block(llr, np.zeros(word.shape, dtype=bool), desc)
+        self.assertEqual([h.p for h in result.halves], [4, 3])
+        self.assertEqual(result.halves[0].enable_cycles - result.halves[1].enable_cycles, 16 * (27 + 15 * 27 - (19 + 15 * 19)))
 
 
 class Streams(unittest.TestCase):

@@ -470,12 +470,18 @@ def decode_line(R, E, cfg):
 # engine enable count
 
 
-def stage_enable_cycles(used, slot):
+def stage_windows(n, p):
+    """Window lengths of stages A to D for lines of length n at p."""
+    beats = n // LANES
+    patterns = 1 << p
+    return (beats + 5, patterns + 11, max(patterns + 2, beats + 1), beats + 5)
+
+
+def stage_enable_cycles(used, slot, window):
     """Cycles in the union of the windows of the used slots of one stage."""
     lines = np.flatnonzero(np.asarray(used, dtype=bool))
     if lines.size == 0:
         return 0
-    window = slot + ENGINE_STAGE_TAIL
     gaps = np.diff(lines) * slot
     return int(np.minimum(gaps, window).sum()) + window
 
@@ -485,11 +491,15 @@ def half_enable_cycles(num_lines, n, p, skipped):
     slot = max(n // LANES, 1 << p)
     slots = num_lines // NUM_ENGINES
     skipped = np.asarray(skipped, dtype=bool)
+    window_a, window_b, window_c, window_d = stage_windows(n, p)
     total = 0
     for engine in range(NUM_ENGINES):
+        every = np.ones(slots, dtype=bool)
         working = ~skipped[engine::NUM_ENGINES]
-        total += 2 * stage_enable_cycles(np.ones(slots, dtype=bool), slot)
-        total += 2 * stage_enable_cycles(working, slot)
+        total += stage_enable_cycles(every, slot, window_a)
+        total += stage_enable_cycles(working, slot, window_b)
+        total += stage_enable_cycles(working, slot, window_c)
+        total += stage_enable_cycles(every, slot, window_d)
     return total
 
 
