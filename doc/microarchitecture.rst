@@ -363,11 +363,12 @@ apart. A line whose S differs from the previous line's starts only after
 that line's report. The first output beat of a line comes exactly
 engine_latency(S) = 3(S + 16) + 4 cycles after its line start, followed by
 the other n/8 - 1 beats on consecutive cycles, and report_valid pulses in
-the cycle after the last output beat. Stage X of a line is enabled in the
-window of S + 16 cycles that starts (S + 16) times the stage number after
-the line start, and stage_enable shows the union of these windows over the
-lines that use the stage, with bit 0 for stage A and bit 3 for stage D.
-Stage B and C windows are left out for a skipped line.
+the cycle after the last output beat. Stage X of a line starts (S + 16)
+times the stage number after the line start and is enabled for the W_X
+cycles given in the engine enable count of the decoding chapter.
+stage_enable shows the union of these windows over the lines that use the
+stage, with bit 0 for stage A and bit 3 for stage D. Stage B and C windows
+are left out for a skipped line.
 
 Each line in flight carries a small tag under which its settings, its line
 buffers and the results of each stage are kept, and each stage starts from
@@ -381,3 +382,38 @@ into a ring that stage D reads. The engine holds about 33 kbit of RAM (line
 buffers, two reliability copies and the competitor ring) and about 15,000
 flops, which is about three times the storage that the architecture
 estimated for an engine.
+
+Each stage runs on its own gated clock, and the pattern decoder, which
+computes the base syndrome in stage A and solves the patterns in stage B,
+runs on the union of the two. A window lasts until the clock edge that
+clears the last valid flag of the line in that stage, so the RAM ports on
+the free-running clock see no stray read or write while a stage clock is
+stopped. Where W_X exceeds S, the windows of lines in consecutive slots
+overlap, and a new window only ever extends the one in progress. Every
+result handed to a later stage is kept in flops or RAM words, which hold
+their value while the clock is stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - last enabled cycle of a window
+     - held across a stopped clock
+   * - A
+     - the fifth cycle after the last beat, in which the sorter result is
+       written to the intake tables
+     - least reliable positions and reliabilities, base syndrome and
+       extension reliability of each line tag, soft and reliability line
+       buffers
+   * - B
+     - the third cycle after the last solver result, in which the last
+       minimum table write is made
+     - decision of each line, minimum table groups, candidate ring, lines
+       waiting for their results
+   * - C
+     - the cycle after the last candidate read, with the last scan update,
+       or the cycle of the last table word copied, whichever is later
+     - scan result of each line, competitor ring
+   * - D
+     - the cycle of the report, which clears report_valid
+     - report, line settings of the two lines in output
