@@ -490,6 +490,10 @@ def add_segment(enables, segment):
     if all(entry["code"] == code and entry["p"] == p for entry in segment):
         formula = closed_form(segment)
         assert formula == union, "closed form {} against window union {}".format(formula, union)
+        windows = list(model.stage_windows(model.CODES[code].n, p))
+        assert windows == stage_windows(code, p), "model windows {} against {}".format(
+            windows, stage_windows(code, p)
+        )
         # every engine of a half-iteration taking these lines
         skipped = np.array([entry["skipped"] for entry in segment])
         model_total = model.half_enable_cycles(
