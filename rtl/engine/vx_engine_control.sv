@@ -176,8 +176,8 @@ module vx_engine_control
   };
 
   // Windows of lines in consecutive slots can overlap, and lines of two
-  // codes with equal S have windows of different lengths, so a new window
-  // only ever extends the one in progress.
+  // codes with equal S can have windows of different lengths. Taking the
+  // later end keeps the union exact whatever the lengths.
   for (genvar x = 0; x < NUM_STAGES; x++) begin : g_window
     window_t left;
     window_t opened;
