@@ -274,29 +274,38 @@ An erased symbol enters the array as R = 0. A short block is completed with
 erased symbols, which count as erasures. The erasure count of the status is
 the number of erased positions of the block.
 
-The overload check runs over the rows first and then the columns:
+The overload check peels the erasures that the line codes can resolve, in
+two passes over the rows and two over the columns:
 
 1. A row is heavy when it holds at least d_r erasures, where d_r is the
    minimum distance of the row code.
 2. For every column, h(c) is the number of its erasures that lie in heavy
-   rows.
-3. A column is stuck when h(c) is at least d_c, the minimum distance of the
-   column code.
-4. The block is in erasure overload when at least d_r columns are stuck.
+   rows. A column is stuck when h(c) is at least d_c, the minimum distance
+   of the column code.
+3. A row is dead when at least d_r of its erasures lie in stuck columns.
+4. For every column, e(c) is the number of its erasures that lie in dead
+   rows. A column is dead when e(c) is at least d_c.
+5. The block is in erasure overload when at least d_r columns are dead.
 
-The erasures of a line that is not heavy can be resolved by decoding that
-line, which is why only erasures in heavy rows are counted against the
-columns. A single fully erased row makes h(c) = 1 in every column and is not
-an overload. Eight fully erased rows of a (256,239)-squared block make every
-column stuck. Erasures scattered over several rows and columns, each alone
-in its crossing line, make no column stuck.
+The erasures of a row that is not heavy can be resolved by decoding that
+row, which is why only erasures in heavy rows are counted against the
+columns. A heavy row that is not dead has its erasures in columns that are
+not stuck resolved by those columns, and fewer than d_r are left for the row
+code. A stuck column that is not dead holds fewer than d_c erasures in dead
+rows, so it is resolved once the other heavy rows are. A dead column needs at least d_c dead rows, so an overload always has at least
+d_c dead rows and d_r dead columns.
+
+A single fully erased row makes h(c) = 1 in every column and is not an
+overload. Eight fully erased rows of a (256,239)-squared block make all
+eight rows and every column dead. Erasures scattered over several rows and
+columns, each alone in its crossing line, make no column stuck. Heavy rows
+whose erasures are staggered, so that only one of them holds d_r erasures
+in stuck columns, leave one dead row and no dead column, which is not an
+overload.
 
 An overloaded block never reports success. In addition to the invalid
-lines, its failing maps mark every stuck column and every heavy row that
-holds at least d_r erasures in stuck columns. Such a row is a dead row. A
-heavy row with fewer erasures in stuck columns is not marked, because its
-erasures in the other columns are resolved by those columns and fewer than
-d_r remain for the row code.
+lines, its failing maps mark the dead rows and the dead columns. Heavy rows
+and stuck columns that are not dead are not marked.
 
 Status
 ------
@@ -318,7 +327,7 @@ Status
        half-iteration ran
    * - fail_row_map, fail_col_map
      - the invalid lines after the last half-iteration (or at loading),
-       plus the dead rows and stuck columns of an overloaded block
+       plus the dead rows and dead columns of an overloaded block
    * - fail_row_count, fail_col_count
      - the number of bits set in each map
    * - erasure_count, erasure_overload
