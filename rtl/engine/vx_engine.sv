@@ -54,16 +54,16 @@ module vx_engine
   // on a gated clock sample the reset and drop attempts that it cut short.
   // Some simulators check disable iff only on a clock edge. The flops need no
   // clock to reset, and rst_n leaves the synchronizer on clk, so the enable
-  // path is an ordinary one-cycle path. The pattern decoder works in stages A
-  // and B, so it runs on their union. A stage clock stops only after the
-  // last edge that its lines need, and results handed to a later stage stay
-  // in flops or RAM words while it is stopped.
+  // path is an ordinary one-cycle path. The pattern decoder takes the beats
+  // on the stage A clock and solves the patterns on the stage B clock. A
+  // stage clock stops only after the last edge that its lines need, and
+  // results handed to a later stage stay in flops or RAM words while it is
+  // stopped.
   logic [3:0] gate_enable;
   logic clk_a;
   logic clk_b;
   logic clk_c;
   logic clk_d;
-  logic clk_ab;
 
   assign gate_enable = stage_enable | {4{!rst_n}};
 
@@ -93,13 +93,6 @@ module vx_engine
       .enable     (gate_enable[STAGE_D]),
       .test_enable(1'b0),
       .gated_clk  (clk_d)
-  );
-
-  vx_clock_gate u_gate_ab (
-      .clk        (clk),
-      .enable     (gate_enable[STAGE_A] || gate_enable[STAGE_B]),
-      .test_enable(1'b0),
-      .gated_clk  (clk_ab)
   );
 
   // stage A: intake
@@ -179,7 +172,8 @@ module vx_engine
   pattern_result_t result;
 
   vx_tp_decoder u_tp_decoder (
-      .clk          (clk_ab),
+      .clk_a        (clk_a),
+      .clk_b        (clk_b),
       .rst_n        (rst_n),
       .in_valid     (feed_valid),
       .in_first     (feed_first),
@@ -444,10 +438,18 @@ module vx_engine
       !gate_enable[STAGE_A] |-> !feed_valid && !soft_write && !rel_write && !sorter_valid)
   else $error("vx_engine: intake work with the stage A clock stopped");
 
-  a_pattern_decoder_quiet :
+  a_base_syndrome_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !gate_enable[STAGE_A] && !gate_enable[STAGE_B] |-> !base_valid && !result_valid)
-  else $error("vx_engine: pattern decoder work with its clock stopped");
+      !gate_enable[STAGE_A] |-> !u_tp_decoder.intake_valid && !base_valid)
+  else $error("vx_engine: base syndrome work with the stage A clock stopped");
+
+  a_solver_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !gate_enable[STAGE_B] |-> !u_tp_decoder.start_valid && !u_tp_decoder.issue_active
+      && !u_tp_decoder.solve_valid && !u_tp_decoder.u_solver.cube_valid
+      && !u_tp_decoder.u_solver.ratio_valid && !u_tp_decoder.u_solver.locate_valid
+      && !result_valid)
+  else $error("vx_engine: solver work with the stage B clock stopped");
 
   a_patterns_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)

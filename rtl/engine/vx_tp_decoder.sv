@@ -1,5 +1,6 @@
 module vx_tp_decoder (
-    input  logic                                          clk,
+    input  logic                                          clk_a,
+    input  logic                                          clk_b,
     input  logic                                          rst_n,
     input  logic                                          in_valid,
     input  logic                                          in_first,
@@ -122,14 +123,14 @@ module vx_tp_decoder (
     return next;
   endfunction
 
-  // intake register
+  // intake register, on the stage A clock
   logic intake_valid;
   logic intake_first;
   logic intake_last;
   code_e intake_code;
   logic [LANES-1:0] intake_hard;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_a or negedge rst_n) begin
     if (!rst_n) begin
       intake_valid <= 1'b0;
     end else begin
@@ -137,7 +138,7 @@ module vx_tp_decoder (
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_a) begin
     if (in_valid) begin
       intake_first <= in_first;
       intake_last  <= in_last;
@@ -184,7 +185,7 @@ module vx_tp_decoder (
     horner_parity_next = (intake_first ? 1'b0 : horner_parity) ^ (^intake_hard);
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_a) begin
     if (intake_valid) begin
       horner_s1 <= horner_s1_next;
       horner_s3 <= horner_s3_next;
@@ -192,7 +193,7 @@ module vx_tp_decoder (
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_a or negedge rst_n) begin
     if (!rst_n) begin
       base_valid <= 1'b0;
     end else begin
@@ -200,7 +201,7 @@ module vx_tp_decoder (
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_a) begin
     if (intake_valid && intake_last) begin
       base_syndrome.s1 <= line_s1;
       base_syndrome.s3 <= line_s3;
@@ -209,7 +210,7 @@ module vx_tp_decoder (
     end
   end
 
-  // pattern start register
+  // pattern start register, on the stage B clock
   // The contributions of the least reliable positions are looked up here,
   // one cycle ahead of the line context, because the lookup and the cube
   // together do not fit one cycle.
@@ -228,7 +229,7 @@ module vx_tp_decoder (
   assign unused_base_ext_bit = pattern_base.ext_bit;
   assign ext_position = pos_t'(code_n(pattern_code) - 1);
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_b or negedge rst_n) begin
     if (!rst_n) begin
       start_valid <= 1'b0;
     end else begin
@@ -236,7 +237,7 @@ module vx_tp_decoder (
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_b) begin
     if (pattern_start) begin
       start_code <= pattern_code;
       start_p <= pattern_p;
@@ -263,7 +264,7 @@ module vx_tp_decoder (
   element_t [MAX_LRP-1:0] issue_s3;
   logic [MAX_LRP-1:0] issue_below_ext;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_b or negedge rst_n) begin
     if (!rst_n) begin
       issue_active <= 1'b0;
       issue_index  <= '0;
@@ -276,7 +277,7 @@ module vx_tp_decoder (
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_b) begin
     if (start_valid) begin
       issue_last_index <= PATTERN_W'((1 << start_p) - 1);
       issue_code <= start_code;
@@ -315,7 +316,7 @@ module vx_tp_decoder (
   logic solve_last;
   logic solve_parity;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk_b or negedge rst_n) begin
     if (!rst_n) begin
       solve_valid <= 1'b0;
     end else begin
@@ -323,7 +324,7 @@ module vx_tp_decoder (
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_b) begin
     if (issue_active) begin
       solve_code   <= issue_code;
       solve_s1     <= pattern_s1;
@@ -335,7 +336,7 @@ module vx_tp_decoder (
   end
 
   vx_tp_solver u_solver (
-      .clk       (clk),
+      .clk       (clk_b),
       .rst_n     (rst_n),
       .in_valid  (solve_valid),
       .in_code   (solve_code),
@@ -355,7 +356,7 @@ module vx_tp_decoder (
 
   logic [BEAT_W-1:0] previous_beat;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_a) begin
     if (in_valid) begin
       previous_beat <= in_beat;
     end
@@ -363,55 +364,55 @@ module vx_tp_decoder (
 
   // the running sums take the beats of a line in order
   a_beats_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk_a) disable iff (!rst_n)
       in_valid && !in_first |-> in_beat == previous_beat + 1'b1);
 
   a_first_beat_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_first |-> in_beat == '0);
+  assert property (@(posedge clk_a) disable iff (!rst_n) in_valid && in_first |-> in_beat == '0);
 
   a_code_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk_a) disable iff (!rst_n)
       in_valid && in_first |-> in_code != CODE_RESERVED);
 
   a_base_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk_a) disable iff (!rst_n)
       in_valid && in_last |-> ##BASE_LATENCY base_valid);
 
   a_base_only_for_line :
-  assert property (@(posedge clk) disable iff (!rst_n) base_valid |-> $past(
+  assert property (@(posedge clk_a) disable iff (!rst_n) base_valid |-> $past(
       in_valid && in_last, BASE_LATENCY
   ));
 
   a_pattern_settings_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk_b) disable iff (!rst_n)
       pattern_start |-> pattern_code != CODE_RESERVED
       && pattern_p >= P_W'(MIN_P) && pattern_p <= P_W'(MAX_LRP));
 
   // A start may come while the previous line still has two patterns to
   // issue, because its context loads two cycles later.
   a_start_not_early :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk_b) disable iff (!rst_n)
       pattern_start |-> !start_valid
       && (!issue_active || {1'b0, issue_index} + 6'd2 > {1'b0, issue_last_index}));
 
   a_first_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk_b) disable iff (!rst_n)
       pattern_start |-> ##SOLVER_LATENCY result_valid && result.index == '0);
 
   a_results_consecutive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk_b) disable iff (!rst_n)
       result_valid && !result.last |=> result_valid && result.index == $past(
       result.index
   ) + 1'b1);
 
   a_result_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk_b) disable iff (!rst_n)
       result_valid && result.last |-> result.index == $past(
       issue_last_index, SOLVER_LATENCY - 2
   ));
 
   a_results_follow_start :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid && result.index == '0 |-> $past(
+  assert property (@(posedge clk_b) disable iff (!rst_n) result_valid && result.index == '0 |-> $past(
       pattern_start, SOLVER_LATENCY
   ));
 `endif
