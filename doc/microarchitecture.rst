@@ -383,11 +383,15 @@ buffers, two reliability copies and the competitor ring) and about 15,000
 flops, which is about three times the storage that the architecture
 estimated for an engine.
 
-Each stage runs on its own gated clock, and the pattern decoder, which
-computes the base syndrome in stage A and solves the patterns in stage B,
-runs on the union of the two. A window lasts until the clock edge that
-clears the last valid flag of the line in that stage, so the RAM ports on
-the free-running clock see no stray read or write while a stage clock is
+Each stage runs on its own gated clock, and every gated flop of the engine
+is on one of these four clocks, so the enable count covers all of them. The
+pattern decoder is split between stages A and B. Its input register and the
+running base syndrome take the intake beats on the stage A clock, while the
+pattern syndromes, the solver pipeline, the extension check and the results
+run on the stage B clock. The base syndrome of a line reaches stage B
+through the intake tables. A window lasts until the clock edge that clears
+the last valid flag of the line in that stage, so the RAM ports on the
+free-running clock see no stray read or write while a stage clock is
 stopped. Where W_X exceeds S, the windows of lines in consecutive slots
 overlap, and a new window only ever extends the one in progress. Every
 result handed to a later stage is kept in flops or RAM words, which hold
