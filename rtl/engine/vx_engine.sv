@@ -435,7 +435,8 @@ module vx_engine
   // nothing is left in flight when a stage clock stops
   a_intake_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !gate_enable[STAGE_A] |-> !feed_valid && !soft_write && !rel_write && !sorter_valid)
+      !gate_enable[STAGE_A] |-> !u_intake.raw_valid && !feed_valid && !soft_write && !rel_write
+      && !u_sorter.in_valid_q && !u_sorter.presort_valid && !sorter_valid)
   else $error("vx_engine: intake work with the stage A clock stopped");
 
   a_base_syndrome_quiet :
