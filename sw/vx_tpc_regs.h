@@ -32,6 +32,14 @@
 
 #define VX_TPC_ID_VALUE           0x56580100u
 
+/* ID */
+#define VX_TPC_ID_CODE_SHIFT              16u
+#define VX_TPC_ID_CODE_MASK               0xFFFF0000u
+#define VX_TPC_ID_MAJOR_SHIFT             8u
+#define VX_TPC_ID_MAJOR_MASK              0x0000FF00u
+#define VX_TPC_ID_MINOR_SHIFT             0u
+#define VX_TPC_ID_MINOR_MASK              0x000000FFu
+
 /* CONFIG */
 #define VX_TPC_CONFIG_ENGINES_SHIFT       0u
 #define VX_TPC_CONFIG_ENGINES_MASK        0x000000FFu
