@@ -292,8 +292,9 @@ row, which is why only erasures in heavy rows are counted against the
 columns. A heavy row that is not dead has its erasures in columns that are
 not stuck resolved by those columns, and fewer than d_r are left for the row
 code. A stuck column that is not dead holds fewer than d_c erasures in dead
-rows, so it is resolved once the other heavy rows are. A dead column needs at least d_c dead rows, so an overload always has at least
-d_c dead rows and d_r dead columns.
+rows, so it is resolved once the other heavy rows are. A dead column needs
+at least d_c dead rows, so an overload always has at least d_c dead rows and
+d_r dead columns.
 
 A single fully erased row makes h(c) = 1 in every column and is not an
 overload. Eight fully erased rows of a (256,239)-squared block make all
