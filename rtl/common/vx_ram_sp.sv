@@ -11,61 +11,13 @@ module vx_ram_sp #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  // arrays of this size and above map to macros
-  localparam int unsigned FLOP_LIMIT_BITS = 4096;
+  import vx_macro_pkg::*;
 
-  // macro shapes
-  localparam int unsigned NUM_SHAPES = 8;
-  localparam int unsigned HALO_NM = 2000;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned size_x_nm;
-    int unsigned size_y_nm;
-  } shape_t;
-
-  function automatic shape_t macro_shape(int unsigned index);
-    case (index)
-      0: return '{depth: 512, width: 8, size_x_nm: 4180, size_y_nm: 42000};
-      1: return '{depth: 256, width: 64, size_x_nm: 16720, size_y_nm: 42000};
-      2: return '{depth: 256, width: 128, size_x_nm: 16720, size_y_nm: 84000};
-      3: return '{depth: 64, width: 22, size_x_nm: 5890, size_y_nm: 11200};
-      4: return '{depth: 32, width: 46, size_x_nm: 6080, size_y_nm: 11200};
-      5: return '{depth: 256, width: 32, size_x_nm: 8360, size_y_nm: 42000};
-      6: return '{depth: 256, width: 256, size_x_nm: 33250, size_y_nm: 84000};
-      default: return '{depth: 2048, width: 39, size_x_nm: 20330, size_y_nm: 166600};
-    endcase
-  endfunction
-
-  // The shape is chosen by placed area, halo included, because the halo
-  // roughly doubles the footprint of the smallest macros.
-  function automatic longint unsigned tiling_cost(int unsigned index);
-    shape_t shape;
-    int unsigned tiles;
-    longint unsigned area;
-    shape = macro_shape(index);
-    tiles = ((DEPTH + shape.depth - 1) / shape.depth) * ((WIDTH + shape.width - 1) / shape.width);
-    area  = 64'(shape.size_x_nm + 2 * HALO_NM) * 64'(shape.size_y_nm + 2 * HALO_NM);
-    return 64'(tiles) * area;
-  endfunction
-
-  function automatic int unsigned best_shape();
-    int unsigned best;
-    best = 0;
-    for (int unsigned i = 1; i < NUM_SHAPES; i++) begin
-      if (tiling_cost(i) < tiling_cost(best)) begin
-        best = i;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit USE_MACRO = DEPTH * WIDTH >= FLOP_LIMIT_BITS;
+  localparam bit USE_MACRO = use_macro(DEPTH, WIDTH);
 
   if (USE_MACRO) begin : g_macro
-    localparam int unsigned SHAPE = best_shape();
-    localparam shape_t MACRO = macro_shape(SHAPE);
+    localparam int unsigned SHAPE = best_shape(MACRO_RAM, DEPTH, WIDTH);
+    localparam shape_t MACRO = macro_shape(MACRO_RAM, SHAPE);
     localparam int unsigned MACRO_DEPTH = MACRO.depth;
     localparam int unsigned MACRO_WIDTH = MACRO.width;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);

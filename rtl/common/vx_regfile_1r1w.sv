@@ -12,55 +12,14 @@ module vx_regfile_1r1w #(
     output logic [ WIDTH-1:0] read_data
 );
 
-  // arrays of this size and above map to macros
-  localparam int unsigned FLOP_LIMIT_BITS = 4096;
+  import vx_macro_pkg::*;
 
-  // macro shapes
-  localparam int unsigned NUM_SHAPES = 3;
-  localparam int unsigned HALO_NM = 2000;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned size_x_nm;
-    int unsigned size_y_nm;
-  } shape_t;
-
-  function automatic shape_t macro_shape(int unsigned index);
-    case (index)
-      0: return '{depth: 32, width: 46, size_x_nm: 6080, size_y_nm: 16800};
-      1: return '{depth: 64, width: 64, size_x_nm: 8360, size_y_nm: 28000};
-      default: return '{depth: 128, width: 64, size_x_nm: 8360, size_y_nm: 33600};
-    endcase
-  endfunction
-
-  function automatic longint unsigned tiling_cost(int unsigned index);
-    shape_t shape;
-    int unsigned tiles;
-    longint unsigned area;
-    shape = macro_shape(index);
-    tiles = ((DEPTH + shape.depth - 1) / shape.depth) * ((WIDTH + shape.width - 1) / shape.width);
-    area  = 64'(shape.size_x_nm + 2 * HALO_NM) * 64'(shape.size_y_nm + 2 * HALO_NM);
-    return 64'(tiles) * area;
-  endfunction
-
-  function automatic int unsigned best_shape();
-    int unsigned best;
-    best = 0;
-    for (int unsigned i = 1; i < NUM_SHAPES; i++) begin
-      if (tiling_cost(i) < tiling_cost(best)) begin
-        best = i;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit USE_MACRO = DEPTH * WIDTH >= FLOP_LIMIT_BITS;
+  localparam bit USE_MACRO = use_macro(DEPTH, WIDTH);
 
   // a read of the word being written returns the old word
   if (USE_MACRO) begin : g_macro
-    localparam int unsigned SHAPE = best_shape();
-    localparam shape_t MACRO = macro_shape(SHAPE);
+    localparam int unsigned SHAPE = best_shape(MACRO_REGFILE, DEPTH, WIDTH);
+    localparam shape_t MACRO = macro_shape(MACRO_REGFILE, SHAPE);
     localparam int unsigned MACRO_DEPTH = MACRO.depth;
     localparam int unsigned MACRO_WIDTH = MACRO.width;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
