@@ -317,11 +317,13 @@ module vx_soft_array #(
   );
 
   // output registers
+  engine_in_t [NUM_ENGINES-1:0] read_output;
+
   always_ff @(posedge clk) begin
     if (read_return_valid) begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        read_data[e].llr <= read_llr_lanes[e];
-        read_data[e].ext <= read_ext_lanes[e];
+        read_output[e].llr <= read_llr_lanes[e];
+        read_output[e].ext <= read_ext_lanes[e];
       end
     end
     if (unload_return_valid) begin
@@ -329,6 +331,18 @@ module vx_soft_array #(
         unload_words[unload_return_select.bank^4'(HALF)], unload_words[unload_return_select.bank]
       };
     end
+  end
+
+  // One more stage toward the engines, so that layout can place a register
+  // on the way to each of them. It has no enable, to keep a select net from
+  // spanning the engines, and repeats the stage before it one cycle later.
+  always_ff @(posedge clk) begin
+    read_data <= read_output;
+  end
+
+  // the scheduler and the output unit time their beats by these
+  if (ARRAY_READ_LATENCY != 4 || ARRAY_UNLOAD_LATENCY != 3) begin : g_latency_check
+    $error("vx_soft_array: read latencies differ from ARRAY_READ_LATENCY and ARRAY_UNLOAD_LATENCY");
   end
 
 `ifndef SYNTHESIS

@@ -36,7 +36,7 @@ module vx_output_unit #(
   localparam int unsigned FILL_W = 7;
   localparam int unsigned ACCUMULATOR_W = AXIS_OUT_W + READ_W;
   localparam int unsigned STATUS_INDEX_W = 4;
-  localparam int unsigned PIPE_STAGES = ARRAY_READ_LATENCY + 1;
+  localparam int unsigned PIPE_STAGES = ARRAY_UNLOAD_LATENCY + 1;
   localparam int unsigned INFLIGHT_W = $clog2(PIPE_STAGES + 2);
   localparam int unsigned CREDIT_W = LEVEL_W + 1;
 
