@@ -63,6 +63,45 @@ module vx_array_bank_group #(
   assert property (@(posedge clk) disable iff (!rst_n) |request.enable |-> !$isunknown(
       request.write
   ));
+
+  // A bank's RAM is enabled exactly in the cycle after a request that names
+  // the bank, and then takes that request's write, address and data.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
+    logic requested;
+    logic [ADDR_W-1:0] request_addr;
+    logic [WIDTH-1:0] request_wdata;
+
+    assign requested = request.enable[b];
+    assign request_addr = ADDR_W'(request.addr[b]);
+    assign request_wdata = request.wdata[b];
+
+    a_enable_after_request :
+    assert property (@(posedge clk) disable iff (!rst_n) requested |=> g_bank[b].enable_q)
+    else $error("vx_array_bank_group: bank %0d not enabled after its request", b);
+
+    a_no_enable_without_request :
+    assert property (@(posedge clk) disable iff (!rst_n) !requested |=> !g_bank[b].enable_q)
+    else $error("vx_array_bank_group: bank %0d enabled without a request", b);
+
+    a_write_after_request :
+    assert property (@(posedge clk) disable iff (!rst_n) requested |=> g_bank[b].write_q == $past(
+        request.write
+    ))
+    else $error("vx_array_bank_group: bank %0d write differs from its request", b);
+
+    a_address_after_request :
+    assert property (@(posedge clk) disable iff (!rst_n) requested |=> g_bank[b].addr_q == $past(
+        request_addr
+    ))
+    else $error("vx_array_bank_group: bank %0d address differs from its request", b);
+
+    a_write_data_after_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        requested && request.write |=> g_bank[b].wdata_q == $past(
+        request_wdata
+    ))
+    else $error("vx_array_bank_group: bank %0d write data differs from its request", b);
+  end
 `endif
 
 endmodule

@@ -423,6 +423,63 @@ module vx_soft_array #(
   a_config :
   assert property (@(posedge clk) CFG.bank_addr_w == BANK_ADDR_W && CFG.num_engines == NUM_ENGINES);
 
+  // bank enables of every store against the banks that the ports address
+  // a load or unload beat is words 2b and 2b+1 of its row
+  bank_mask_t load_banks;
+  bank_mask_t unload_banks;
+
+  always_comb begin
+    load_banks   = '0;
+    unload_banks = '0;
+    if (load_valid) begin
+      load_banks[word_bank(32'(load_row), 2*32'(load_beat))]   = 1'b1;
+      load_banks[word_bank(32'(load_row), 2*32'(load_beat)+1)] = 1'b1;
+    end
+    if (unload_valid) begin
+      unload_banks[word_bank(32'(unload_row), 2*32'(unload_beat))]   = 1'b1;
+      unload_banks[word_bank(32'(unload_row), 2*32'(unload_beat)+1)] = 1'b1;
+    end
+  end
+
+  // a region holds one word of every bank, as the map proof shows
+  for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer_enable_check
+    logic load_here;
+    logic read_here;
+    logic write_here;
+    logic unload_here;
+
+    assign load_here   = load_valid && load_buffer == 2'(k);
+    assign read_here   = read_valid && decode_buffer == 2'(k);
+    assign write_here  = write_valid && decode_buffer == 2'(k);
+    assign unload_here = unload_valid && unload_buffer == 2'(k);
+
+    a_llr_banks_requested :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        llr_request[k].enable == ((load_here ? load_banks : '0) | {NUM_BANKS{read_here}}))
+    else $error("vx_soft_array: LLR store %0d enables banks %b", k, llr_request[k].enable);
+
+    a_decision_banks_requested :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        decision_request[k].enable == ((load_here ? load_banks : '0)
+        | {NUM_BANKS{write_here}} | (unload_here ? unload_banks : '0)))
+    else
+      $error("vx_soft_array: decision store %0d enables banks %b", k, decision_request[k].enable);
+  end
+
+  // the extrinsic read of half-iteration 0 is not requested
+  for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_copy_enable_check
+    logic read_here;
+    logic write_here;
+
+    assign read_here  = read_valid && read_ext_enable && read_ext_copy == 1'(c);
+    assign write_here = write_valid && write_ext_enable && write_ext_copy == 1'(c);
+
+    a_ext_banks_requested :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ext_request[c].enable == {NUM_BANKS{read_here || write_here}})
+    else $error("vx_soft_array: extrinsic copy %0d enables banks %b", c, ext_request[c].enable);
+  end
+
   // region maps
   vx_array_region_check read_check (
       .clk(clk),

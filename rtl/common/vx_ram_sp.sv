@@ -176,6 +176,13 @@ module vx_ram_sp #(
   end
 
 `ifndef SYNTHESIS
+  // one row of macros is enabled with the wrapper and none without it
+  if (USE_MACRO) begin : g_enable_check
+    a_macro_enable :
+    assert property (@(posedge clk) $onehot0(g_macro.row_enable) && (|g_macro.row_enable) == enable)
+    else $error("vx_ram_sp: macro enables %b with wrapper enable %b", g_macro.row_enable, enable);
+  end
+
   if (DEPTH < (1 << ADDR_W)) begin : g_range_check
     address_in_range :
     assert property (@(posedge clk) enable |-> addr < ADDR_W'(DEPTH))
