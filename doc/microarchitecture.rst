@@ -86,18 +86,62 @@ assertion:
   of group g and step s is rows 16g to 16g+15, word s, and engine e takes
   row 16g+e. A column region (column = 1) is rows 8s to 8s+7, words 2g and
   2g+1, and engine e takes the eight values of column 16g+e. Read data
-  appears ARRAY_READ_LATENCY cycles after the request. The extrinsic read is
-  disabled in half-iteration 0, where the array returns zero without reading
-  the RAM, and the extrinsic write is disabled in the last half-iteration
-  that the descriptor allows.
-* The unload port reads sixteen decisions of one row per cycle, with the
-  same latency.
+  appears ARRAY_READ_LATENCY (4) cycles after the request. The extrinsic
+  read is disabled in half-iteration 0, where the array returns zero without
+  reading the RAM, and the extrinsic write is disabled in the last
+  half-iteration that the descriptor allows.
+* The unload port reads sixteen decisions of one row per cycle, which appear
+  ARRAY_UNLOAD_LATENCY (3) cycles after the request.
+
+The read pipeline has the following stages. The unload data leaves from the
+first output register, so it has one stage less than the decode read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle after the request
+     - stage
+   * - 1
+     - bank registers, which drive the RAM
+   * - 2
+     - RAM read data
+   * - 3
+     - first output register, after the lane gather (unload data)
+   * - 4
+     - second output register (decode read data)
+
+The second output register has no enable and repeats the first one cycle
+later, so layout can place it between the array and each engine without a
+select net that spans the engines.
 
 Every bank takes its enable, address and write data from registers placed
 beside it, loaded with the decoded request, so each access reaches the RAM
-one cycle after the request and no port drives a wide fan-out. Bank enables
-are the request valids of each port, so banks that are not addressed are
-not clocked.
+one cycle after the request and no port drives a wide fan-out. A bank is
+requested only when a port addresses it, so banks that are not addressed
+are not clocked. The requests of each store are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - bank b is requested in a cycle with
+   * - LLR, buffer k
+     - a load beat into buffer k whose row has a word in bank b, or a
+       region read of buffer k
+   * - decision, buffer k
+     - a load beat into buffer k or an unload beat from buffer k whose row
+       has a word in bank b, or a region write of buffer k
+   * - extrinsic, copy c
+     - a region read or write with the extrinsic enabled and copy c
+       selected
+
+A load or unload beat b of row r addresses the banks of words 2b and 2b+1,
+which are r mod 16 and (r + 8) mod 16. A region addresses every bank once.
+These requests are checked by assertions in vx_soft_array. In
+vx_array_bank_group, every bank's RAM enable must be set in exactly the
+cycles that follow a request of that bank, with the write, address and write
+data of that request. In vx_ram_sp, exactly one row of macros is enabled
+with the wrapper's enable and none without it.
 
 Decoding schedule
 -----------------
@@ -105,9 +149,14 @@ Decoding schedule
 In every half-iteration the scheduler sends line_start and line_cfg to all
 sixteen engines together, once per slot of S = slot_cycles(code, p) cycles,
 and reads region (g, s) for s = 0 to n/8 - 1 in the first n/8 cycles of slot
-g. The engines return their output engine_latency(S) cycles after each line
-start, and the scheduler writes region (g, s) with the same step order.
-After the last write and the last report of the half-iteration the
+g. The scheduler raises line_start and engine_in_valid ARRAY_READ_LATENCY
+cycles after the read of the same step, which is the cycle in which the
+read data leaves the array. The engines return their output
+engine_latency(S) cycles after each line start, and the scheduler writes
+region (g, s) with the same step order. The writes start ARRAY_READ_LATENCY
++ engine_latency(S) cycles after the first read of the half-iteration, and
+an assertion checks that every region write coincides with an engine output
+beat. After the last write and the last report of the half-iteration the
 scheduler signals half_end and waits for the convergence controller's
 decision before it starts the next half-iteration or releases the buffer.
 
