@@ -65,7 +65,8 @@ module vx_array_bank_group #(
   ));
 
   // A bank's RAM is enabled exactly in the cycle after a request that names
-  // the bank, and then takes that request's write, address and data.
+  // the bank, and then takes that request's write, address and data. The
+  // soft array checks that a bank is requested only when a port addresses it.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
     logic requested;
     logic [ADDR_W-1:0] request_addr;
@@ -101,6 +102,21 @@ module vx_array_bank_group #(
         request_wdata
     ))
     else $error("vx_array_bank_group: bank %0d write data differs from its request", b);
+
+    // the same at the macro pins
+    if (vx_macro_pkg::use_macro(DEPTH, WIDTH)) begin : g_macro_check
+      logic macro_enable;
+
+      assign macro_enable = |g_bank[b].ram.g_macro.row_enable;
+
+      a_macro_enable_after_request :
+      assert property (@(posedge clk) disable iff (!rst_n) requested |=> macro_enable)
+      else $error("vx_array_bank_group: bank %0d macro not enabled after its request", b);
+
+      a_no_macro_enable_without_request :
+      assert property (@(posedge clk) disable iff (!rst_n) !requested |=> !macro_enable)
+      else $error("vx_array_bank_group: bank %0d macro enabled without a request", b);
+    end
   end
 `endif
 
