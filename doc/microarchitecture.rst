@@ -138,10 +138,11 @@ are not clocked. The requests of each store are the following.
 A load or unload beat b of row r addresses the banks of words 2b and 2b+1,
 which are r mod 16 and (r + 8) mod 16. A region addresses every bank once.
 These requests are checked by assertions in vx_soft_array. In
-vx_array_bank_group, every bank's RAM enable must be set in exactly the
-cycles that follow a request of that bank, with the write, address and write
-data of that request. In vx_ram_sp, exactly one row of macros is enabled
-with the wrapper's enable and none without it.
+vx_array_bank_group, every bank's enable register and the enable pins of
+its macros must be set in exactly the cycles that follow a request of that
+bank, with the write, address and write data of that request. In
+vx_ram_sp, exactly one row of macros is enabled with the wrapper's enable
+and none without it.
 
 Decoding schedule
 -----------------
