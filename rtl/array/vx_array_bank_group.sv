@@ -67,40 +67,48 @@ module vx_array_bank_group #(
   // A bank's RAM is enabled exactly in the cycle after a request that names
   // the bank, and then takes that request's write, address and data. The
   // soft array checks that a bank is requested only when a port addresses it.
+  // The checks compare with registered copies of the request, because the
+  // same checks written with |=> and $past failed falsely in the coverage
+  // simulator.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
-    logic requested;
-    logic [ADDR_W-1:0] request_addr;
-    logic [WIDTH-1:0] request_wdata;
+    logic requested_q;
+    logic request_write_q;
+    logic [ADDR_W-1:0] request_addr_q;
+    logic [WIDTH-1:0] request_wdata_q;
 
-    assign requested = request.enable[b];
-    assign request_addr = ADDR_W'(request.addr[b]);
-    assign request_wdata = request.wdata[b];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        requested_q <= 1'b0;
+      end else begin
+        requested_q <= request.enable[b];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      request_write_q <= request.write;
+      request_addr_q  <= ADDR_W'(request.addr[b]);
+      request_wdata_q <= request.wdata[b];
+    end
 
     a_enable_after_request :
-    assert property (@(posedge clk) disable iff (!rst_n) requested |=> g_bank[b].enable_q)
-    else $error("vx_array_bank_group: bank %0d not enabled after its request", b);
+    assert property (@(posedge clk) disable iff (!rst_n) g_bank[b].enable_q == requested_q)
+    else
+      $error(
+          "vx_array_bank_group: bank %0d enable %b after a request of %b",
+          b,
+          g_bank[b].enable_q,
+          requested_q
+      );
 
-    a_no_enable_without_request :
-    assert property (@(posedge clk) disable iff (!rst_n) !requested |=> !g_bank[b].enable_q)
-    else $error("vx_array_bank_group: bank %0d enabled without a request", b);
-
-    a_write_after_request :
-    assert property (@(posedge clk) disable iff (!rst_n) requested |=> g_bank[b].write_q == $past(
-        request.write
-    ))
-    else $error("vx_array_bank_group: bank %0d write differs from its request", b);
-
-    a_address_after_request :
-    assert property (@(posedge clk) disable iff (!rst_n) requested |=> g_bank[b].addr_q == $past(
-        request_addr
-    ))
-    else $error("vx_array_bank_group: bank %0d address differs from its request", b);
+    a_access_after_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_bank[b].enable_q |-> g_bank[b].write_q == request_write_q
+        && g_bank[b].addr_q == request_addr_q)
+    else $error("vx_array_bank_group: bank %0d access differs from its request", b);
 
     a_write_data_after_request :
     assert property (@(posedge clk) disable iff (!rst_n)
-        requested && request.write |=> g_bank[b].wdata_q == $past(
-        request_wdata
-    ))
+        g_bank[b].enable_q && g_bank[b].write_q |-> g_bank[b].wdata_q == request_wdata_q)
     else $error("vx_array_bank_group: bank %0d write data differs from its request", b);
 
     // the same at the macro pins
@@ -110,12 +118,14 @@ module vx_array_bank_group #(
       assign macro_enable = |g_bank[b].ram.g_macro.row_enable;
 
       a_macro_enable_after_request :
-      assert property (@(posedge clk) disable iff (!rst_n) requested |=> macro_enable)
-      else $error("vx_array_bank_group: bank %0d macro not enabled after its request", b);
-
-      a_no_macro_enable_without_request :
-      assert property (@(posedge clk) disable iff (!rst_n) !requested |=> !macro_enable)
-      else $error("vx_array_bank_group: bank %0d macro enabled without a request", b);
+      assert property (@(posedge clk) disable iff (!rst_n) macro_enable == requested_q)
+      else
+        $error(
+            "vx_array_bank_group: bank %0d macro enable %b after a request of %b",
+            b,
+            macro_enable,
+            requested_q
+        );
     end
   end
 `endif

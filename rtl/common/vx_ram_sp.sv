@@ -178,9 +178,13 @@ module vx_ram_sp #(
 `ifndef SYNTHESIS
   // one row of macros is enabled with the wrapper and none without it
   if (USE_MACRO) begin : g_enable_check
-    a_macro_enable :
-    assert property (@(posedge clk) $onehot0(g_macro.row_enable) && (|g_macro.row_enable) == enable)
-    else $error("vx_ram_sp: macro enables %b with wrapper enable %b", g_macro.row_enable, enable);
+    a_macro_enable_with_wrapper :
+    assert property (@(posedge clk) |g_macro.row_enable |-> enable)
+    else $error("vx_ram_sp: macro enables %b without the wrapper enable", g_macro.row_enable);
+
+    a_one_macro_row :
+    assert property (@(posedge clk) enable |-> $onehot(g_macro.row_enable))
+    else $error("vx_ram_sp: macro enables %b with the wrapper enable", g_macro.row_enable);
   end
 
   if (DEPTH < (1 << ADDR_W)) begin : g_range_check
