@@ -537,6 +537,48 @@ class BlockRules(unittest.TestCase):
         heavy, stuck, overload = model.erasure_state(erased, 0, 0)
         self.assertEqual((int(heavy.sum()), overload), (0, False))
 
+    def test_overload_marks_dead_rows_only(self):
+        rng = np.random.default_rng(24)
+        _, word = random_codeword_block(0, rng)
+        llr = codeword_soft(word, 20)
+        erased = np.zeros(word.shape, dtype=bool)
+        erased[0:4, 0:4] = True
+        erased[10, 20:25] = True
+        erased[11, [0, 1, 30, 31, 32]] = True
+        erased[12, [0, 1, 2, 3, 40]] = True
+        llr[erased] = 0
+        heavy, stuck, overload = model.erasure_state(erased, 0, 0)
+        self.assertEqual(np.flatnonzero(heavy).tolist(), [0, 1, 2, 3, 10, 11, 12])
+        self.assertEqual(np.flatnonzero(stuck).tolist(), [0, 1, 2, 3])
+        self.assertTrue(overload)
+        self.assertEqual(np.flatnonzero(model.dead_rows(erased, stuck, 0)).tolist(), [0, 1, 2, 3, 12])
+
+        # every line decodes, so the maps hold exactly the dead rows and stuck columns
+        result = model.decode_block(llr, erased, block_desc(0))
+        self.assertTrue(np.array_equal(result.decisions, word))
+        self.assertTrue(result.halves[-1].row_valid.all() and result.halves[-1].col_valid.all())
+        self.assertTrue(result.erasure_overload)
+        self.assertFalse(result.success)
+        self.assertEqual(result.fail_row_map, 0x100F)
+        self.assertEqual(result.fail_col_map, 0xF)
+        self.assertEqual((result.fail_row_count, result.fail_col_count), (5, 4))
+
+    def test_overload_map_adds_invalid_lines(self):
+        rng = np.random.default_rng(25)
+        _, word = random_codeword_block(0, rng)
+        llr = codeword_soft(word, 20)
+        llr[30, [40, 41, 42]] *= -1
+        erased = np.zeros(word.shape, dtype=bool)
+        erased[0:4, 0:4] = True
+        erased[10, 20:25] = True
+        llr[erased] = 0
+        result = model.decode_block(llr, erased, block_desc(0, max_half_iters=1, early_term_en=0))
+        last = result.halves[-1]
+        self.assertTrue(last.row_valid.all())
+        self.assertEqual(np.flatnonzero(~last.col_valid).tolist(), [16, 40, 41, 42])
+        self.assertEqual(result.fail_row_map, 0xF)
+        self.assertEqual(result.fail_col_map, (0x7 << 40) | (1 << 16) | 0xF)
+
     def test_reduction_counts_both_dimensions(self):
         rng = np.random.default_rng(15)
         _, word = random_codeword_block(2, rng)

@@ -564,6 +564,7 @@ class BlockResult:
     halves: list = field(default_factory=list)
     heavy_rows: Optional[np.ndarray] = None
     stuck_cols: Optional[np.ndarray] = None
+    dead_rows: Optional[np.ndarray] = None
     load_row_valid: Optional[np.ndarray] = None
     load_col_valid: Optional[np.ndarray] = None
 
@@ -591,6 +592,12 @@ def erasure_state(erased, row_code, col_code):
     return heavy_rows, stuck_cols, overload
 
 
+def dead_rows(erased, stuck_cols, row_code):
+    """Rows with at least d_r erasures in stuck columns."""
+    erased = np.asarray(erased, dtype=bool)
+    return (erased & np.asarray(stuck_cols, dtype=bool)[None, :]).sum(axis=1) >= _code(row_code).d
+
+
 def array_validity(decisions, row_code, col_code):
     rows = is_codeword_lines(decisions, row_code)
     cols = is_codeword_lines(decisions.T, col_code)
@@ -616,6 +623,7 @@ def decode_block(llr, erased, desc, details=False):
     # loading
     channel_hard = (llr < 0).astype(np.uint8)
     heavy_rows, stuck_cols, overload = erasure_state(erased, row_code, col_code)
+    dead = dead_rows(erased, stuck_cols, row_code)
     row_valid, col_valid = array_validity(channel_hard, row_code, col_code)
     load_row_valid, load_col_valid = row_valid, col_valid
     converged = bool(row_valid.all() and col_valid.all())
@@ -697,7 +705,7 @@ def decode_block(llr, erased, desc, details=False):
     fail_rows = ~row_valid
     fail_cols = ~col_valid
     if overload:
-        fail_rows = fail_rows | heavy_rows
+        fail_rows = fail_rows | dead
         fail_cols = fail_cols | stuck_cols
     corrected = int(last_diff.sum()) if last_diff is not None else 0
     assert corrected == int((decisions != channel_hard).sum())
@@ -719,6 +727,7 @@ def decode_block(llr, erased, desc, details=False):
         halves=halves,
         heavy_rows=heavy_rows,
         stuck_cols=stuck_cols,
+        dead_rows=dead,
         load_row_valid=load_row_valid,
         load_col_valid=load_col_valid,
     )
