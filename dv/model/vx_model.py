@@ -781,17 +781,13 @@ def llr_stream_beats(soft, erased, desc):
     n_c, n_r = soft.shape
     assert np.all((soft >= -64) & (soft <= 63))
     order = interleave_rows(desc, n_c)
+    lanes = ((soft[order] & 0x7F) | np.where(erased[order], 0x80, 0)).astype(np.uint8)
+    raw = lanes.reshape(-1, IN_LANES).tobytes()
+    count = n_c * n_r // IN_LANES
     beats = []
-    for line, row in enumerate(order):
-        for b in range(n_r // IN_LANES):
-            data = 0
-            for lane in range(IN_LANES):
-                position = IN_LANES * b + lane
-                value = (int(soft[row, position]) & 0x7F) | (0x80 if erased[row, position] else 0)
-                data |= value << (8 * lane)
-            first = line == 0 and b == 0
-            last = line == n_c - 1 and b == n_r // IN_LANES - 1
-            beats.append(_beat(data, first, last))
+    for index in range(count):
+        data = int.from_bytes(raw[IN_LANES * index : IN_LANES * (index + 1)], "little")
+        beats.append(_beat(data, index == 0, index == count - 1))
     return beats
 
 
@@ -829,17 +825,23 @@ def llr_block_from_beats(beats, desc):
     taken, framing_error = _take_block(beats, n_c * beats_per_line)
     llr = np.zeros((n_c, n_r), dtype=np.int64)
     erased = np.ones((n_c, n_r), dtype=bool)
-    order = interleave_rows(desc, n_c)
-    for index, beat in enumerate(taken):
-        line, b = divmod(index, beats_per_line)
-        row = order[line]
-        for lane in range(IN_LANES):
-            byte = (beat["tdata"] >> (8 * lane)) & 0xFF
-            value = byte & 0x7F
-            value = value - 0x80 if value & 0x40 else value
-            position = IN_LANES * b + lane
-            erased[row, position] = bool(byte & 0x80)
-            llr[row, position] = 0 if byte & 0x80 else int(saturate(value))
+    order = np.array(interleave_rows(desc, n_c))
+    raw = b"".join((beat["tdata"] & ((1 << (8 * IN_LANES)) - 1)).to_bytes(IN_LANES, "little") for beat in taken)
+    lanes = np.frombuffer(raw, dtype=np.uint8).astype(np.int64)
+    flagged = (lanes & 0x80) != 0
+    value = lanes & 0x7F
+    value = np.where(value & 0x40, value - 0x80, value)
+    value = np.where(flagged, 0, saturate(value))
+
+    # whole lines first, then the part of a cut line
+    whole = lanes.size // n_r
+    rows = order[:whole]
+    llr[rows] = value[: whole * n_r].reshape(whole, n_r)
+    erased[rows] = flagged[: whole * n_r].reshape(whole, n_r)
+    rest = lanes.size - whole * n_r
+    if rest:
+        llr[order[whole], :rest] = value[whole * n_r :]
+        erased[order[whole], :rest] = flagged[whole * n_r :]
     return llr, erased, framing_error
 
 
@@ -850,22 +852,21 @@ def user_beat_count(row_code, col_code):
 
 def pack_bits(bits, width=OUT_BEAT_BITS):
     """Pack a flat bit sequence into words from bit 0, last word zero padded."""
-    bits = np.asarray(bits, dtype=np.uint8).ravel()
-    words = []
-    for start in range(0, bits.size, width):
-        value = 0
-        for i, bit in enumerate(bits[start : start + width]):
-            if bit:
-                value |= 1 << i
-        words.append(value)
-    return words
+    assert width % 8 == 0
+    bits = np.asarray(bits, dtype=np.uint8).ravel() & 1
+    count = (bits.size + width - 1) // width
+    padded = np.zeros(count * width, dtype=np.uint8)
+    padded[: bits.size] = bits
+    raw = np.packbits(padded, bitorder="little").tobytes()
+    size = width // 8
+    return [int.from_bytes(raw[size * i : size * (i + 1)], "little") for i in range(count)]
 
 
 def unpack_bits(words, count, width=OUT_BEAT_BITS):
-    bits = np.zeros(count, dtype=np.uint8)
-    for i in range(count):
-        bits[i] = (int(words[i // width]) >> (i % width)) & 1
-    return bits
+    assert width % 8 == 0
+    mask = (1 << width) - 1
+    raw = b"".join((int(word) & mask).to_bytes(width // 8, "little") for word in words)
+    return np.unpackbits(np.frombuffer(raw, dtype=np.uint8), bitorder="little")[:count].copy()
 
 
 def status_words(status):

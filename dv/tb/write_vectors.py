@@ -164,22 +164,22 @@ def noisy_soft(codeword, sigma, rng):
 def engine_words(result):
     """Engine output beats of a decoded block in schedule order."""
     words = []
+    lanes = np.arange(model.LANES)
     for half in result.halves:
         decisions = half.decisions if half.dimension == "row" else half.decisions.T
         extrinsics = half.extrinsics if half.dimension == "row" else half.extrinsics.T
         lines, length = decisions.shape
-        for group in range(lines // model.NUM_ENGINES):
-            for step in range(length // model.LANES):
-                word = 0
-                for engine in range(model.NUM_ENGINES):
-                    line = model.NUM_ENGINES * group + engine
-                    lane_bits = 0
-                    for lane in range(model.LANES):
-                        position = model.LANES * step + lane
-                        lane_bits |= (int(extrinsics[line, position]) & 0x3F) << (6 * lane)
-                        lane_bits |= int(decisions[line, position]) << (48 + lane)
-                    word |= lane_bits << (56 * engine)
-                words.append(word)
+        shape = (lines // model.NUM_ENGINES, model.NUM_ENGINES, length // model.LANES, model.LANES)
+        ext = (extrinsics.astype(np.int64) & 0x3F).astype(np.uint64).reshape(shape)
+        bits = decisions.astype(np.uint64).reshape(shape)
+        shifts = (6 * lanes).astype(np.uint64)
+        lane_bits = (ext << shifts).sum(axis=3) | (bits << (48 + lanes).astype(np.uint64)).sum(axis=3)
+
+        # 56 bits of each engine, engine 0 lowest, as seven bytes each
+        ordered = np.ascontiguousarray(lane_bits.transpose(0, 2, 1)).astype("<u8")
+        raw = ordered.view(np.uint8).reshape(shape[0], shape[2], model.NUM_ENGINES, 8)[..., :7].tobytes()
+        size = 7 * model.NUM_ENGINES
+        words.extend(int.from_bytes(raw[size * i : size * (i + 1)], "little") for i in range(shape[0] * shape[2]))
     return words
 
 
