@@ -1,10 +1,10 @@
 module tb_tpc;
   import vx_pkg::*;
 
-  localparam int unsigned MAX_LLR = 196608;
-  localparam int unsigned MAX_OUT = 65536;
+  localparam int unsigned MAX_LLR = 1703936;
+  localparam int unsigned MAX_OUT = 393216;
   localparam int unsigned MAX_ENGINE = 131072;
-  localparam int unsigned MAX_BLOCKS = 64;
+  localparam int unsigned MAX_BLOCKS = 416;
   localparam int unsigned MAX_ENC = 4096;
   localparam int unsigned MAX_NOISE = 131072;
   localparam int unsigned PLAN_WORDS = 39;
@@ -224,6 +224,8 @@ module tb_tpc;
   int unsigned watchdog_cycles;
   int unsigned max_errors;
   int unsigned power_blocks;
+  // engine beats are compared unless the test turns that off
+  int unsigned engine_check;
   logic [IRQ_W-1:0] irq_enable_setting;
 
   function automatic int unsigned out_start(int unsigned block);
@@ -465,6 +467,7 @@ module tb_tpc;
     if (!$value$plusargs("case=%s", test_name)) test_name = "top_smoke";
     if (!$value$plusargs("vectors=%s", vector_folder)) vector_folder = "build/vectors/top";
     if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 20;
+    if (!$value$plusargs("engine_check=%d", engine_check)) engine_check = 1;
     case_folder = {vector_folder, "/", test_name};
     for (int unsigned i = 0; i < PLAN_WORDS; i++) plan[i] = 'x;
     $readmemh({case_folder, "/plan.hex"}, plan);
@@ -970,7 +973,7 @@ module tb_tpc;
       engine_jumped  <= 1'b1;
       engine_pointer <= engine_start(first_after_reset);
     end
-    if (tb_rst_n && u_dut.engine_out_valid != '0) begin
+    if (tb_rst_n && engine_check != 0 && u_dut.engine_out_valid != '0) begin
       engine_checks <= engine_checks + 1;
       if (u_dut.engine_out_valid != '1) begin
         $display("error: engine_out_valid %b is not the same for every engine",
@@ -1320,7 +1323,8 @@ module tb_tpc;
           if (!apb_aborted) enc_pushed++;
         end
       end else if (out_pointer == num_out && enc_out_pointer == num_enc_out &&
-                   engine_pointer == num_engine && status_checked == dec_blocks_done &&
+                   (engine_pointer == num_engine || engine_check == 0) &&
+                   status_checked == dec_blocks_done &&
                    framing_checked == framing_seen && framing_settle == 0) begin
         psel <= 1'b0;
         repeat (100) @(posedge clk);
