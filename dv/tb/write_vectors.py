@@ -3,6 +3,7 @@
 
 import argparse
 import math
+import multiprocessing
 import os
 import sys
 
@@ -107,6 +108,10 @@ def code_length(code):
 # a lower limit on half-iterations, for narrowing a fault down
 half_iteration_limit = None
 
+# processes that decode the blocks of a long test
+workers = 1
+PARALLEL_BLOCKS = 16
+
 
 def dec_descriptor(row_code, col_code, tag, **fields):
     desc = dict(RECOMMENDED, row_code=row_code, col_code=col_code, tag=tag)
@@ -183,6 +188,24 @@ def engine_words(result):
     return words
 
 
+def decode_job(job):
+    llr, erased, desc, keep_arrays = job
+    result = model.decode_block(llr, erased, desc)
+    if not keep_arrays:
+        # the arrays of every half-iteration are only needed for the engine beats
+        for half in result.halves:
+            half.decisions = None
+            half.extrinsics = None
+    return result
+
+
+def decode_all(jobs):
+    if workers > 1 and len(jobs) >= PARALLEL_BLOCKS:
+        with multiprocessing.get_context("fork").Pool(workers) as pool:
+            return pool.map(decode_job, jobs, chunksize=4)
+    return [decode_job(job) for job in jobs]
+
+
 def framing_flags(beats, desc):
     """Framing case of one block, from its beats up to the next start marker."""
     expected = code_length(desc["row_code"]) * code_length(desc["col_code"]) // 16
@@ -241,6 +264,7 @@ class Case:
         self.register_checks = 0
         self.shadow_races = 0
         self.power_blocks = 0
+        self.engine_check = True
         self.measure = (NONE, 0)
         self.watchdog = 200000
         self.percents = (70, 70, 70, 70)
@@ -284,10 +308,11 @@ class Case:
                 self.block_framing.append(flags)
             blocks.extend(section_blocks)
         assert len(blocks) == len(self.dec_descs), (self.name, len(blocks), len(self.dec_descs))
-        self.dec_results = []
+        jobs = []
         for beats, desc in zip(blocks, self.dec_descs):
             llr, erased, framing_error = model.llr_block_from_beats(beats, desc)
-            self.dec_results.append(model.decode_block(llr, erased, dict(desc, framing_error=framing_error)))
+            jobs.append((llr, erased, dict(desc, framing_error=framing_error), self.engine_check))
+        self.dec_results = decode_all(jobs)
 
     # encoder blocks
     def add_encoder_block(self, user, desc):
@@ -362,7 +387,7 @@ class Case:
         post = self.dec_results[self.first_after_reset :]
         for result in self.dec_results:
             beats = model.decoded_output_beats(result)
-            words = engine_words(result)
+            words = engine_words(result) if self.engine_check else []
             table.append(len(out_words) | len(beats) << 32 | len(engine) << 64 | len(words) << 96)
             out_words.extend(beat["tdata"] | (beat["tuser"] | beat["tlast"] << 2) << 64 for beat in beats)
             engine.extend(words)
@@ -484,8 +509,11 @@ class Case:
         )
         model.write_memh(os.path.join(folder, "noise.hex"), [value & 0xFF for value in self.noise] or [0], 8, header)
         summary = ", ".join(
-            f"{result.tag:04x}:{result.half_iters}{'s' if result.success else 'f'}" for result in self.dec_results
+            f"{result.tag:04x}:{result.half_iters}{'s' if result.success else 'f'}" for result in self.dec_results[:40]
         )
+        if len(self.dec_results) > 40:
+            failed = sum(1 for result in self.dec_results if not result.success)
+            summary += f" and {len(self.dec_results) - 40} more, {failed} of all failed"
         print(f"{self.name}: {len(self.dec_results)} decoder blocks ({summary}), {len(self.enc_descs)} encoder blocks")
         if self.power_blocks:
             print(f"{self.name}: model enable count {power_enable} against {baseline_enable} for the baseline, "
@@ -612,6 +640,63 @@ def case_erasures():
     assert results[1].erasure_overload and not results[1].success
     assert results[2].erasure_overload and not results[2].success
     assert not results[3].erasure_overload
+    return case
+
+
+def case_erasure_marking():
+    """Overloaded blocks whose heavy rows are partly dead rows, with all erasures of some heavy rows outside the stuck columns."""
+    rng = np.random.default_rng(1313)
+    case = Case("top_erasure_marking")
+    patterns = []
+
+    # (64,57): rows 0 to 3 and 12 dead, rows 10 and 11 heavy only
+    erased = np.zeros((64, 64), dtype=bool)
+    erased[0:4, 0:4] = True
+    erased[10, 20:25] = True
+    erased[11, [0, 1, 30, 31, 32]] = True
+    erased[12, [0, 1, 2, 3, 40]] = True
+    patterns.append((0, 0, erased, dict()))
+
+    # (128,120) with noise and an interleave
+    erased = np.zeros((128, 128), dtype=bool)
+    erased[np.ix_([40, 41, 42, 43, 90], [64, 65, 66, 67, 68])] = True
+    erased[7, [3, 9, 27, 81, 120]] = True
+    erased[100, [64, 65, 66, 10, 11, 12]] = True
+    patterns.append((1, 1, erased, dict(stride=9, offset=31)))
+
+    # (256,239): six dead rows on six stuck columns, a heavy row of eight erasures elsewhere
+    erased = np.zeros((256, 256), dtype=bool)
+    erased[np.ix_([50, 51, 52, 53, 54, 55], [100, 101, 102, 103, 104, 105])] = True
+    erased[200, 10:18] = True
+    erased[201, [100, 101, 102, 103, 104, 30, 31, 32]] = True
+    erased[202, [100, 101, 102, 103, 104, 105, 250]] = True
+    patterns.append((2, 2, erased, dict(stride=37, offset=5)))
+
+    # rows of (128,120) and columns of (256,239), early termination off
+    erased = np.zeros((256, 128), dtype=bool)
+    erased[np.ix_(range(20, 26), [60, 61, 62, 63])] = True
+    erased[100, 0:5] = True
+    erased[101, [60, 61, 62, 10, 11]] = True
+    patterns.append((1, 2, erased, dict(early_term_en=0, max_half_iters=3, stride=5, offset=77)))
+
+    for index, (row_code, col_code, erased, fields) in enumerate(patterns):
+        desc = dec_descriptor(row_code, col_code, 0x0F00 + index, **fields)
+        _, codeword = random_codeword(row_code, col_code, rng)
+        soft = noisy_soft(codeword, sigma_for(row_code, col_code, 5.0), rng) if index % 2 else clean_soft(codeword, rng)
+        case.add_block(soft, erased, desc)
+    case.decode_stream()
+
+    # every block is overloaded and leaves at least one heavy row that is neither dead nor failing
+    for result in case.dec_results:
+        assert result.erasure_overload and not result.success, hex(result.tag)
+        marked = np.array([(result.fail_row_map >> row) & 1 for row in range(result.heavy_rows.size)], dtype=bool)
+        assert np.array_equal(marked & result.heavy_rows & ~result.dead_rows, np.zeros_like(marked)) or (
+            half_iteration_limit is not None
+        ), hex(result.tag)
+        assert (result.heavy_rows & ~result.dead_rows).any() and result.dead_rows.any(), hex(result.tag)
+        assert np.array_equal(marked & result.dead_rows, result.dead_rows), hex(result.tag)
+    case.irq_enable = 0x7
+    case.watchdog = 300000
     return case
 
 
@@ -912,7 +997,7 @@ def case_apb():
 
 
 def case_power(blocks):
-    """The first blocks of the model's power figure, with the power features on and then as the baseline."""
+    """The blocks of the model's power figure, with the power features on and then as the baseline."""
     import figures
 
     case = Case("top_power")
@@ -927,10 +1012,13 @@ def case_power(blocks):
         channel_blocks.append(fixed)
     erased = np.zeros(channel_blocks[0].shape, dtype=bool)
     for index, soft in enumerate(channel_blocks):
-        case.add_block(soft, erased, dict(figures.POWER_DESCRIPTOR, tag=0x0A00 + index))
+        case.add_block(soft, erased, dict(figures.POWER_DESCRIPTOR, tag=0xA000 + index))
     for index, soft in enumerate(channel_blocks):
-        desc = model.baseline_descriptor(dict(figures.POWER_DESCRIPTOR, tag=0x0A80 + index))
+        desc = model.baseline_descriptor(dict(figures.POWER_DESCRIPTOR, tag=0xB000 + index))
         case.add_block(soft, erased, desc)
+
+    # engine beats of 400 blocks would not fit the testbench, and other tests compare them
+    case.engine_check = False
     case.decode_stream()
     case.power_blocks = blocks
     case.percents = (95, 95, 70, 70)
@@ -938,17 +1026,55 @@ def case_power(blocks):
     return case
 
 
-def case_throughput(blocks):
-    rng = np.random.default_rng(606)
-    case = Case("top_throughput")
+def case_power_reduction():
+    """Noisy (256,239)-squared blocks with pattern reduction on, then the same blocks with it off."""
+    rng = np.random.default_rng(1212)
+    case = Case("top_power_reduction")
+    settings = [
+        dict(p=5, reduced_p=3, reduce_threshold=1023, early_term_en=0, max_half_iters=4),
+        dict(p=4, reduced_p=3, reduce_threshold=1023, early_term_en=0, max_half_iters=3, skip_en=0),
+        dict(p=5, reduced_p=4, reduce_threshold=40, early_term_en=0, max_half_iters=6, stride=7, offset=30),
+        dict(p=5, reduced_p=3, early_term_en=0, max_half_iters=8, stride=3, offset=100),
+        dict(p=4, reduced_p=3, early_term_en=0, max_half_iters=8, skip_en=0, stride=255, offset=9),
+        dict(p=5, reduced_p=3, reduce_threshold=200, early_term_en=0, max_half_iters=5, stride=17, offset=250),
+    ]
+    blocks = []
+    for index, fields in enumerate(settings):
+        _, codeword = random_codeword(2, 2, rng)
+        soft = noisy_soft(codeword, sigma_for(2, 2, 4.3), rng)
+        blocks.append((soft, fields))
+    zeros = np.zeros((256, 256), dtype=bool)
+    for index, (soft, fields) in enumerate(blocks):
+        case.add_block(soft, zeros, dec_descriptor(2, 2, 0x0E00 + index, **fields))
+    for index, (soft, fields) in enumerate(blocks):
+        case.add_block(soft, zeros, dec_descriptor(2, 2, 0x0E80 + index, **dict(fields, reduce_en=0)))
+    case.decode_stream()
+
+    # reduction engages in every block and lowers its enable count
+    count = len(blocks)
+    for reduced, full, fields in zip(case.dec_results[:count], case.dec_results[count:], settings):
+        assert reduced.half_iters == full.half_iters, hex(reduced.tag)
+        if half_iteration_limit is None:
+            assert any(half.p != fields["p"] for half in reduced.halves), hex(reduced.tag)
+            assert reduced.enable_cycles < full.enable_cycles, hex(reduced.tag)
+    case.power_blocks = count
+    case.percents = (90, 90, 70, 70)
+    case.watchdog = 120000 + 9000 * 2 * count
+    return case
+
+
+def case_throughput(name, seed, tag_base, blocks, percents):
+    rng = np.random.default_rng(seed)
+    case = Case(name)
     for index in range(blocks):
-        desc = dec_descriptor(2, 2, 0x0600 + index, early_term_en=0, stride=2 * index + 1, offset=index)
+        desc = dec_descriptor(2, 2, tag_base + index, early_term_en=0, stride=2 * index + 1, offset=index)
         _, codeword = random_codeword(2, 2, rng)
         soft = noisy_soft(codeword, sigma_for(2, 2, 4.5), rng)
         case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
     case.decode_stream()
+    assert half_iteration_limit is not None or all(result.half_iters == 8 for result in case.dec_results)
     case.measure = (2, blocks - 2)
-    case.percents = (90, 90, 90, 90)
+    case.percents = percents
     case.watchdog = 120000 + 9000 * blocks
     return case
 
@@ -988,8 +1114,11 @@ CASES = {
         "top_reset_encoder_input", 535, 0x0560, (STREAM_ENC_IN, 2, 20), pre_encoder=4, post_encoder=4
     ),
     "top_apb": case_apb,
-    "top_power": lambda: case_power(20),
-    "top_throughput": lambda: case_throughput(6),
+    "top_power": lambda: case_power(200),
+    "top_power_reduction": case_power_reduction,
+    "top_throughput": lambda: case_throughput("top_throughput", 606, 0x0600, 6, (90, 90, 90, 90)),
+    "top_throughput_heavy": lambda: case_throughput("top_throughput_heavy", 616, 0x0610, 6, (70, 30, 70, 70)),
+    "top_erasure_marking": case_erasure_marking,
     "top_loop": case_loop,
     "top_extension": case_extension,
     "top_encoder_framing": case_encoder_framing,
@@ -1002,9 +1131,11 @@ def main():
     parser.add_argument("folder", help="output folder, one subfolder per test")
     parser.add_argument("--case", action="append", choices=sorted(CASES), help="write only these tests")
     parser.add_argument("--max-half-iters", type=int, help="cap every decoder descriptor")
+    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1), help="decoding processes")
     args = parser.parse_args()
-    global half_iteration_limit
+    global half_iteration_limit, workers
     half_iteration_limit = args.max_half_iters
+    workers = max(1, args.jobs)
     for name in args.case or CASES:
         CASES[name]().write(os.path.join(args.folder, name))
 
