@@ -71,6 +71,49 @@ were loaded.
      - output unit
      - the last status beat has been sent and the buffer is free
 
+Input unit
+----------
+
+vx_input_formatter takes one LLR beat per cycle, converts its sixteen lanes
+(saturation, erasure to zero, hard decision) and writes them into the load
+port of the soft array one cycle later. A short block is completed with
+erased beats at one beat per cycle while s_llr_tready is low. The load
+checks in vx_formatter_checks follow the array writes and work out the load
+results of the block while it arrives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - load result
+     - formed by
+   * - row_valid
+     - the syndromes and parity of each line, from its hard decisions, at
+       the end of the line
+   * - col_valid
+     - syndrome and parity accumulators of all 256 columns, which take the
+       sixteen columns of each beat
+   * - erasure_count
+     - the erased lanes of every beat, the fill included
+   * - stuck_cols
+     - h(c) for every column, counted at the end of each heavy line and
+       saturated at 7
+   * - erasure_overload
+     - the number of stuck columns, as sixteen group counts and their sum
+   * - dead_rows
+     - the pass over the heavy rows of an overloaded block, zero for every
+       other block
+
+Each heavy line writes its erasure mask, one 256-bit word, to a single-port
+RAM at the address of its row. The stuck columns are known only after the
+last line, so the dead rows take a pass after the load. The pass runs only
+for an overloaded block. It takes one row per cycle, reads the mask of each
+heavy row, counts the erasures in stuck columns as sixteen group counts in
+one cycle and their sum in the next, and sets the row's bit when the sum is
+at least d_r. load_done follows the last array write by 5 cycles, or by
+n_c + 7 cycles for an overloaded block. The unit takes the next block only
+after load_done, so an overloaded (256,239)-squared block holds the input
+for 258 more cycles, which is well within the input time of a block.
+
 Soft array
 ----------
 

@@ -168,7 +168,7 @@ package vx_pkg;
     logic [BLOCK_COUNT_W-1:0] erasure_count;
     logic [MAX_N-1:0] row_valid;
     logic [MAX_N-1:0] col_valid;
-    logic [MAX_N-1:0] heavy_rows;
+    logic [MAX_N-1:0] dead_rows;
     logic [MAX_N-1:0] stuck_cols;
   } load_info_t;
 

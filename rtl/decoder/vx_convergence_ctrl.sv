@@ -57,7 +57,7 @@ module vx_convergence_ctrl
   logic                                    framing_error;
   logic                                    erasure_overload;
   logic           [     BLOCK_COUNT_W-1:0] erasure_count;
-  logic           [             MAX_N-1:0] heavy_rows;
+  logic           [             MAX_N-1:0] dead_rows;
   logic           [             MAX_N-1:0] stuck_cols;
   logic           [             MAX_N-1:0] row_mask;
   logic           [             MAX_N-1:0] col_mask;
@@ -74,7 +74,7 @@ module vx_convergence_ctrl
       framing_error    <= 1'b0;
       erasure_overload <= 1'b0;
       erasure_count    <= '0;
-      heavy_rows       <= '0;
+      dead_rows        <= '0;
       stuck_cols       <= '0;
       row_mask         <= '0;
       col_mask         <= '0;
@@ -89,7 +89,7 @@ module vx_convergence_ctrl
       framing_error    <= block_info.framing_error;
       erasure_overload <= block_info.erasure_overload;
       erasure_count    <= block_info.erasure_count;
-      heavy_rows       <= block_info.heavy_rows & line_mask(block_info.desc.col_code);
+      dead_rows        <= block_info.dead_rows & line_mask(block_info.desc.col_code);
       stuck_cols       <= block_info.stuck_cols & line_mask(block_info.desc.row_code);
       row_mask         <= line_mask(block_info.desc.col_code);
       col_mask         <= line_mask(block_info.desc.row_code);
@@ -244,7 +244,7 @@ module vx_convergence_ctrl
     end else begin
       invalid_rows <= ~row_valid & row_mask;
       invalid_cols <= ~col_valid & col_mask;
-      fail_rows    <= (~row_valid & row_mask) | (erasure_overload ? heavy_rows : '0);
+      fail_rows    <= (~row_valid & row_mask) | (erasure_overload ? dead_rows : '0);
       fail_cols    <= (~col_valid & col_mask) | (erasure_overload ? stuck_cols : '0);
     end
   end

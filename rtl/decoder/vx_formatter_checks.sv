@@ -18,7 +18,7 @@ module vx_formatter_checks (
     output logic                                      erasure_overload,
     output logic          [        vx_pkg::MAX_N-1:0] row_valid,
     output logic          [        vx_pkg::MAX_N-1:0] col_valid,
-    output logic          [        vx_pkg::MAX_N-1:0] heavy_rows,
+    output logic          [        vx_pkg::MAX_N-1:0] dead_rows,
     output logic          [        vx_pkg::MAX_N-1:0] stuck_cols
 );
 
@@ -262,6 +262,10 @@ module vx_formatter_checks (
   logic count_q;
   logic sum_q;
   logic done_q;
+  logic pass_start;
+  logic pass_done;
+  logic pass_read_q;
+  pos_t pass_row_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,7 +277,7 @@ module vx_formatter_checks (
       final_q <= block_step_valid_q && block_step_last_q;
       count_q <= final_q;
       sum_q   <= count_q;
-      done_q  <= sum_q;
+      done_q  <= (sum_q && !pass_start) || pass_done;
     end
   end
 
@@ -281,6 +285,7 @@ module vx_formatter_checks (
   logic [MAX_N-1:0] col_valid_q;
   logic [MAX_N-1:0] row_valid_out_q;
   logic [MAX_N-1:0] heavy_out_q;
+  logic [MAX_N-1:0] dead_q;
   logic [BLOCK_COUNT_W-1:0] erasure_count_q;
 
   always_ff @(posedge clk) begin
@@ -300,6 +305,7 @@ module vx_formatter_checks (
   logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
   logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] group_count_q;
   logic [COUNT_W-1:0] stuck_total;
+  logic overload;
   logic overload_q;
 
   always_comb begin
@@ -316,12 +322,114 @@ module vx_formatter_checks (
     end
   end
 
+  assign overload = stuck_total >= row_distance;
+
   always_ff @(posedge clk) begin
     if (count_q) begin
       group_count_q <= group_count;
     end
     if (sum_q) begin
-      overload_q <= stuck_total >= COUNT_W'(code_d(row_code));
+      overload_q <= overload;
+    end
+  end
+
+  // erasure masks of heavy lines, read back by the dead row pass
+  logic mask_enable;
+  logic mask_write;
+  pos_t mask_addr;
+  logic [MAX_N-1:0] mask_rdata;
+
+  assign mask_write  = line_end_q && line_heavy;
+  assign mask_enable = mask_write || (pass_read_q && heavy_out_q[pass_row_q]);
+  assign mask_addr   = mask_write ? line_end_row_q : pass_row_q;
+
+  vx_ram_sp #(
+      .DEPTH(MAX_N),
+      .WIDTH(MAX_N)
+  ) u_masks (
+      .clk(clk),
+      .enable(mask_enable),
+      .write(mask_write),
+      .addr(mask_addr),
+      .wdata(line_bitmap_q),
+      .rdata(mask_rdata)
+  );
+
+  // dead row pass
+  // Only an overloaded block reports dead rows, so the pass runs only then
+  // and every other block finishes at the same cycle as before.
+  logic pass_last;
+  logic count_valid_q;
+  logic count_heavy_q;
+  logic count_last_q;
+  pos_t count_row_q;
+  logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] dead_group;
+  logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] dead_group_q;
+  logic sum_valid_q;
+  logic sum_heavy_q;
+  logic sum_last_q;
+  pos_t sum_row_q;
+  logic [COUNT_W-1:0] dead_total;
+
+  assign pass_start = sum_q && overload;
+  assign pass_last  = pass_row_q == pos_t'(code_n(col_code) - 1);
+  assign pass_done  = sum_valid_q && sum_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_read_q   <= 1'b0;
+      count_valid_q <= 1'b0;
+      sum_valid_q   <= 1'b0;
+    end else begin
+      if (pass_start) begin
+        pass_read_q <= 1'b1;
+      end else if (pass_read_q && pass_last) begin
+        pass_read_q <= 1'b0;
+      end
+      count_valid_q <= pass_read_q;
+      sum_valid_q   <= count_valid_q;
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      dead_group[g] = '0;
+      for (int k = 0; k < LANES_IN; k++) begin
+        dead_group[g] = dead_group[g]
+            + GROUP_COUNT_W'(mask_rdata[g*LANES_IN+k] && stuck_q[g*LANES_IN+k]);
+      end
+    end
+
+    dead_total = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      dead_total = dead_total + COUNT_W'(dead_group_q[g]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_start) begin
+      pass_row_q <= '0;
+    end else if (pass_read_q) begin
+      pass_row_q <= pass_row_q + 1'b1;
+    end
+
+    if (pass_read_q) begin
+      count_row_q   <= pass_row_q;
+      count_heavy_q <= heavy_out_q[pass_row_q];
+      count_last_q  <= pass_last;
+    end
+
+    if (count_valid_q) begin
+      dead_group_q <= dead_group;
+      sum_row_q <= count_row_q;
+      sum_heavy_q <= count_heavy_q;
+      sum_last_q <= count_last_q;
+    end
+
+    if (final_q) begin
+      dead_q <= '0;
+    end else if (sum_valid_q) begin
+      dead_q[sum_row_q] <= sum_heavy_q && dead_total >= row_distance;
     end
   end
 
@@ -330,7 +438,7 @@ module vx_formatter_checks (
   assign erasure_overload = overload_q;
   assign row_valid = row_valid_out_q;
   assign col_valid = col_valid_q;
-  assign heavy_rows = heavy_out_q;
+  assign dead_rows = dead_q;
   assign stuck_cols = stuck_q;
 
 `ifndef SYNTHESIS
@@ -353,7 +461,24 @@ module vx_formatter_checks (
 
   a_no_beat_while_finishing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      final_q || count_q || sum_q || done_q |-> !beat_valid);
+      final_q || count_q || sum_q || done_q || pass_read_q || count_valid_q || sum_valid_q
+      |-> !beat_valid);
+
+  a_done_without_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_q && !overload |=> checks_done);
+
+  a_pass_covers_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_start |=> pass_read_q [* 1: MAX_N] ##1 !pass_read_q ##2 checks_done);
+
+  a_pass_only_when_overloaded :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_read_q |-> overload_q);
+
+  a_mask_port_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mask_write && pass_read_q));
+
+  a_dead_rows_heavy :
+  assert property (@(posedge clk) disable iff (!rst_n) checks_done |-> (dead_q & ~heavy_out_q) == '0);
 `endif
 
 endmodule

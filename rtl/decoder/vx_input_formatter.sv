@@ -299,7 +299,7 @@ module vx_input_formatter #(
       .erasure_overload(load_info.erasure_overload),
       .row_valid(load_info.row_valid),
       .col_valid(load_info.col_valid),
-      .heavy_rows(load_info.heavy_rows),
+      .dead_rows(load_info.dead_rows),
       .stuck_cols(load_info.stuck_cols)
   );
 
@@ -392,7 +392,11 @@ module vx_input_formatter #(
 
   a_done_follows_last_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid_q && write_block_last_q |-> ##5 load_done);
+      write_valid_q && write_block_last_q |-> ##5 (load_done || load_info.erasure_overload));
+
+  a_overloaded_done_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid_q && write_block_last_q |-> ##[5:MAX_N+8] load_done);
 `endif
 
 endmodule
