@@ -269,7 +269,8 @@ User data is packed as on the decoded output, in ceil(k_r k_c / 64) beats
 with `s_enc_tuser` on the first and `s_enc_tlast` on the last. The encoder
 starts a block only at a beat with `s_enc_tuser` set and takes the next
 encoder descriptor at that beat. It holds `s_enc_tready` low while the
-encoder queue is empty or no transposition buffer is free.
+encoder queue is empty or no transposition buffer is free. `s_enc_tready`
+is driven by a flop and rises in the cycle after a descriptor is queued.
 
 .. list-table:: Encoder framing
    :header-rows: 1

@@ -168,6 +168,24 @@ It also counts the engine stage enables: the popcount of the 64 enables is
 registered and then added to the block count and to the 64-bit global
 counter.
 
+Product encoder
+---------------
+
+The encoder input stage packs the user data into a bit FIFO of 80 bits, from
+which the row pass takes one chunk of up to sixteen bits per cycle and
+writes the coded rows into one of two transposition buffers. The column
+pass and then the output pass work on the other buffer. A buffer is taken
+when a block starts at the input and freed when its output pass ends.
+
+s_enc_tready is a flop. Its value for the next cycle is formed from the
+next state of the input stage: between blocks it needs a queued descriptor
+and a free buffer, and in every case room for a whole beat in the FIFO even
+if the row pass takes nothing in that cycle. It is never high when the
+stage cannot take a beat, and it rises one cycle after a descriptor is
+queued or a buffer is freed. The start beat held back from a cut block is
+taken under a second flop formed the same way, and s_enc_tready stays low
+while that beat is held.
+
 Unit interfaces
 ---------------
 

@@ -12,6 +12,7 @@ module vx_encoder_input (
     input  vx_pkg::tag_t         tag,
     output logic                 desc_pop,
     input  logic                 buffer_free,
+    input  logic                 buffer_free_next,
     output logic          [15:0] fifo_bits,
     output logic          [ 6:0] fifo_count,
     input  logic                 take_valid,
@@ -21,7 +22,8 @@ module vx_encoder_input (
 );
 
   localparam int unsigned BEAT_W = 64;
-  localparam int unsigned FIFO_W = BEAT_W + 16;
+  localparam int unsigned ROOM_W = 16;
+  localparam int unsigned FIFO_W = BEAT_W + ROOM_W;
   localparam int unsigned COUNT_W = 7;
   localparam int unsigned BITS_W = 17;
 
@@ -60,8 +62,13 @@ module vx_encoder_input (
   endfunction
 
   input_state_e state_q;
-  logic running_q;
+  input_state_e state_next;
+  logic ready_q;
+  logic ready_next;
+  logic held_ready_q;
+  logic held_ready_next;
   logic pending_valid_q;
+  logic pending_valid_next;
   logic [BEAT_W-1:0] pending_data_q;
   logic pending_last_q;
   logic [BITS_W-1:0] remaining_q;
@@ -73,7 +80,6 @@ module vx_encoder_input (
   logic room_without_take;
   logic space;
   logic start_allowed;
-  logic beat_valid;
   logic [BEAT_W-1:0] beat_data;
   logic beat_user;
   logic beat_last;
@@ -95,31 +101,20 @@ module vx_encoder_input (
   // A take is zero or the whole of need. Both outcomes of the fifo are
   // formed from flops, and take_valid only selects between them at the end,
   // because it arrives late and drives the whole fifo.
-  assign room_with_take = count_q <= COUNT_W'(16) + COUNT_W'(need);
-  assign room_without_take = count_q <= COUNT_W'(16);
+  assign room_with_take = count_q <= COUNT_W'(ROOM_W) + COUNT_W'(need);
+  assign room_without_take = count_q <= COUNT_W'(ROOM_W);
   assign space = take_valid ? room_with_take : room_without_take;
   assign start_allowed = desc_valid && buffer_free && space;
 
   // a start beat held back from a cut block goes first
-  assign beat_valid = pending_valid_q || s_enc_tvalid;
   assign beat_data = pending_valid_q ? pending_data_q : s_enc_tdata;
   assign beat_user = pending_valid_q || s_enc_tuser;
   assign beat_last = pending_valid_q ? pending_last_q : s_enc_tlast;
 
-  always_comb begin
-    s_enc_tready = 1'b0;
-    if (running_q && !pending_valid_q) begin
-      case (state_q)
-        WAIT_START: s_enc_tready = start_allowed;
-        IN_BLOCK: s_enc_tready = space;
-        default: s_enc_tready = 1'b0;
-      endcase
-    end
-  end
+  assign s_enc_tready = ready_q;
 
   // a held start beat waits for the fill of the cut block to end
-  assign accept = beat_valid &&
-      (pending_valid_q ? (state_q == WAIT_START) && start_allowed : s_enc_tready);
+  assign accept = pending_valid_q ? held_ready_q : s_enc_tvalid && ready_q;
   assign start = accept && (state_q == WAIT_START) && beat_user;
   assign early_start = accept && (state_q == IN_BLOCK) && beat_user;
   assign data_beat = start || (accept && (state_q == IN_BLOCK) && !beat_user);
@@ -134,23 +129,45 @@ module vx_encoder_input (
   assign append_data = (state_q == FILL) ? '0 : (beat_data & append_mask);
   assign append = data_beat || fill_beat;
 
-  always_comb begin
-    if (state_q == WAIT_START) begin
-      remaining_next = block_bits(row_code, col_code) - BITS_W'(BEAT_W);
-    end else if (expected_last) begin
-      remaining_next = '0;
-    end else begin
-      remaining_next = remaining_q - BITS_W'(BEAT_W);
-    end
-  end
+  assign remaining_next = expected_last ? '0 : remaining_q - BITS_W'(BEAT_W);
 
-  assign long_block  = data_beat && expected_last && !beat_last;
+  assign long_block = data_beat && expected_last && !beat_last;
   assign short_block = data_beat && !expected_last && beat_last;
 
   // framing
+  always_comb begin
+    state_next = state_q;
+    case (state_q)
+      WAIT_START: begin
+        if (start) begin
+          state_next = beat_last ? FILL : IN_BLOCK;
+        end
+      end
+      IN_BLOCK: begin
+        if (early_start || short_block) begin
+          state_next = FILL;
+        end else if (data_beat && expected_last) begin
+          state_next = WAIT_START;
+        end
+      end
+      default: begin
+        if (fill_beat && expected_last) begin
+          state_next = WAIT_START;
+        end
+      end
+    endcase
+
+    if (accept && pending_valid_q) begin
+      pending_valid_next = 1'b0;
+    end else if (early_start) begin
+      pending_valid_next = 1'b1;
+    end else begin
+      pending_valid_next = pending_valid_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q <= 1'b0;
       state_q <= WAIT_START;
       pending_valid_q <= 1'b0;
       pending_last_q <= 1'b0;
@@ -160,7 +177,6 @@ module vx_encoder_input (
       framing_error <= 1'b0;
       framing_tag <= '0;
     end else begin
-      running_q <= 1'b1;
       framing_error <= early_start || long_block || short_block;
       if (early_start || long_block || short_block) begin
         framing_tag <= start ? tag : tag_q;
@@ -170,43 +186,19 @@ module vx_encoder_input (
         tag_q <= tag;
       end
 
-      if (accept && pending_valid_q) begin
-        pending_valid_q <= 1'b0;
-      end else if (early_start) begin
-        pending_valid_q <= 1'b1;
-        pending_data_q  <= s_enc_tdata;
-        pending_last_q  <= s_enc_tlast;
+      pending_valid_q <= pending_valid_next;
+      if (early_start) begin
+        pending_data_q <= s_enc_tdata;
+        pending_last_q <= s_enc_tlast;
       end
 
-      if (append) begin
+      if (start) begin
+        remaining_q <= block_bits(row_code, col_code) - BITS_W'(BEAT_W);
+      end else if (append) begin
         remaining_q <= remaining_next;
       end
 
-      case (state_q)
-        WAIT_START: begin
-          if (start) begin
-            if (expected_last) begin
-              state_q <= WAIT_START;
-            end else if (beat_last) begin
-              state_q <= FILL;
-            end else begin
-              state_q <= IN_BLOCK;
-            end
-          end
-        end
-        IN_BLOCK: begin
-          if (early_start || short_block) begin
-            state_q <= FILL;
-          end else if (data_beat && expected_last) begin
-            state_q <= WAIT_START;
-          end
-        end
-        default: begin
-          if (fill_beat && expected_last) begin
-            state_q <= WAIT_START;
-          end
-        end
-      endcase
+      state_q <= state_next;
     end
   end
 
@@ -243,10 +235,92 @@ module vx_encoder_input (
     end
   end
 
+  // registered ready
+  // Next cycle's ready needs room for a whole beat even if the row pass takes
+  // nothing then. A full beat never leaves that room, so only the last beat
+  // of a block, with its remaining bits, can be followed by a ready. Both
+  // outcomes of the take are formed from flops and the port, and take_valid
+  // selects at the end. The held start beat of a cut block has a ready flop
+  // of its own, and tready stays low while it is held. The descriptor seen
+  // now stays queued, because only a start pops it and a start never leads
+  // back to WAIT_START, so a push shows on tready one cycle later.
+  logic port_accept;
+  logic port_start;
+  logic port_data;
+  logic port_early;
+  logic next_block_allowed;
+  logic [COUNT_W:0] tail_count;
+  logic tail_room_with_take;
+  logic tail_room_without_take;
+  logic ready_with_take;
+  logic ready_without_take;
+  logic beat_ready_next;
+
+  assign port_accept = s_enc_tvalid && ready_q;
+  assign port_start = port_accept && state_q == WAIT_START && s_enc_tuser;
+  assign port_data = port_accept && state_q == IN_BLOCK && !s_enc_tuser;
+  assign port_early = port_accept && state_q == IN_BLOCK && s_enc_tuser;
+  assign next_block_allowed = desc_valid && buffer_free_next;
+  assign tail_count = (COUNT_W + 1)'(count_q) + (COUNT_W + 1)'(remaining_q);
+  assign tail_room_with_take = tail_count <= (COUNT_W + 1)'(ROOM_W) + (COUNT_W + 1)'(need);
+  assign tail_room_without_take = tail_count <= (COUNT_W + 1)'(ROOM_W);
+
+  always_comb begin
+    case (state_q)
+      WAIT_START: begin
+        ready_with_take = !port_start && next_block_allowed && room_with_take;
+        ready_without_take = !port_start && next_block_allowed && room_without_take;
+      end
+      IN_BLOCK: begin
+        if (port_data) begin
+          ready_with_take = expected_last && next_block_allowed && tail_room_with_take;
+          ready_without_take = expected_last && next_block_allowed && tail_room_without_take;
+        end else begin
+          ready_with_take = !port_early && room_with_take;
+          ready_without_take = !port_early && room_without_take;
+        end
+      end
+      default: begin
+        ready_with_take = expected_last && next_block_allowed && room_with_take
+            && tail_room_with_take;
+        ready_without_take = expected_last && next_block_allowed && room_without_take
+            && tail_room_without_take;
+      end
+    endcase
+  end
+
+  assign beat_ready_next = take_valid ? ready_with_take : ready_without_take;
+  assign ready_next = !pending_valid_q && beat_ready_next;
+  assign held_ready_next = pending_valid_q && !held_ready_q && beat_ready_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      held_ready_q <= 1'b0;
+    end else begin
+      ready_q <= ready_next;
+      held_ready_q <= held_ready_next;
+    end
+  end
+
   assign fifo_bits  = bits_q[15:0];
   assign fifo_count = count_q;
 
 `ifndef SYNTHESIS
+  // beats this cycle could take
+  logic ready_now;
+
+  always_comb begin
+    ready_now = 1'b0;
+    if (!pending_valid_q) begin
+      case (state_q)
+        WAIT_START: ready_now = start_allowed;
+        IN_BLOCK: ready_now = space;
+        default: ready_now = 1'b0;
+      endcase
+    end
+  end
+
   take_within_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> COUNT_W'(need) <= count_q)
   else $error("vx_encoder_input: take of %0d bits from %0d", need, count_q);
@@ -266,6 +340,32 @@ module vx_encoder_input (
   pop_with_descriptor :
   assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid && buffer_free)
   else $error("vx_encoder_input: block started without a descriptor or buffer");
+
+  ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_enc_tready)
+  else $error("vx_encoder_input: s_enc_tready high in reset");
+
+  ready_only_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s_enc_tready |-> ready_now)
+  else $error("vx_encoder_input: s_enc_tready high while a beat cannot be taken");
+
+  held_ready_only_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_ready_q |-> pending_valid_q && state_q == WAIT_START && start_allowed)
+  else $error("vx_encoder_input: held start beat taken without a descriptor, buffer or room");
+
+  ready_with_room_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == IN_BLOCK && !pending_valid_q && count_q <= COUNT_W'(ROOM_W) |-> s_enc_tready)
+  else $error("vx_encoder_input: s_enc_tready low within a block with room for a beat");
+
+  ready_after_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == WAIT_START && !pending_valid_q && count_q <= COUNT_W'(ROOM_W) && buffer_free
+    && $past(
+      desc_valid
+  ) |-> s_enc_tready)
+  else $error("vx_encoder_input: s_enc_tready low one cycle after a descriptor was queued");
 
   input_held :
   assert property (@(posedge clk) disable iff (!rst_n)

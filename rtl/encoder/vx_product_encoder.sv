@@ -43,6 +43,7 @@ module vx_product_encoder #(
   back_state_e back_state_q;
 
   logic buffer_free;
+  logic buffer_free_next;
   logic [15:0] fifo_bits;
   logic [6:0] fifo_count;
   logic take_valid;
@@ -87,6 +88,7 @@ module vx_product_encoder #(
       .tag(desc.tag),
       .desc_pop(desc_pop),
       .buffer_free(buffer_free),
+      .buffer_free_next(buffer_free_next),
       .fifo_bits(fifo_bits),
       .fifo_count(fifo_count),
       .take_valid(take_valid),
@@ -212,6 +214,11 @@ module vx_product_encoder #(
       back_pointer_next = !back_pointer_q;
     end
   end
+
+  // the input stage reads this only in cycles without a start, so a start is
+  // left out
+  assign buffer_free_next = (buffer_state_q[alloc_pointer_q] == BUFFER_FREE) ||
+      ((back_state_q == BACK_OUTPUT) && output_done && (back_pointer_q == alloc_pointer_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
