@@ -70,6 +70,8 @@ module tb_encoder;
   string vector_path;
   int unsigned valid_percent;
   int unsigned ready_percent;
+  bit eager_descriptors;
+  bit descriptor_stalls;
 
   initial begin
     int unsigned block;
@@ -80,6 +82,7 @@ module tb_encoder;
     if (!$value$plusargs("valid_percent=%d", valid_percent)) valid_percent = 70;
     if (!$value$plusargs("ready_percent=%d", ready_percent)) ready_percent = 70;
     eager_descriptors = $test$plusargs("eager_descriptors");
+    descriptor_stalls = $test$plusargs("descriptor_stalls");
     for (int unsigned i = 0; i < MAX_ENTRIES; i++) vectors[i] = '1;
     $readmemh(vector_path, vectors);
     num_descs = 0;
@@ -170,10 +173,27 @@ module tb_encoder;
   // output sink
   int unsigned expect_pointer;
   bit reset_issued;
-  bit eager_descriptors;
   int unsigned blocks_sent;
   int unsigned blocks_checked;
   int unsigned last_cycle[MAX_BLOCKS];
+
+  // scripted descriptor pushes
+  // Descriptors take turns at three timings: pushed while the source has
+  // offered a beat for a while with the queue empty, pushed in the middle of
+  // a pause of the source, and pushed ahead so that blocks follow back to
+  // back.
+  int unsigned stall_cycles;
+  int unsigned pause_left;
+  int unsigned late_pushes;
+  int unsigned paused_pushes;
+  int unsigned early_pushes;
+  int unsigned back_to_back;
+  int unsigned last_accept_cycle;
+  logic last_accept_tlast;
+  logic pause_start;
+
+  assign pause_start = descriptor_stalls && desc_released < num_descs && desc_released % 3 == 1
+      && desc_pointer == desc_released && pause_left == 0 && (!s_enc_tvalid || s_enc_tready);
 
   function automatic int unsigned first_expect_from(int unsigned block);
     int unsigned pointer;
@@ -197,6 +217,14 @@ module tb_encoder;
     blocks_checked = 0;
     s_enc_tvalid = 1'b0;
     m_enc_tready = 1'b0;
+    stall_cycles = 0;
+    pause_left = 0;
+    late_pushes = 0;
+    paused_pushes = 0;
+    early_pushes = 0;
+    back_to_back = 0;
+    last_accept_cycle = 0;
+    last_accept_tlast = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -215,8 +243,41 @@ module tb_encoder;
         end
         desc_pointer <= desc_pointer + 1;
       end
-      if (desc_released < num_descs && desc_released < desc_pointer + 4 &&
-          (eager_descriptors || $urandom_range(19) == 0)) begin
+      if (descriptor_stalls) begin
+        stall_cycles <= (s_enc_tvalid && !s_enc_tready) ? stall_cycles + 1 : 0;
+        if (pause_left != 0) pause_left <= pause_left - 1;
+        if (desc_released < num_descs) begin
+          case (desc_released % 3)
+            0: begin
+              if (desc_pointer == desc_released && stall_cycles >= 4 + desc_released % 5) begin
+                desc_released <= desc_released + 1;
+                late_pushes   <= late_pushes + 1;
+              end
+            end
+            1: begin
+              if (pause_start) begin
+                pause_left <= 6;
+              end else if (pause_left == 3) begin
+                desc_released <= desc_released + 1;
+                paused_pushes <= paused_pushes + 1;
+              end
+            end
+            default: begin
+              if (desc_released < desc_pointer + 2) begin
+                desc_released <= desc_released + 1;
+                early_pushes  <= early_pushes + 1;
+              end
+            end
+          endcase
+        end
+        if (desc_pop && s_enc_tvalid && s_enc_tready && last_accept_tlast &&
+            last_accept_cycle + 1 == cycle) begin
+          back_to_back <= back_to_back + 1;
+        end
+      end else if (desc_released < num_descs && desc_released < desc_pointer + 4 &&
+                   (eager_descriptors || $urandom_range(
+              19
+          ) == 0)) begin
         desc_released <= desc_released + 1;
       end
 
@@ -237,7 +298,9 @@ module tb_encoder;
       // input beats
       if (s_enc_tvalid && s_enc_tready) begin
         input_pointer <= input_pointer + 1;
-        s_enc_tvalid  <= 1'b0;
+        s_enc_tvalid <= 1'b0;
+        last_accept_cycle <= cycle;
+        last_accept_tlast <= s_enc_tlast;
       end
       if (!(s_enc_tvalid && !s_enc_tready)) begin
         logic [31:0] next;
@@ -268,10 +331,10 @@ module tb_encoder;
             if (framing_pointer < skip_to) framing_pointer <= skip_to;
             expect_pointer <= first_expect_from(skip_to);
             reset_issued = 1'b1;
-            s_enc_tvalid   <= 1'b1;
+            s_enc_tvalid <= 1'b1;
           end
         end else if (next < num_inputs) begin
-          s_enc_tvalid <= $urandom_range(99) < valid_percent;
+          s_enc_tvalid <= $urandom_range(99) < valid_percent && !pause_start && pause_left <= 1;
         end
       end
 
@@ -345,6 +408,15 @@ module tb_encoder;
         if (desc_framing[d]) begin
           $display("TEST FAILED %s framing error of tag %h not reported", test_name,
                    desc_list[d].tag);
+          errors++;
+        end
+      end
+      if (descriptor_stalls) begin
+        $display(
+            "encoder: %0d pushes after a stalled beat, %0d in a source pause, %0d ahead, %0d back-to-back starts",
+            late_pushes, paused_pushes, early_pushes, back_to_back);
+        if (late_pushes == 0 || paused_pushes == 0 || early_pushes == 0 || back_to_back == 0) begin
+          $display("TEST FAILED %s a descriptor timing was not reached", test_name);
           errors++;
         end
       end
