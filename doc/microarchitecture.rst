@@ -112,7 +112,7 @@ one cycle and their sum in the next, and sets the row's bit when the sum is
 at least d_r. load_done follows the last array write by 5 cycles, or by
 n_c + 7 cycles for an overloaded block. The unit takes the next block only
 after load_done, so an overloaded (256,239)-squared block holds the input
-for 258 more cycles, which is well within the input time of a block.
+for 258 cycles more than its 4,096 beats take.
 
 Soft array
 ----------
