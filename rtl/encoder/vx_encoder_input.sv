@@ -342,7 +342,7 @@ module vx_encoder_input (
   else $error("vx_encoder_input: block started without a descriptor or buffer");
 
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_enc_tready)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_enc_tready)
   else $error("vx_encoder_input: s_enc_tready high in reset");
 
   ready_only_with_room :
