@@ -467,9 +467,19 @@ module vx_formatter_checks (
   a_done_without_pass :
   assert property (@(posedge clk) disable iff (!rst_n) sum_q && !overload |=> checks_done);
 
-  a_pass_covers_rows :
+  a_pass_starts_at_row_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_start |=> pass_read_q [* 1: MAX_N] ##1 !pass_read_q ##2 checks_done);
+      pass_start |=> pass_read_q && pass_row_q == '0);
+
+  a_pass_takes_every_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_read_q && !pass_last |=> pass_read_q && pass_row_q == $past(
+      pass_row_q
+  ) + 1'b1);
+
+  a_pass_ends_in_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_read_q && pass_last |=> !pass_read_q ##2 checks_done);
 
   a_pass_only_when_overloaded :
   assert property (@(posedge clk) disable iff (!rst_n) pass_read_q |-> overload_q);

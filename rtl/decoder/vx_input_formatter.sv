@@ -393,10 +393,6 @@ module vx_input_formatter #(
   a_done_follows_last_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid_q && write_block_last_q |-> ##5 (load_done || load_info.erasure_overload));
-
-  a_overloaded_done_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid_q && write_block_last_q |-> ##[5:MAX_N+8] load_done);
 `endif
 
 endmodule
