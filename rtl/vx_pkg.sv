@@ -169,7 +169,7 @@ package vx_pkg;
     logic [MAX_N-1:0] row_valid;
     logic [MAX_N-1:0] col_valid;
     logic [MAX_N-1:0] dead_rows;
-    logic [MAX_N-1:0] stuck_cols;
+    logic [MAX_N-1:0] dead_cols;
   } load_info_t;
 
   // syndromes and parity of a hard line

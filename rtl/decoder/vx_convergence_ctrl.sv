@@ -58,7 +58,7 @@ module vx_convergence_ctrl
   logic                                    erasure_overload;
   logic           [     BLOCK_COUNT_W-1:0] erasure_count;
   logic           [             MAX_N-1:0] dead_rows;
-  logic           [             MAX_N-1:0] stuck_cols;
+  logic           [             MAX_N-1:0] dead_cols;
   logic           [             MAX_N-1:0] row_mask;
   logic           [             MAX_N-1:0] col_mask;
 
@@ -75,7 +75,7 @@ module vx_convergence_ctrl
       erasure_overload <= 1'b0;
       erasure_count    <= '0;
       dead_rows        <= '0;
-      stuck_cols       <= '0;
+      dead_cols        <= '0;
       row_mask         <= '0;
       col_mask         <= '0;
     end else if (block_start) begin
@@ -90,7 +90,7 @@ module vx_convergence_ctrl
       erasure_overload <= block_info.erasure_overload;
       erasure_count    <= block_info.erasure_count;
       dead_rows        <= block_info.dead_rows & line_mask(block_info.desc.col_code);
-      stuck_cols       <= block_info.stuck_cols & line_mask(block_info.desc.row_code);
+      dead_cols        <= block_info.dead_cols & line_mask(block_info.desc.row_code);
       row_mask         <= line_mask(block_info.desc.col_code);
       col_mask         <= line_mask(block_info.desc.row_code);
     end
@@ -245,7 +245,7 @@ module vx_convergence_ctrl
       invalid_rows <= ~row_valid & row_mask;
       invalid_cols <= ~col_valid & col_mask;
       fail_rows    <= (~row_valid & row_mask) | (erasure_overload ? dead_rows : '0);
-      fail_cols    <= (~col_valid & col_mask) | (erasure_overload ? stuck_cols : '0);
+      fail_cols    <= (~col_valid & col_mask) | (erasure_overload ? dead_cols : '0);
     end
   end
 

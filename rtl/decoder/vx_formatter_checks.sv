@@ -19,7 +19,7 @@ module vx_formatter_checks (
     output logic          [        vx_pkg::MAX_N-1:0] row_valid,
     output logic          [        vx_pkg::MAX_N-1:0] col_valid,
     output logic          [        vx_pkg::MAX_N-1:0] dead_rows,
-    output logic          [        vx_pkg::MAX_N-1:0] stuck_cols
+    output logic          [        vx_pkg::MAX_N-1:0] dead_cols
 );
 
   import vx_pkg::*;
@@ -263,7 +263,7 @@ module vx_formatter_checks (
   logic sum_q;
   logic done_q;
   logic pass_start;
-  logic pass_done;
+  logic column_sum_q;
   logic pass_read_q;
   pos_t pass_row_q;
 
@@ -277,7 +277,7 @@ module vx_formatter_checks (
       final_q <= block_step_valid_q && block_step_last_q;
       count_q <= final_q;
       sum_q   <= count_q;
-      done_q  <= (sum_q && !pass_start) || pass_done;
+      done_q  <= (sum_q && !pass_start) || column_sum_q;
     end
   end
 
@@ -305,8 +305,7 @@ module vx_formatter_checks (
   logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
   logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] group_count_q;
   logic [COUNT_W-1:0] stuck_total;
-  logic overload;
-  logic overload_q;
+  logic pass_needed;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -322,14 +321,11 @@ module vx_formatter_checks (
     end
   end
 
-  assign overload = stuck_total >= row_distance;
+  assign pass_needed = stuck_total >= row_distance;
 
   always_ff @(posedge clk) begin
     if (count_q) begin
       group_count_q <= group_count;
-    end
-    if (sum_q) begin
-      overload_q <= overload;
     end
   end
 
@@ -356,8 +352,9 @@ module vx_formatter_checks (
   );
 
   // dead row pass
-  // Only an overloaded block reports dead rows, so the pass runs only then
-  // and every other block finishes at the same cycle as before.
+  // Fewer than d_r stuck columns leave fewer than d_r dead columns, so the
+  // pass runs only with d_r stuck columns and every other block keeps its
+  // short finish.
   logic pass_last;
   logic count_valid_q;
   logic count_heavy_q;
@@ -369,17 +366,26 @@ module vx_formatter_checks (
   logic sum_heavy_q;
   logic sum_last_q;
   pos_t sum_row_q;
+  logic [MAX_N-1:0] sum_mask_q;
   logic [COUNT_W-1:0] dead_total;
+  logic row_dead;
+  logic add_valid_q;
+  logic add_last_q;
+  logic [MAX_N-1:0] add_mask_q;
+  logic column_end_q;
 
-  assign pass_start = sum_q && overload;
+  assign pass_start = sum_q && pass_needed;
   assign pass_last  = pass_row_q == pos_t'(code_n(col_code) - 1);
-  assign pass_done  = sum_valid_q && sum_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_read_q   <= 1'b0;
       count_valid_q <= 1'b0;
       sum_valid_q   <= 1'b0;
+      add_valid_q   <= 1'b0;
+      add_last_q    <= 1'b0;
+      column_end_q  <= 1'b0;
+      column_sum_q  <= 1'b0;
     end else begin
       if (pass_start) begin
         pass_read_q <= 1'b1;
@@ -388,6 +394,10 @@ module vx_formatter_checks (
       end
       count_valid_q <= pass_read_q;
       sum_valid_q   <= count_valid_q;
+      add_valid_q   <= sum_valid_q;
+      add_last_q    <= sum_valid_q && sum_last_q;
+      column_end_q  <= add_valid_q && add_last_q;
+      column_sum_q  <= column_end_q;
     end
   end
 
@@ -421,6 +431,7 @@ module vx_formatter_checks (
 
     if (count_valid_q) begin
       dead_group_q <= dead_group;
+      sum_mask_q <= mask_rdata;
       sum_row_q <= count_row_q;
       sum_heavy_q <= count_heavy_q;
       sum_last_q <= count_last_q;
@@ -429,7 +440,71 @@ module vx_formatter_checks (
     if (final_q) begin
       dead_q <= '0;
     end else if (sum_valid_q) begin
-      dead_q[sum_row_q] <= sum_heavy_q && dead_total >= row_distance;
+      dead_q[sum_row_q] <= row_dead;
+    end
+
+    if (sum_valid_q) begin
+      add_mask_q <= row_dead ? sum_mask_q : '0;
+    end
+  end
+
+  assign row_dead = sum_heavy_q && dead_total >= row_distance;
+
+  // e(c) takes the mask of every dead row one stage after the decision and
+  // saturates above every distance
+  logic [MAX_N-1:0][HEAVY_W-1:0] dead_count_q;
+
+  for (genvar c = 0; c < MAX_N; c++) begin : g_dead_count
+    always_ff @(posedge clk) begin
+      if (pass_start) begin
+        dead_count_q[c] <= '0;
+      end else if (add_valid_q && add_mask_q[c] && dead_count_q[c] != '1) begin
+        dead_count_q[c] <= dead_count_q[c] + 1'b1;
+      end
+    end
+  end
+
+  // dead columns and overload
+  logic [MAX_N-1:0] column_dead;
+  logic [MAX_N-1:0] dead_cols_q;
+  logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] column_group;
+  logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] column_group_q;
+  logic [COUNT_W-1:0] column_total;
+  logic overload_q;
+
+  always_comb begin
+    for (int c = 0; c < MAX_N; c++) begin
+      column_dead[c] = column_mask[c] && dead_count_q[c] >= col_distance;
+    end
+
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      column_group[g] = '0;
+      for (int k = 0; k < LANES_IN; k++) begin
+        column_group[g] = column_group[g] + GROUP_COUNT_W'(column_dead[g*LANES_IN+k]);
+      end
+    end
+
+    column_total = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      column_total = column_total + COUNT_W'(column_group_q[g]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_q) begin
+      dead_cols_q <= '0;
+    end else if (column_end_q) begin
+      dead_cols_q <= column_dead;
+    end
+
+    if (column_end_q) begin
+      column_group_q <= column_group;
+    end
+
+    if (final_q) begin
+      overload_q <= 1'b0;
+    end else if (column_sum_q) begin
+      overload_q <= column_total >= row_distance;
     end
   end
 
@@ -439,7 +514,7 @@ module vx_formatter_checks (
   assign row_valid = row_valid_out_q;
   assign col_valid = col_valid_q;
   assign dead_rows = dead_q;
-  assign stuck_cols = stuck_q;
+  assign dead_cols = dead_cols_q;
 
 `ifndef SYNTHESIS
   a_block_starts_line :
@@ -462,10 +537,10 @@ module vx_formatter_checks (
   a_no_beat_while_finishing :
   assert property (@(posedge clk) disable iff (!rst_n)
       final_q || count_q || sum_q || done_q || pass_read_q || count_valid_q || sum_valid_q
-      |-> !beat_valid);
+      || add_valid_q || column_end_q || column_sum_q |-> !beat_valid);
 
   a_done_without_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) sum_q && !overload |=> checks_done);
+  assert property (@(posedge clk) disable iff (!rst_n) sum_q && !pass_needed |=> checks_done && !erasure_overload);
 
   a_pass_starts_at_row_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -479,16 +554,36 @@ module vx_formatter_checks (
 
   a_pass_ends_in_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_read_q && pass_last |=> !pass_read_q ##2 checks_done);
+      pass_read_q && pass_last |=> !pass_read_q ##5 checks_done);
 
-  a_pass_only_when_overloaded :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_read_q |-> overload_q);
+  a_pass_only_with_stuck_cols :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_read_q |-> pass_needed);
 
   a_mask_port_shared :
   assert property (@(posedge clk) disable iff (!rst_n) !(mask_write && pass_read_q));
 
   a_dead_rows_heavy :
   assert property (@(posedge clk) disable iff (!rst_n) checks_done |-> (dead_q & ~heavy_out_q) == '0);
+
+  a_dead_cols_stuck :
+  assert property (@(posedge clk) disable iff (!rst_n) checks_done |-> (dead_cols_q & ~stuck_q) == '0);
+
+  a_dead_count_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) add_valid_q |-> !column_end_q && !column_sum_q);
+
+  a_overload_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checks_done && erasure_overload |-> $countones(
+      dead_q
+  ) >= 32'(col_distance) && $countones(
+      dead_cols_q
+  ) >= 32'(row_distance));
+
+  a_overload_from_dead_cols :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checks_done |-> erasure_overload == ($countones(
+      dead_cols_q
+  ) >= 32'(row_distance)));
 `endif
 
 endmodule

@@ -300,7 +300,7 @@ module vx_input_formatter #(
       .row_valid(load_info.row_valid),
       .col_valid(load_info.col_valid),
       .dead_rows(load_info.dead_rows),
-      .stuck_cols(load_info.stuck_cols)
+      .dead_cols(load_info.dead_cols)
   );
 
   assign load_done = checks_done;
@@ -392,7 +392,7 @@ module vx_input_formatter #(
 
   a_done_follows_last_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid_q && write_block_last_q |-> ##5 (load_done || load_info.erasure_overload));
+      write_valid_q && write_block_last_q |-> !load_done [*5] ##[1:MAX_N + 6] load_done);
 `endif
 
 endmodule
