@@ -179,6 +179,14 @@ takes the next decoder descriptor from the queue at that beat. It holds
 free, so a block can wait at its first beat for software to push its
 descriptor. Within a block `s_llr_tready` is high.
 
+After the last beat of a block `s_llr_tready` stays low while the load
+checks finish. A block with fewer than d_r stuck columns (see the decoding
+rules, section Erasures and erasure overload) holds it low for 6 cycles. A
+block with at least d_r stuck columns takes a pass over its n_c rows to find
+the dead rows and dead columns and holds it low for n_c + 11 cycles, which
+is 267 cycles for a (256,239)-squared block. The input stays stalled for
+longer while the decoder queue is empty or no block buffer is free.
+
 Framing
 ~~~~~~~
 
@@ -203,7 +211,8 @@ Framing
 
 The framing error is reported in the block's status record and counted in
 STAT_DEC_FRAMING. A short block is completed at one position group per
-cycle with `s_llr_tready` low.
+cycle with `s_llr_tready` low, and the hold after its last beat is counted
+from the last completed position group.
 
 Decoded output
 --------------

@@ -94,25 +94,51 @@ results of the block while it arrives.
        sixteen columns of each beat
    * - erasure_count
      - the erased lanes of every beat, the fill included
-   * - stuck_cols
-     - h(c) for every column, counted at the end of each heavy line and
-       saturated at 7
    * - erasure_overload
-     - the number of stuck columns, as sixteen group counts and their sum
+     - the number of dead columns, as sixteen group counts and their sum,
+       at the end of the pass, and 0 for a block without the pass
    * - dead_rows
-     - the pass over the heavy rows of an overloaded block, zero for every
-       other block
+     - the pass over the heavy rows, zero for a block without the pass
+   * - dead_cols
+     - e(c) for every column, counted in the pass and saturated at 7, zero
+       for a block without the pass
 
-Each heavy line writes its erasure mask, one 256-bit word, to a single-port
-RAM at the address of its row. The stuck columns are known only after the
-last line, so the dead rows take a pass after the load. The pass runs only
-for an overloaded block. It takes one row per cycle, reads the mask of each
-heavy row, counts the erasures in stuck columns as sixteen group counts in
-one cycle and their sum in the next, and sets the row's bit when the sum is
-at least d_r. load_done follows the last array write by 5 cycles, or by
-n_c + 7 cycles for an overloaded block. The unit takes the next block only
-after load_done, so an overloaded (256,239)-squared block holds the input
-for 258 cycles more than its 4,096 beats take.
+h(c) is counted for every column at the end of each heavy line and
+saturated at 7, and the stuck columns are formed from it after the last
+line. Each heavy line also writes its erasure mask, one 256-bit word, to a
+single-port RAM at the address of its row.
+
+The dead rows depend only on the stuck columns, so the dead rows and the
+dead columns are found in one pass after the load. Every dead column is
+stuck, so the pass runs only when at least d_r columns are stuck. It takes
+one row per cycle in five stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - read
+     - the mask of the row is read if the row is heavy
+   * - count
+     - the erasures of the mask in stuck columns, as sixteen group counts
+   * - sum
+     - the sum of the group counts, and the row is dead when the row is
+       heavy and the sum is at least d_r
+   * - add
+     - the mask of a dead row is added to e(c) of every column
+   * - columns
+     - after the last row, a column is dead when e(c) is at least d_c, and
+       the dead columns are counted in sixteen groups and summed in the
+       next cycle
+
+The block is in erasure overload when at least d_r columns are dead. The
+dead rows of a block that is not in overload are left in dead_rows, and the
+convergence controller takes dead_rows and dead_cols into the failing maps
+only with erasure_overload. load_done follows the last array write by 5
+cycles, or by n_c + 10 cycles when the pass runs. The unit takes the next
+block only after load_done. The time that s_llr_tready stays low after a
+block is given in the interface description, section LLR input.
 
 Soft array
 ----------
