@@ -371,6 +371,7 @@ module vx_formatter_checks (
   logic row_dead;
   logic add_valid_q;
   logic add_last_q;
+  logic add_dead_q;
   logic [MAX_N-1:0] add_mask_q;
   logic column_end_q;
 
@@ -444,7 +445,8 @@ module vx_formatter_checks (
     end
 
     if (sum_valid_q) begin
-      add_mask_q <= row_dead ? sum_mask_q : '0;
+      add_dead_q <= row_dead;
+      add_mask_q <= sum_mask_q;
     end
   end
 
@@ -458,7 +460,7 @@ module vx_formatter_checks (
     always_ff @(posedge clk) begin
       if (pass_start) begin
         dead_count_q[c] <= '0;
-      end else if (add_valid_q && add_mask_q[c] && dead_count_q[c] != '1) begin
+      end else if (add_valid_q && add_dead_q && add_mask_q[c] && dead_count_q[c] != '1) begin
         dead_count_q[c] <= dead_count_q[c] + 1'b1;
       end
     end
@@ -568,8 +570,8 @@ module vx_formatter_checks (
   a_dead_cols_stuck :
   assert property (@(posedge clk) disable iff (!rst_n) checks_done |-> (dead_cols_q & ~stuck_q) == '0);
 
-  a_dead_count_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) add_valid_q |-> !column_end_q && !column_sum_q);
+  a_columns_after_last_add :
+  assert property (@(posedge clk) disable iff (!rst_n) column_end_q || column_sum_q |-> !add_valid_q);
 
   a_overload_lines :
   assert property (@(posedge clk) disable iff (!rst_n)
