@@ -71,6 +71,75 @@ were loaded.
      - output unit
      - the last status beat has been sent and the buffer is free
 
+Input unit
+----------
+
+vx_input_formatter takes one LLR beat per cycle, converts its sixteen lanes
+(saturation, erasure to zero, hard decision) and writes them into the load
+port of the soft array one cycle later. A short block is completed with
+erased beats at one beat per cycle while s_llr_tready is low. The load
+checks in vx_formatter_checks follow the array writes and work out the load
+results of the block while it arrives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - load result
+     - formed by
+   * - row_valid
+     - the syndromes and parity of each line, from its hard decisions, at
+       the end of the line
+   * - col_valid
+     - syndrome and parity accumulators of all 256 columns, which take the
+       sixteen columns of each beat
+   * - erasure_count
+     - the erased lanes of every beat, the fill included
+   * - erasure_overload
+     - the number of dead columns, as sixteen group counts and their sum,
+       at the end of the pass, and 0 for a block without the pass
+   * - dead_rows
+     - the pass over the heavy rows, zero for a block without the pass
+   * - dead_cols
+     - e(c) for every column, counted in the pass and saturated at 7, zero
+       for a block without the pass
+
+h(c) is counted for every column at the end of each heavy line and
+saturated at 7, and the stuck columns are formed from it after the last
+line. Each heavy line also writes its erasure mask, one 256-bit word, to a
+single-port RAM at the address of its row.
+
+The dead rows depend only on the stuck columns, so the dead rows and the
+dead columns are found in one pass after the load. Every dead column is
+stuck, so the pass runs only when at least d_r columns are stuck. It takes
+one row per cycle in five stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - read
+     - the mask of the row is read if the row is heavy
+   * - count
+     - the erasures of the mask in stuck columns, as sixteen group counts
+   * - sum
+     - the sum of the group counts, and the row is dead when the row is
+       heavy and the sum is at least d_r
+   * - add
+     - the mask of a dead row is added to e(c) of every column
+   * - columns
+     - after the last row, a column is dead when e(c) is at least d_c, and
+       the dead columns are counted in sixteen groups and summed in the
+       next cycle
+
+The block is in erasure overload when at least d_r columns are dead. The
+dead rows of a block that is not in overload are left in dead_rows, and the
+convergence controller takes dead_rows and dead_cols into the failing maps
+only with erasure_overload. load_done follows the last array write by 5
+cycles, or by n_c + 10 cycles when the pass runs. The unit takes the next
+block only after load_done. The time that s_llr_tready stays low after a
+block is given in the interface description, section LLR input.
+
 Soft array
 ----------
 
@@ -174,6 +243,24 @@ or the reduced p. When it stops, it gives the status record of the block.
 It also counts the engine stage enables: the popcount of the 64 enables is
 registered and then added to the block count and to the 64-bit global
 counter.
+
+Product encoder
+---------------
+
+The encoder input stage packs the user data into a bit FIFO of 80 bits, from
+which the row pass takes one chunk of up to sixteen bits per cycle and
+writes the coded rows into one of two transposition buffers. The column
+pass and then the output pass work on the other buffer. A buffer is taken
+when a block starts at the input and freed when its output pass ends.
+
+s_enc_tready is a flop. Its value for the next cycle is formed from the
+next state of the input stage: between blocks it needs a queued descriptor
+and a free buffer, and in every case room for a whole beat in the FIFO even
+if the row pass takes nothing in that cycle. It is never high when the
+stage cannot take a beat, and it rises one cycle after a descriptor is
+queued or a buffer is freed. The start beat held back from a cut block is
+taken under a second flop formed the same way, and s_enc_tready stays low
+while that beat is held.
 
 Unit interfaces
 ---------------
