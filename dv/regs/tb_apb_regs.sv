@@ -73,6 +73,16 @@ module tb_apb_regs;
   logic enc_framing_error;
   vx_pkg::tag_t enc_framing_tag;
   logic [63:0] enable_count;
+  logic [63:0] enable_value;
+  logic [63:0] enable_counter;
+  logic [63:0] enable_start;
+  logic [6:0] enable_step;
+  logic enable_running;
+
+  // the enable counter either holds a set value or counts by up to 64 a cycle
+  assign enable_count = enable_running ? enable_counter : enable_value;
+
+  always @(negedge clk) enable_step <= 7'($urandom_range(0, 64));
 
   vx_apb_regs dut (
       .clk(clk),
@@ -170,15 +180,19 @@ module tb_apb_regs;
   // transfer monitor
   logic done_seen;
   logic [31:0] done_rdata;
+  logic [63:0] done_enable;
   logic done_error;
   int unsigned done_cycle;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     done_seen <= access_cycle;
+    if (enable_running) enable_counter <= enable_counter + 64'(enable_step);
+    else enable_counter <= enable_start;
     if (access_cycle) begin
-      done_rdata <= prdata;
-      done_error <= pslverr;
-      done_cycle <= cycle;
+      done_enable <= enable_count;
+      done_rdata  <= prdata;
+      done_error  <= pslverr;
+      done_cycle  <= cycle;
     end
     if (cycle > WATCHDOG_CYCLES) begin
       $display("TEST FAILED %s watchdog", test_name);
@@ -336,7 +350,9 @@ module tb_apb_regs;
     framing_pulse = 1'b0;
     sent_status = '0;
     enc_framing_tag = '0;
-    enable_count = '0;
+    enable_value = '0;
+    enable_start = '0;
+    enable_running = 1'b0;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -538,12 +554,33 @@ module tb_apb_regs;
     read_check(LAST_STATUS0 + 12'h54, record_word(status_c, 21));
 
     // enable counter halves
-    enable_count = 64'h1111_2222_3333_4444;
+    enable_value = 64'h1111_2222_3333_4444;
     read_check(STAT_ENABLE_LO, 32'h3333_4444);
-    enable_count = 64'h5555_6666_7777_8888;
+    enable_value = 64'h5555_6666_7777_8888;
     read_check(STAT_ENABLE_HI, 32'h1111_2222);
     read_check(STAT_ENABLE_LO, 32'h7777_8888);
     read_check(STAT_ENABLE_HI, 32'h5555_6666);
+
+    // enable counter across the carries into bits 32 and 33
+    for (int unsigned start = 0; start < 2; start++) begin
+      logic [63:0] seen;
+      logic [31:0] low;
+      logic [31:0] high_word;
+      @(negedge clk);
+      enable_start = start == 0 ? 64'h0000_0000_ffff_fe00 : 64'h0000_0001_ffff_fe00;
+      @(negedge clk);
+      enable_running = 1'b1;
+      for (int unsigned i = 0; i < 40; i++) begin
+        read_value(STAT_ENABLE_LO, low);
+        seen = done_enable;
+        repeat ($urandom_range(0, 3)) @(negedge clk);
+        read_value(STAT_ENABLE_HI, high_word);
+        check("STAT_ENABLE_LO across the carry", low, seen[31:0]);
+        check("STAT_ENABLE_HI across the carry", high_word, seen[63:32]);
+      end
+      check("enable count past the carry", 32'(seen[63:32] == 32'(start + 1)), 32'd1);
+      enable_running = 1'b0;
+    end
 
     // unmapped addresses
     for (int unsigned i = 0; i < 10; i++) begin
