@@ -1,89 +1,108 @@
 module vx_control_completion_formal #(
-    parameter int SLACK = 0
+    parameter int unsigned LIMIT = 8
 ) (
-    input logic                           clk,
-    input logic                           load_start_request,
-    input logic                           load_done_request,
-    input logic                           unload_done_request,
-    input logic [vx_pkg::HALF_ITER_W-1:0] max_half_iters,
-    input logic                           early_term_en,
-    input logic                           decide_request,
-    input logic                           stop_request,
-    input logic                           reduce_request,
-    input logic                           done_request
+    input logic             clk,
+    input logic             load_start_request,
+    input logic             load_done_request,
+    input logic             unload_done_request,
+    input logic             early_term_en,
+    input logic [63:0]      load_rows,
+    input logic [63:0]      load_cols,
+    input logic [15:0]      report_codeword,
+    input logic [15:0][3:0] stage_request
 );
 
   import vx_pkg::*;
 
   // bounds for 64 x 64 blocks at p = 3, from block_start to block_done
-  localparam int unsigned SLOT = 8;
-  localparam int unsigned BEATS = 8;
-  localparam int unsigned GROUPS = 4;
-  localparam int unsigned ANSWER_CYCLES = 12;
-  localparam int unsigned DECISION_CYCLES = ANSWER_CYCLES + 2;
+  localparam code_e CODE = CODE_N64;
+  localparam logic [P_W-1:0] P = 3'd3;
+  localparam int unsigned SLOT = slot_cycles(CODE, P);
+  localparam int unsigned BEATS = code_n(CODE) / LANES;
+  localparam int unsigned GROUPS = code_n(CODE) / NUM_ENGINES;
+  localparam int unsigned FIRST_DECISION = 8;
+  localparam int unsigned NEXT_DECISION = 16;
+  localparam int unsigned DRAIN = 64;
   localparam int unsigned HALF_CYCLES = 4 + ARRAY_READ_LATENCY + (GROUPS - 1) * SLOT
       + engine_latency(
       SLOT
   ) + BEATS + 4;
-  localparam int unsigned BOUND_ZERO = 2 * DECISION_CYCLES;
-  localparam int unsigned BOUND_ONE = 3 * DECISION_CYCLES + HALF_CYCLES + SLACK;
-  localparam int unsigned TIMER_W = 9;
+  localparam int unsigned BOUND = FIRST_DECISION + LIMIT * (1 + HALF_CYCLES + NEXT_DECISION) + DRAIN;
+  localparam int unsigned TIMER_W = 12;
 
+  // reset in the first cycle, as an edge in simulation
+`ifdef SYNTHESIS
   logic rst_n = 1'b0;
 
   always_ff @(posedge clk) begin
     rst_n <= 1'b1;
   end
+`else
+  logic rst_n;
 
-  logic                         load_ready;
-  logic       [            1:0] load_buffer;
-  logic                         load_start;
-  logic                         load_done;
-  load_info_t                   load_info;
-  logic                         unload_ready;
-  logic       [            1:0] unload_buffer;
-  dec_desc_t                    unload_desc;
-  status_t                      unload_status;
-  logic                         unload_done;
-  logic       [            1:0] decode_buffer;
-  code_e                        decode_row_code;
-  logic                         read_valid;
-  region_t                      read_region;
-  logic                         read_ext_enable;
-  logic                         read_ext_copy;
-  logic                         write_valid;
-  region_t                      write_region;
-  logic                         write_ext_enable;
-  logic                         write_ext_copy;
-  logic                         line_start;
-  half_cfg_t                    line_cfg;
-  logic                         engine_in_valid;
-  logic       [           15:0] report_valid;
-  logic                         block_start;
-  load_info_t                   block_info;
-  logic                         half_start;
-  logic       [HALF_ITER_W-1:0] half_index;
-  logic                         half_end;
-  logic                         decision_valid;
-  logic                         decision_stop;
-  logic                         decision_reduced;
-  logic                         block_done;
-  status_t                      block_status;
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+  end
+`endif
+
+  logic                                load_ready;
+  logic         [            1:0]      load_buffer;
+  logic                                load_start;
+  logic                                load_done;
+  load_info_t                          load_info;
+  logic                                unload_ready;
+  logic         [            1:0]      unload_buffer;
+  dec_desc_t                           unload_desc;
+  status_t                             unload_status;
+  logic                                unload_done;
+  logic         [            1:0]      decode_buffer;
+  code_e                               decode_row_code;
+  logic                                read_valid;
+  region_t                             read_region;
+  logic                                read_ext_enable;
+  logic                                read_ext_copy;
+  logic                                write_valid;
+  region_t                             write_region;
+  logic                                write_ext_enable;
+  logic                                write_ext_copy;
+  logic                                line_start;
+  half_cfg_t                           line_cfg;
+  logic                                engine_in_valid;
+  logic         [           15:0]      report_valid;
+  line_report_t [           15:0]      report;
+  engine_out_t  [           15:0]      write_data;
+  logic         [           15:0][3:0] stage_enable;
+  logic         [           63:0]      enable_count;
+  logic                                block_start;
+  load_info_t                          block_info;
+  logic                                half_start;
+  logic         [HALF_ITER_W-1:0]      half_index;
+  logic                                half_end;
+  logic                                decision_valid;
+  logic                                decision_stop;
+  logic                                decision_reduced;
+  logic                                block_done;
+  status_t                             block_status;
 
   // input unit with free timing
-  logic                         loading = 1'b0;
+  logic                                loading = 1'b0;
 
   assign load_start = rst_n && load_start_request && load_ready && !loading;
   assign load_done  = rst_n && load_done_request && loading;
 
   always_comb begin
     load_info = '0;
-    load_info.desc.row_code = CODE_N64;
-    load_info.desc.col_code = CODE_N64;
-    load_info.desc.p = 3'd3;
-    load_info.desc.reduced_p = 3'd3;
-    load_info.desc.max_half_iters = max_half_iters;
+    load_info.desc.row_code = CODE;
+    load_info.desc.col_code = CODE;
+    load_info.desc.p = P;
+    load_info.desc.reduced_p = P;
+    load_info.desc.max_half_iters = HALF_ITER_W'(LIMIT);
     load_info.desc.early_term_en = early_term_en;
+    load_info.row_valid = MAX_N'(load_rows);
+    load_info.col_valid = MAX_N'(load_cols);
   end
 
   always_ff @(posedge clk) begin
@@ -95,16 +114,42 @@ module vx_control_completion_formal #(
     end
   end
 
-  // abstract engines: output with the region write, report after the last beat of a line
-  logic reported = 1'b0;
+  assign unload_done = rst_n && unload_done_request && unload_ready;
+
+  // abstract engines
+  // Output comes with the region write and each line is reported in the cycle
+  // after its last beat. Decisions are held at zero, which leaves every
+  // crossing line valid; the free codeword reports still let the controller
+  // stop early or run to the limit. Stage enables are free during a
+  // half-iteration and for the stage tail after it.
+  logic                                   reported = 1'b0;
+  logic                                   halving = 1'b0;
+  logic [$clog2(ENGINE_STAGE_TAIL+1)-1:0] tail = '0;
 
   always_ff @(posedge clk) begin
     reported <= write_valid && write_region.step == 5'(BEATS - 1);
+    if (half_start) begin
+      halving <= 1'b1;
+    end else if (half_end) begin
+      halving <= 1'b0;
+    end
+    if (half_end) begin
+      tail <= ($clog2(ENGINE_STAGE_TAIL + 1))'(ENGINE_STAGE_TAIL);
+    end else if (tail != '0) begin
+      tail <= tail - 1'b1;
+    end
   end
 
   assign report_valid = {16{reported}};
 
-  assign unload_done  = rst_n && unload_done_request && unload_ready;
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      report[e] = '0;
+      report[e].codeword = report_codeword[e];
+      write_data[e] = '0;
+      stage_enable[e] = (halving || tail != '0) ? stage_request[e] : 4'b0;
+    end
+  end
 
   vx_iteration_scheduler u_scheduler (
       .clk             (clk),
@@ -146,76 +191,118 @@ module vx_control_completion_formal #(
       .block_status    (block_status)
   );
 
-  // abstract controller that answers within its latency bound
-  logic                   deciding = 1'b0;
-  logic                   finishing = 1'b0;
-  logic [            3:0] wait_cycles = '0;
-  logic [HALF_ITER_W-1:0] halves_run = '0;
-  logic                   answer_due;
+  vx_convergence_ctrl u_convergence (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .block_start     (block_start),
+      .block_info      (block_info),
+      .half_start      (half_start),
+      .half_index      (half_index),
+      .half_end        (half_end),
+      .decision_valid  (decision_valid),
+      .decision_stop   (decision_stop),
+      .decision_reduced(decision_reduced),
+      .block_done      (block_done),
+      .block_status    (block_status),
+      .report_valid    (report_valid),
+      .report          (report),
+      .write_valid     (write_valid),
+      .write_region    (write_region),
+      .write_data      (write_data),
+      .stage_enable    (stage_enable),
+      .enable_count    (enable_count)
+  );
 
-  assign answer_due = decide_request || wait_cycles == 4'(ANSWER_CYCLES);
-  assign decision_valid = deciding && answer_due;
-  assign decision_stop = stop_request || halves_run >= block_info.desc.max_half_iters;
-  assign decision_reduced = reduce_request;
-  assign block_done = finishing && (done_request || wait_cycles == 4'(ANSWER_CYCLES));
+  // phases of a block in decoding, each with its own bound
+  typedef enum logic [2:0] {
+    PHASE_NONE,
+    PHASE_FIRST,
+    PHASE_GO,
+    PHASE_HALF,
+    PHASE_NEXT,
+    PHASE_DRAIN
+  } phase_e;
 
-  always_comb begin
-    block_status = '0;
-    block_status.tag = block_info.desc.tag;
-    block_status.half_iters = halves_run;
-  end
+  localparam int unsigned PHASE_W = 8;
+
+  function automatic logic [TIMER_W-1:0] phase_bound(phase_e phase_in);
+    case (phase_in)
+      PHASE_FIRST: return TIMER_W'(FIRST_DECISION);
+      PHASE_GO:    return TIMER_W'(1);
+      PHASE_HALF:  return TIMER_W'(HALF_CYCLES);
+      PHASE_NEXT:  return TIMER_W'(NEXT_DECISION);
+      PHASE_DRAIN: return TIMER_W'(DRAIN);
+      default:     return '0;
+    endcase
+  endfunction
+
+  phase_e                   phase = PHASE_NONE;
+  logic   [    PHASE_W-1:0] phase_timer = '0;
+  logic   [HALF_ITER_W-1:0] halves = '0;
+  logic   [    TIMER_W-1:0] timer = '0;
+  logic   [    TIMER_W-1:0] spent = '0;
+  logic   [    TIMER_W-1:0] allowed = '0;
+  logic                     decoding;
+
+  assign decoding = phase != PHASE_NONE;
 
   always_ff @(posedge clk) begin
     if (block_start) begin
-      halves_run <= '0;
-    end else if (half_end) begin
-      halves_run <= halves_run + 1'b1;
-    end
-    if (block_start || half_end || (decision_valid && decision_stop)) begin
-      wait_cycles <= '0;
-    end else if (deciding || finishing) begin
-      wait_cycles <= wait_cycles + 1'b1;
-    end
-    if (block_start || half_end) begin
-      deciding <= 1'b1;
-    end else if (decision_valid) begin
-      deciding <= 1'b0;
-    end
-    if (decision_valid && decision_stop) begin
-      finishing <= 1'b1;
-    end else if (block_done) begin
-      finishing <= 1'b0;
-    end
-  end
-
-  // cycles since the block entered decoding
-  logic               decoding = 1'b0;
-  logic [TIMER_W-1:0] timer = '0;
-  logic [TIMER_W-1:0] bound;
-
-  assign bound = block_info.desc.max_half_iters == '0 ? TIMER_W'(BOUND_ZERO) : TIMER_W'(BOUND_ONE);
-
-  always_ff @(posedge clk) begin
-    if (block_start) begin
-      decoding <= 1'b1;
-      timer    <= '0;
-    end else if (block_done) begin
-      decoding <= 1'b0;
-    end else if (decoding && timer != '1) begin
-      timer <= timer + 1'b1;
+      phase       <= PHASE_FIRST;
+      phase_timer <= '0;
+      halves      <= '0;
+      timer       <= '0;
+      spent       <= '0;
+      allowed     <= '0;
+    end else begin
+      if (decoding && timer != '1) begin
+        timer <= timer + 1'b1;
+      end
+      if (decoding && phase_timer != '1) begin
+        phase_timer <= phase_timer + 1'b1;
+      end
+      if (block_done) begin
+        phase <= PHASE_NONE;
+      end else if (decision_valid || half_start || half_end) begin
+        phase <= decision_valid ? (decision_stop ? PHASE_DRAIN : PHASE_GO)
+            : half_start ? PHASE_HALF : PHASE_NEXT;
+        phase_timer <= '0;
+        spent <= timer + 1'b1;
+        allowed <= allowed + phase_bound(phase);
+      end
+      if (half_start) begin
+        halves <= halves + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      assume (max_half_iters <= 4'd1);
       if (decoding) begin
-        assert (timer <= bound);
+        assert (timer < TIMER_W'(BOUND));
+        assert (TIMER_W'(phase_timer) < phase_bound(phase));
+        assert (spent <= allowed && timer == spent + TIMER_W'(phase_timer));
+        assert (allowed + phase_bound(
+            phase
+        ) <= TIMER_W'(FIRST_DECISION + 32'(halves) * (1 + HALF_CYCLES + NEXT_DECISION) + DRAIN));
+      end
+      assert (halves <= HALF_ITER_W'(LIMIT));
+      if (half_start) begin
+        assert (halves < HALF_ITER_W'(LIMIT));
       end
       if (block_done) begin
-        assert (block_status.half_iters <= block_info.desc.max_half_iters);
+        assert (block_status.half_iters <= HALF_ITER_W'(LIMIT));
       end
     end
   end
+
+`ifndef SYNTHESIS
+  a_block_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) decoding |-> timer < TIMER_W'(BOUND));
+
+  a_half_iterations_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done |-> block_status.half_iters <= HALF_ITER_W'(LIMIT));
+`endif
 
 endmodule

@@ -13,11 +13,23 @@ module vx_control_ring_formal (
   // three lost, repeated or out of order
   localparam int unsigned COUNT_W = 2;
 
+  // reset in the first cycle, as an edge in simulation
+`ifdef SYNTHESIS
   logic rst_n = 1'b0;
 
   always_ff @(posedge clk) begin
     rst_n <= 1'b1;
   end
+`else
+  logic rst_n;
+
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+  end
+`endif
 
   logic                         load_ready;
   logic       [            1:0] load_buffer;
@@ -167,6 +179,12 @@ module vx_control_ring_formal (
   );
 
   // blocks enter decoding and leave in load order, each exactly once
+  logic [COUNT_W-1:0] waiting;
+  logic [COUNT_W-1:0] decoded;
+
+  assign waiting = load_count - decode_count;
+  assign decoded = done_count - unload_count;
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       if (block_start) begin
@@ -178,9 +196,34 @@ module vx_control_ring_formal (
         assert (unload_status.tag == tag_t'(unload_count));
         assert (unload_count != done_count);
       end
-      assert (in_flight <= 3'(NUM_BUFFERS));
       assert (!half_start && !read_valid);
+
+      // counts of the blocks in each part of the ring
+      assert (in_flight <= 3'(NUM_BUFFERS));
+      assert (decode_count == done_count || decode_count == done_count + 1'b1);
+      assert (3'(waiting) + 3'(decoded) + 3'(decode_count != done_count) + 3'(loading)
+          == in_flight);
+      assert (!deciding || !finishing);
+      assert ((deciding || finishing) == (decode_count != done_count));
+      assert (!load_ready || in_flight < 3'(NUM_BUFFERS));
+      assert (!unload_ready || decoded != '0);
     end
   end
+
+`ifndef SYNTHESIS
+  a_decode_in_load_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_start |-> block_info.desc.tag == tag_t'(decode_count) && decode_count != load_count);
+
+  a_unload_in_load_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unload_done |-> unload_desc.tag == tag_t'(unload_count)
+      && unload_status.tag == tag_t'(unload_count) && unload_count != done_count);
+
+  a_blocks_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight <= 3'(NUM_BUFFERS) && 3'(waiting) + 3'(decoded) + 3'(decode_count != done_count)
+      + 3'(loading) == in_flight);
+`endif
 
 endmodule

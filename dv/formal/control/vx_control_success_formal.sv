@@ -1,72 +1,89 @@
 module vx_control_success_formal (
-    input logic                                                clk,
-    input logic                                                start_request,
-    input logic                                                half_start_request,
-    input logic                                                write_request,
-    input logic                                                report_request,
-    input logic                                                end_request,
-    input logic                 [vx_pkg::HALF_ITER_W-1:0]      max_half_iters,
-    input logic                                                early_term_en,
-    input logic                                                erasure_overload,
-    input logic                 [                   63:0]      load_rows,
-    input logic                 [                   63:0]      load_cols,
-    input vx_pkg::engine_out_t  [                   15:0]      write_data,
-    input vx_pkg::line_report_t [                   15:0]      report,
-    input logic                 [                   15:0][3:0] stage_enable
+    input logic                                clk,
+    input logic                                start_request,
+    input logic                                half_start_request,
+    input logic                                write_request,
+    input logic                                report_request,
+    input logic                                end_request,
+    input logic [vx_pkg::HALF_ITER_W-1:0]      max_half_iters,
+    input logic                                early_term_en,
+    input logic                                erasure_overload,
+    input logic [                   63:0]      load_rows,
+    input logic [                   63:0]      load_cols,
+    input logic [                   15:0][7:0] decisions,
+    input logic [                   15:0]      codewords,
+    input logic [                   15:0][3:0] stage_request
 );
 
   import vx_pkg::*;
 
-  localparam int unsigned N = 64;
+  localparam code_e CODE = CODE_N64;
+  localparam int unsigned N = code_n(CODE);
+  localparam int unsigned M = code_m(CODE);
   localparam int unsigned GROUPS = N / NUM_ENGINES;
-  // Only the first two steps of every group are written. The other steps
-  // would carry all-zero decisions, which leave the syndromes of lines 16 to
-  // 63 at zero in the controller and in the reference alike.
-  localparam int unsigned STEPS = 2;
-  localparam int unsigned M = 6;
+  localparam int unsigned STEPS = N / LANES;
+  localparam int unsigned ORDER = (1 << M) - 1;
 
+  // reset in the first cycle, as an edge in simulation
+`ifdef SYNTHESIS
   logic rst_n = 1'b0;
 
   always_ff @(posedge clk) begin
     rst_n <= 1'b1;
   end
+`else
+  logic rst_n;
 
-  // scheduler side of the handshake
-  logic                         block_start;
-  load_info_t                   block_info;
-  logic                         half_start;
-  logic       [HALF_ITER_W-1:0] half_index = '0;
-  logic                         half_end;
-  logic                         decision_valid;
-  logic                         decision_stop;
-  logic                         decision_reduced;
-  logic                         block_done;
-  status_t                      block_status;
-  logic       [           15:0] report_valid;
-  logic                         write_valid;
-  region_t                      write_region;
-  logic       [           63:0] enable_count;
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+  end
+`endif
 
-  logic                         idle = 1'b1;
-  logic                         go = 1'b0;
-  logic                         running = 1'b0;
-  logic       [            2:0] write_group = '0;
-  logic       [            3:0] write_step = '0;
-  logic       [            2:0] report_count = '0;
-  logic                         writes_done;
+  // scheduler side, regions written in schedule order with free timing
+  logic                                   block_start;
+  load_info_t                             block_info;
+  logic                                   half_start;
+  logic         [   HALF_ITER_W-1:0]      half_index = '0;
+  logic                                   half_end;
+  logic                                   decision_valid;
+  logic                                   decision_stop;
+  logic                                   decision_reduced;
+  logic                                   block_done;
+  status_t                                block_status;
+  logic         [   NUM_ENGINES-1:0]      report_valid;
+  line_report_t [   NUM_ENGINES-1:0]      report;
+  logic                                   write_valid;
+  region_t                                write_region;
+  engine_out_t  [   NUM_ENGINES-1:0]      write_data;
+  logic         [ENABLE_COUNT_W-1:0]      enable_count;
+  logic         [   NUM_ENGINES-1:0][3:0] stage_enable;
+
+  logic                                   idle = 1'b1;
+  logic                                   go = 1'b0;
+  logic                                   running = 1'b0;
+  logic                                   started = 1'b0;
+  logic                                   halved = 1'b0;
+  logic                                   column = 1'b0;
+  logic         [               2:0]      write_group = '0;
+  logic         [               3:0]      write_step = '0;
+  logic         [               2:0]      report_count = '0;
+  logic                                   writes_done;
 
   assign writes_done = write_group == 3'(GROUPS);
-  assign block_start = rst_n && idle && start_request && max_half_iters <= 4'd2;
+  assign block_start = rst_n && idle && start_request;
   assign half_start = rst_n && go && half_start_request;
   assign write_valid = running && write_request && !writes_done;
-  assign write_region = '{column: half_index[0], group: 4'(write_group), step: 5'(write_step)};
-  assign report_valid = {16{running && report_request && 32'(report_count) < 32'(write_group)}};
+  assign write_region = '{column: column, group: 4'(write_group), step: 5'(write_step)};
+  assign report_valid = {NUM_ENGINES{running && report_request && report_count < write_group}};
   assign half_end = running && end_request && writes_done && report_count == 3'(GROUPS);
 
   always_comb begin
     block_info = '0;
-    block_info.desc.row_code = CODE_N64;
-    block_info.desc.col_code = CODE_N64;
+    block_info.desc.row_code = CODE;
+    block_info.desc.col_code = CODE;
     block_info.desc.max_half_iters = max_half_iters;
     block_info.desc.early_term_en = early_term_en;
     block_info.desc.p = 3'd3;
@@ -74,11 +91,19 @@ module vx_control_success_formal (
     block_info.erasure_overload = erasure_overload;
     block_info.row_valid = MAX_N'(load_rows);
     block_info.col_valid = MAX_N'(load_cols);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      stage_enable[e] = running ? stage_request[e] : 4'h0;
+      report[e] = '0;
+      report[e].codeword = codewords[e];
+      write_data[e] = '0;
+      write_data[e].decision = decisions[e];
+    end
   end
 
   always_ff @(posedge clk) begin
     if (block_start) begin
       idle       <= 1'b0;
+      started    <= 1'b1;
       half_index <= '0;
     end
     if (block_done) begin
@@ -91,6 +116,8 @@ module vx_control_success_formal (
     end
     if (half_start) begin
       running      <= 1'b1;
+      halved       <= 1'b1;
+      column       <= half_index[0];
       write_group  <= '0;
       write_step   <= '0;
       report_count <= '0;
@@ -132,37 +159,44 @@ module vx_control_success_formal (
       .enable_count    (enable_count)
   );
 
-  // reference validity, from the reports and from syndromes summed position by position
+  // reference syndromes, summed position by position
   typedef logic [N-1:0][M-1:0] element_table_t;
 
   function automatic element_table_t build_elements();
     element_table_t table_out;
     table_out = '0;
     for (int j = 0; j < N - 1; j++) begin
-      table_out[j] = M'(pos_element(j, CODE_N64));
+      table_out[j] = M'(pos_element(j, CODE));
     end
     return table_out;
   endfunction
 
   localparam element_table_t ELEMENT = build_elements();
 
-  logic [    N-1:0]        row_ok = '0;
-  logic [    N-1:0]        col_ok = '0;
+  logic                    sum_valid = 1'b0;
+  logic [      2:0]        sum_group;
+  logic [      3:0]        sum_step;
+  logic [     15:0][  7:0] sum_bits;
+  logic                    term_valid = 1'b0;
+  logic [      3:0]        term_step;
+  logic [LANES-1:0][M-1:0] term_s1;
+  logic [LANES-1:0]        term_parity;
+  logic [LANES-1:0][M-1:0] next_s1;
+  logic [LANES-1:0]        next_parity;
   logic [    N-1:0][M-1:0] cross_s1 = '0;
   logic [    N-1:0]        cross_parity = '0;
   logic [    N-1:0]        cross_ok;
-  logic [LANES-1:0][M-1:0] term_s1;
-  logic [LANES-1:0]        term_parity;
-  logic                    overload = 1'b0;
+  logic [      2:0]        added_group = '0;
+  logic [      3:0]        added_step = '0;
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      term_s1[k]     = '0;
-      term_parity[k] = 1'b0;
+      next_s1[k]     = '0;
+      next_parity[k] = 1'b0;
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (write_data[e].decision[k]) begin
-          term_s1[k]     = term_s1[k] ^ ELEMENT[NUM_ENGINES*write_group+e];
-          term_parity[k] = !term_parity[k];
+        if (sum_bits[e][k]) begin
+          next_s1[k]     = next_s1[k] ^ ELEMENT[NUM_ENGINES*sum_group+e];
+          next_parity[k] = !next_parity[k];
         end
       end
     end
@@ -172,66 +206,229 @@ module vx_control_success_formal (
   end
 
   always_ff @(posedge clk) begin
+    sum_valid  <= write_valid;
+    term_valid <= sum_valid;
+    if (write_valid) begin
+      sum_group <= write_group;
+      sum_step  <= write_step;
+      sum_bits  <= decisions;
+    end
+    if (sum_valid) begin
+      term_step   <= sum_step;
+      term_s1     <= next_s1;
+      term_parity <= next_parity;
+    end
+    if (half_start) begin
+      cross_s1     <= '0;
+      cross_parity <= '0;
+      added_group  <= '0;
+      added_step   <= '0;
+    end else if (term_valid) begin
+      for (int k = 0; k < LANES; k++) begin
+        cross_s1[LANES*term_step+k]     <= cross_s1[LANES*term_step+k] ^ term_s1[k];
+        cross_parity[LANES*term_step+k] <= cross_parity[LANES*term_step+k] ^ term_parity[k];
+      end
+      added_step <= (added_step == 4'(STEPS - 1)) ? '0 : added_step + 1'b1;
+      if (added_step == 4'(STEPS - 1)) begin
+        added_group <= added_group + 1'b1;
+      end
+    end
+  end
+
+  // reference validity of every row and column
+  // The decoded dimension takes the engine reports and the other dimension
+  // the syndromes, once the last write has been summed after half_end.
+  logic [N-1:0] row_ok = '0;
+  logic [N-1:0] col_ok = '0;
+  logic [N-1:0] row_before = '0;
+  logic [N-1:0] col_before = '0;
+  logic [N-1:0] half_report = '0;
+  logic         overload = 1'b0;
+  logic         commit_due = 1'b0;
+  logic         commit;
+
+  assign commit = commit_due && !sum_valid && !term_valid;
+
+  always_ff @(posedge clk) begin
     if (block_start) begin
       row_ok   <= load_rows;
       col_ok   <= load_cols;
       overload <= erasure_overload;
     end
     if (half_start) begin
-      cross_s1     <= '0;
-      cross_parity <= '0;
-    end else if (write_valid) begin
-      for (int k = 0; k < LANES; k++) begin
-        cross_s1[LANES*write_step+k]     <= cross_s1[LANES*write_step+k] ^ term_s1[k];
-        cross_parity[LANES*write_step+k] <= cross_parity[LANES*write_step+k] ^ term_parity[k];
-      end
+      row_before <= row_ok;
+      col_before <= col_ok;
     end
     if (report_valid[0]) begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (half_index[0]) begin
-          col_ok[NUM_ENGINES*report_count+e] <= report[e].codeword;
-        end else begin
-          row_ok[NUM_ENGINES*report_count+e] <= report[e].codeword;
-        end
-      end
+      half_report[NUM_ENGINES*report_count+:NUM_ENGINES] <= codewords;
     end
     if (half_end) begin
-      if (half_index[0]) begin
+      commit_due <= 1'b1;
+    end else if (commit) begin
+      commit_due <= 1'b0;
+    end
+    if (commit) begin
+      if (column) begin
         row_ok <= cross_ok;
+        col_ok <= half_report;
       end else begin
+        row_ok <= half_report;
         col_ok <= cross_ok;
       end
     end
   end
 
-  // success only when every row and column is a codeword
-  // One decision per half-iteration is set at most, which keeps the syndrome
-  // sums within reach of the solver.
-  logic [NUM_ENGINES*LANES-1:0] written_bits;
-  logic                         decision_set = 1'b0;
+  // controller state as seen by the invariants below
+  typedef enum logic [2:0] {
+    CONTROL_IDLE,
+    CONTROL_EVALUATE,
+    CONTROL_RUN,
+    CONTROL_SETTLE,
+    CONTROL_DRAIN
+  } control_state_e;
+
+  control_state_e         control_state;
+  logic           [N-1:0] dut_rows;
+  logic           [N-1:0] dut_cols;
+  logic           [N-1:0] decoded_expected;
+  logic           [N-1:0] dut_decoded;
+  logic           [N-1:0] dut_crossing;
+  logic           [N-1:0] crossing_before;
+  logic           [N-1:0] decoded_before;
+  logic                   in_half;
+  logic                   after_half;
+
+  assign control_state = control_state_e'(u_convergence.control_state);
+  assign dut_rows = u_convergence.row_valid[N-1:0];
+  assign dut_cols = u_convergence.col_valid[N-1:0];
+  assign dut_decoded = column ? dut_cols : dut_rows;
+  assign dut_crossing = column ? dut_rows : dut_cols;
+  assign decoded_before = column ? col_before : row_before;
+  assign crossing_before = column ? row_before : col_before;
+  assign in_half = control_state == CONTROL_RUN && running;
+  assign after_half = control_state == CONTROL_SETTLE;
 
   always_comb begin
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      written_bits[LANES*e+:LANES] = write_data[e].decision;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (32'(g) < 32'(u_convergence.report_group)) begin
+        decoded_expected[NUM_ENGINES*g+:NUM_ENGINES] = half_report[NUM_ENGINES*g+:NUM_ENGINES];
+      end else begin
+        decoded_expected[NUM_ENGINES*g+:NUM_ENGINES] = decoded_before[NUM_ENGINES*g+:NUM_ENGINES];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (half_start) begin
-      decision_set <= 1'b0;
-    end else if (write_valid && written_bits != '0) begin
-      decision_set <= 1'b1;
+  // The controller sums a line by Horner's rule, so after some groups its sum
+  // is the reference sum times alpha^(16 groups). The weights undo that.
+  typedef logic [GROUPS:0][7:0] weight_table_t;
+
+  function automatic weight_table_t build_weights();
+    weight_table_t table_out;
+    for (int g = 0; g <= GROUPS; g++) begin
+      table_out[g] = gf_alpha_pow((ORDER - (NUM_ENGINES * g) % ORDER) % ORDER, M);
+    end
+    return table_out;
+  endfunction
+
+  localparam weight_table_t WEIGHT = build_weights();
+
+  logic [STEPS-1:0][LANES-1:0] syndrome_match;
+  logic [      5:0]            written;
+  logic [      5:0]            added;
+
+  assign written = 6'(STEPS * 32'(write_group) + 32'(write_step));
+  assign added   = 6'(STEPS * 32'(added_group) + 32'(added_step));
+
+  always_comb begin
+    for (int s = 0; s < STEPS; s++) begin
+      for (int k = 0; k < LANES; k++) begin
+        logic [2:0] groups;
+        groups = added_group + ((4'(s) < added_step) ? 3'd1 : 3'd0);
+        syndrome_match[s][k] = cross_s1[LANES*s+k] ==
+            M'(gf_mul(u_convergence.u_syndrome.accum_s1[s][k], WEIGHT[groups], M)) &&
+            u_convergence.u_syndrome.accum_s1[s][k][7:M] == '0 &&
+            cross_parity[LANES*s+k] == u_convergence.u_syndrome.accum_parity[s][k];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      assume ($countones(written_bits) <= 1);
-      assume (!(decision_set && write_valid && written_bits != '0));
-    end
-    if (rst_n && block_done && block_status.success) begin
-      assert (row_ok == '1 && col_ok == '1 && !overload);
+      assume (max_half_iters <= 4'(MAX_HALF_ITERS));
+
+      // success only when every row and column is a codeword
+      if (block_done && block_status.success) begin
+        assert (row_ok == '1 && col_ok == '1 && !overload);
+      end
+
+      // invariants for the induction
+      assert (!(control_state == CONTROL_DRAIN || control_state == CONTROL_IDLE)
+          || !u_convergence.block_status.success || (row_ok == '1 && col_ok == '1 && !overload));
+      assert ((control_state == CONTROL_IDLE) == (idle || block_done));
+      assert (!go || (control_state == CONTROL_RUN && !running));
+      assert (!running || control_state == CONTROL_RUN);
+      assert (control_state != CONTROL_RUN || go || running || decision_valid);
+      assert (control_state == CONTROL_IDLE || u_convergence.halves_run == half_index);
+      assert (u_convergence.half_column == column);
+      assert (u_convergence.erasure_overload == overload);
+      assert (u_convergence.row_code == CODE && u_convergence.col_code == CODE);
+      assert (u_convergence.cross_code == CODE);
+      assert (started || (control_state == CONTROL_IDLE && !u_convergence.block_status.success));
+      assert (u_convergence.row_mask == (started ? MAX_N'({N{1'b1}}) : '0));
+      assert (u_convergence.col_mask == (started ? MAX_N'({N{1'b1}}) : '0));
+      assert (!halved || u_convergence.cross_last_group == 4'(GROUPS - 1));
+      assert (halved || !(running || after_half));
+      assert (control_state == CONTROL_EVALUATE ? $countones(
+          u_convergence.evaluate_step
+      ) == 1 : u_convergence.evaluate_step == '0);
+      assert (u_convergence.u_syndrome.capture_valid == sum_valid);
+      assert (u_convergence.u_syndrome.term_valid == term_valid);
+      assert (write_group <= 3'(GROUPS) && write_step < 4'(STEPS) && (!writes_done || write_step == '0));
+      assert (added_group <= 3'(GROUPS) && added_step < 4'(STEPS)
+          && (added_group != 3'(GROUPS) || added_step == '0));
+      assert (report_count <= write_group);
+      if (in_half || after_half) begin
+        assert (written == added + 6'(sum_valid) + 6'(term_valid));
+        assert (syndrome_match == '1);
+        assert (32'(report_count) == 32'(u_convergence.report_group)
+            + 32'(u_convergence.report_captured));
+        assert (!u_convergence.report_captured || u_convergence.report_codeword
+            == half_report[NUM_ENGINES*u_convergence.report_group[1:0]+:NUM_ENGINES]);
+        assert (dut_decoded == decoded_expected);
+        assert (dut_crossing == crossing_before);
+      end
+      if (in_half) begin
+        assert (!commit_due && row_ok == row_before && col_ok == col_before);
+      end
+      if (after_half) begin
+        assert (writes_done && report_count == 3'(GROUPS));
+        assert (commit_due || row_ok == (column ? cross_ok : half_report));
+        assert (commit_due || col_ok == (column ? half_report : cross_ok));
+      end
+      if (!in_half && !after_half) begin
+        assert (!commit_due && !sum_valid && !term_valid);
+        assert (dut_rows == row_ok && dut_cols == col_ok);
+      end
     end
   end
+
+`ifndef SYNTHESIS
+  a_success_only_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done && block_status.success |-> row_ok == '1 && col_ok == '1 && !overload);
+
+  a_status_held_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (control_state == CONTROL_DRAIN || control_state == CONTROL_IDLE)
+      && u_convergence.block_status.success |-> row_ok == '1 && col_ok == '1 && !overload);
+
+  a_syndromes_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_half || after_half |-> syndrome_match == '1);
+
+  a_maps_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !in_half && !after_half |-> dut_rows == row_ok && dut_cols == col_ok);
+`endif
 
 endmodule

@@ -1,0 +1,195 @@
+module tb_control_formal;
+
+  import vx_pkg::*;
+
+  localparam int unsigned CYCLES = 40000;
+
+  string test_name;
+  logic  clk;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // ring
+  logic ring_load_start;
+  logic ring_load_done;
+  logic ring_decide;
+  logic ring_done;
+  logic ring_unload_done;
+
+  vx_control_ring_formal u_ring (
+      .clk                (clk),
+      .load_start_request (ring_load_start),
+      .load_done_request  (ring_load_done),
+      .decide_request     (ring_decide),
+      .done_request       (ring_done),
+      .unload_done_request(ring_unload_done)
+  );
+
+  // success
+  logic                        success_start;
+  logic                        success_half_start;
+  logic                        success_write;
+  logic                        success_report;
+  logic                        success_end;
+  logic [HALF_ITER_W-1:0]      success_limit;
+  logic                        success_early;
+  logic                        success_overload;
+  logic [           63:0]      success_rows;
+  logic [           63:0]      success_cols;
+  logic [           15:0][7:0] success_decisions;
+  logic [           15:0]      success_codewords;
+  logic [           15:0][3:0] success_stages;
+
+  vx_control_success_formal u_success (
+      .clk               (clk),
+      .start_request     (success_start),
+      .half_start_request(success_half_start),
+      .write_request     (success_write),
+      .report_request    (success_report),
+      .end_request       (success_end),
+      .max_half_iters    (success_limit),
+      .early_term_en     (success_early),
+      .erasure_overload  (success_overload),
+      .load_rows         (success_rows),
+      .load_cols         (success_cols),
+      .decisions         (success_decisions),
+      .codewords         (success_codewords),
+      .stage_request     (success_stages)
+  );
+
+  // completion at the lowest, one and the highest limit
+  logic             completion_load_start;
+  logic             completion_load_done;
+  logic             completion_unload_done;
+  logic             completion_early;
+  logic [63:0]      completion_rows;
+  logic [63:0]      completion_cols;
+  logic [15:0]      completion_codewords;
+  logic [15:0][3:0] completion_stages;
+
+  for (genvar l = 0; l < 3; l++) begin : g_completion
+    vx_control_completion_formal #(
+        .LIMIT(l == 0 ? 0 : l == 1 ? 1 : MAX_HALF_ITERS)
+    ) u_completion (
+        .clk                (clk),
+        .load_start_request (completion_load_start),
+        .load_done_request  (completion_load_done),
+        .unload_done_request(completion_unload_done),
+        .early_term_en      (completion_early),
+        .load_rows          (completion_rows),
+        .load_cols          (completion_cols),
+        .report_codeword    (completion_codewords),
+        .stage_request      (completion_stages)
+    );
+  end
+
+  // enable counter
+  logic                        enable_clear;
+  logic [NUM_ENGINES-1:0][3:0] enable_stages;
+
+  vx_control_enable_formal u_enable (
+      .clk                (clk),
+      .block_clear_request(enable_clear),
+      .stage_enable       (enable_stages)
+  );
+
+  function automatic logic chance(int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic logic [63:0] mostly_ones(int unsigned percent);
+    logic [63:0] value;
+    value = '1;
+    if (chance(percent)) begin
+      value[$urandom_range(63, 0)] = 1'b0;
+    end
+    return value;
+  endfunction
+
+  // free inputs, redrawn at every falling edge
+  // Decisions are mostly zero and reports mostly codewords, so that blocks
+  // converge often enough to report success.
+  always @(negedge clk) begin
+    ring_load_start <= chance(40);
+    ring_load_done <= chance(20);
+    ring_decide <= chance(30);
+    ring_done <= chance(30);
+    ring_unload_done <= chance(20);
+
+    success_start <= chance(20);
+    success_half_start <= chance(50);
+    success_write <= chance(80);
+    success_report <= chance(50);
+    success_end <= chance(30);
+    success_limit <= HALF_ITER_W'($urandom_range(MAX_HALF_ITERS, 0));
+    success_early <= chance(70);
+    success_overload <= chance(5);
+    success_rows <= mostly_ones(30);
+    success_cols <= mostly_ones(30);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      success_decisions[e] <= chance(2) ? 8'($urandom) : 8'h00;
+      success_stages[e] <= chance(60) ? 4'($urandom) : 4'h0;
+    end
+    success_codewords <= chance(80) ? 16'hffff : 16'($urandom);
+
+    completion_load_start <= chance(30);
+    completion_load_done <= chance(10);
+    completion_unload_done <= chance(10);
+    completion_early <= chance(50);
+    completion_rows <= mostly_ones(50);
+    completion_cols <= mostly_ones(50);
+    completion_codewords <= chance(70) ? 16'hffff : 16'($urandom);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      completion_stages[e] <= 4'($urandom);
+      enable_stages[e] <= 4'($urandom);
+    end
+    enable_clear <= chance(5);
+  end
+
+  // activity counts, so that a run that exercised nothing fails
+  int unsigned ring_unloads;
+  int unsigned success_blocks;
+  int unsigned success_seen;
+  int unsigned success_halves;
+  int unsigned completion_blocks[3];
+
+  initial begin
+    ring_unloads = 0;
+    success_blocks = 0;
+    success_seen = 0;
+    success_halves = 0;
+    completion_blocks = '{default: 0};
+  end
+
+  always @(posedge clk) begin
+    if (u_ring.unload_done) ring_unloads++;
+    if (u_success.block_done) begin
+      success_blocks++;
+      if (u_success.block_status.success) success_seen++;
+    end
+    if (u_success.half_end) success_halves++;
+    if (g_completion[0].u_completion.block_done) completion_blocks[0]++;
+    if (g_completion[1].u_completion.block_done) completion_blocks[1]++;
+    if (g_completion[2].u_completion.block_done) completion_blocks[2]++;
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "control_properties";
+    repeat (CYCLES) @(posedge clk);
+    $display("ring: %0d blocks unloaded", ring_unloads);
+    $display("success: %0d blocks, %0d with success, %0d half-iterations", success_blocks,
+             success_seen, success_halves);
+    $display("completion: %0d, %0d and %0d blocks at limits 0, 1 and %0d", completion_blocks[0],
+             completion_blocks[1], completion_blocks[2], MAX_HALF_ITERS);
+    if (ring_unloads > 100 && success_blocks > 20 && success_seen > 0 && success_halves > 50
+        && completion_blocks[0] > 10 && completion_blocks[1] > 10 && completion_blocks[2] > 2)
+    begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $display("TEST FAILED %s too little activity", test_name);
+    end
+    $finish;
+  end
+
+endmodule
