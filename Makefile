@@ -155,7 +155,7 @@ pnr:
 
 # proofs: each line is <folder under dv/formal> <sby file> <task>
 FORMAL_TASKS = $(foreach task,map once $(foreach rows,64 128 256,$(foreach cols,64 128 256,count_$(rows)_$(cols))),array array.sby $(task))
-FORMAL_TASKS += $(foreach task,ring success completion,control control.sby $(task))
+FORMAL_TASKS += $(foreach task,ring success completion enable,control control.sby $(task))
 
 formal:
 	rm -rf $(BUILD)/formal

@@ -2,25 +2,32 @@
 ring
 success
 completion
+enable
 
 [options]
-ring: mode bmc
-ring: depth 32
-success: mode bmc
-success: depth 32
+ring: mode prove
+success: mode prove
+success: depth 6
 completion: mode bmc
-completion: depth 180
+completion: depth 220
+enable: mode prove
+enable: depth 4
 
 [engines]
-abc bmc3
+ring: abc pdr
+success: smtbmc bitwuzla
+completion: abc scorr; scleanup; bmc3
+enable: smtbmc yices
 
 [script]
 ring: read_slang -DSYNTHESIS --top vx_control_ring_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_iteration_scheduler.sv vx_control_ring_formal.sv
 success: read_slang -DSYNTHESIS --top vx_control_success_formal vx_pkg.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_ctrl.sv vx_control_success_formal.sv
-completion: read_slang -DSYNTHESIS --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_iteration_scheduler.sv vx_control_completion_formal.sv
+completion: read_slang -DSYNTHESIS --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_iteration_scheduler.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_ctrl.sv vx_control_completion_formal.sv
+enable: read_slang -DSYNTHESIS --top vx_control_enable_formal vx_pkg.sv vx_convergence_enable_counter.sv vx_control_enable_formal.sv
 ring: prep -top vx_control_ring_formal
 success: prep -top vx_control_success_formal
 completion: prep -top vx_control_completion_formal
+enable: prep -top vx_control_enable_formal
 
 [files]
 ../../../rtl/vx_pkg.sv
@@ -33,3 +40,4 @@ completion: prep -top vx_control_completion_formal
 vx_control_ring_formal.sv
 vx_control_success_formal.sv
 vx_control_completion_formal.sv
+vx_control_enable_formal.sv

@@ -58,31 +58,29 @@ module tb_control_formal;
       .stage_request     (success_stages)
   );
 
-  // completion at the lowest, one and the highest limit
-  logic             completion_load_start;
-  logic             completion_load_done;
-  logic             completion_unload_done;
-  logic             completion_early;
-  logic [63:0]      completion_rows;
-  logic [63:0]      completion_cols;
-  logic [15:0]      completion_codewords;
-  logic [15:0][3:0] completion_stages;
+  // completion
+  logic                        completion_load_start;
+  logic                        completion_load_done;
+  logic                        completion_unload_done;
+  logic                        completion_early;
+  logic [HALF_ITER_W-1:0]      completion_limit;
+  logic [           63:0]      completion_rows;
+  logic [           63:0]      completion_cols;
+  logic [           15:0]      completion_codewords;
+  logic [NUM_ENGINES-1:0][3:0] completion_stages;
 
-  for (genvar l = 0; l < 3; l++) begin : g_completion
-    vx_control_completion_formal #(
-        .LIMIT(l == 0 ? 0 : l == 1 ? 1 : MAX_HALF_ITERS)
-    ) u_completion (
-        .clk                (clk),
-        .load_start_request (completion_load_start),
-        .load_done_request  (completion_load_done),
-        .unload_done_request(completion_unload_done),
-        .early_term_en      (completion_early),
-        .load_rows          (completion_rows),
-        .load_cols          (completion_cols),
-        .report_codeword    (completion_codewords),
-        .stage_request      (completion_stages)
-    );
-  end
+  vx_control_completion_formal u_completion (
+      .clk                (clk),
+      .load_start_request (completion_load_start),
+      .load_done_request  (completion_load_done),
+      .unload_done_request(completion_unload_done),
+      .early_term_en      (completion_early),
+      .max_half_iters     (completion_limit),
+      .load_rows          (completion_rows),
+      .load_cols          (completion_cols),
+      .report_codeword    (completion_codewords),
+      .stage_request      (completion_stages)
+  );
 
   // enable counter
   logic                        enable_clear;
@@ -137,6 +135,7 @@ module tb_control_formal;
     completion_load_done <= chance(10);
     completion_unload_done <= chance(10);
     completion_early <= chance(50);
+    completion_limit <= HALF_ITER_W'($urandom_range(MAX_HALF_ITERS, 0));
     completion_rows <= mostly_ones(50);
     completion_cols <= mostly_ones(50);
     completion_codewords <= chance(70) ? 16'hffff : 16'($urandom);
@@ -152,7 +151,7 @@ module tb_control_formal;
   int unsigned success_blocks;
   int unsigned success_seen;
   int unsigned success_halves;
-  int unsigned completion_blocks[3];
+  int unsigned completion_blocks[MAX_HALF_ITERS+1];
 
   initial begin
     ring_unloads = 0;
@@ -169,21 +168,23 @@ module tb_control_formal;
       if (u_success.block_status.success) success_seen++;
     end
     if (u_success.half_end) success_halves++;
-    if (g_completion[0].u_completion.block_done) completion_blocks[0]++;
-    if (g_completion[1].u_completion.block_done) completion_blocks[1]++;
-    if (g_completion[2].u_completion.block_done) completion_blocks[2]++;
+    if (u_completion.block_done) completion_blocks[u_completion.limit]++;
   end
 
   initial begin
+    logic completion_idle;
+    completion_idle = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "control_properties";
     repeat (CYCLES) @(posedge clk);
     $display("ring: %0d blocks unloaded", ring_unloads);
     $display("success: %0d blocks, %0d with success, %0d half-iterations", success_blocks,
              success_seen, success_halves);
-    $display("completion: %0d, %0d and %0d blocks at limits 0, 1 and %0d", completion_blocks[0],
-             completion_blocks[1], completion_blocks[2], MAX_HALF_ITERS);
+    for (int l = 0; l <= MAX_HALF_ITERS; l++) begin
+      $display("completion: %0d blocks at limit %0d", completion_blocks[l], l);
+      if (completion_blocks[l] == 0) completion_idle = 1'b1;
+    end
     if (ring_unloads > 100 && success_blocks > 20 && success_seen > 0 && success_halves > 50
-        && completion_blocks[0] > 10 && completion_blocks[1] > 10 && completion_blocks[2] > 2)
+        && !completion_idle)
     begin
       $display("TEST PASSED %s", test_name);
     end else begin

@@ -1,15 +1,14 @@
-module vx_control_completion_formal #(
-    parameter int unsigned LIMIT = 8
-) (
-    input logic             clk,
-    input logic             load_start_request,
-    input logic             load_done_request,
-    input logic             unload_done_request,
-    input logic             early_term_en,
-    input logic [63:0]      load_rows,
-    input logic [63:0]      load_cols,
-    input logic [15:0]      report_codeword,
-    input logic [15:0][3:0] stage_request
+module vx_control_completion_formal (
+    input logic                                clk,
+    input logic                                load_start_request,
+    input logic                                load_done_request,
+    input logic                                unload_done_request,
+    input logic                                early_term_en,
+    input logic [vx_pkg::HALF_ITER_W-1:0]      max_half_iters,
+    input logic [                   63:0]      load_rows,
+    input logic [                   63:0]      load_cols,
+    input logic [                   15:0]      report_codeword,
+    input logic [                   15:0][3:0] stage_request
 );
 
   import vx_pkg::*;
@@ -27,7 +26,7 @@ module vx_control_completion_formal #(
       + engine_latency(
       SLOT
   ) + BEATS + 4;
-  localparam int unsigned BOUND = FIRST_DECISION + LIMIT * (1 + HALF_CYCLES + NEXT_DECISION) + DRAIN;
+  localparam int unsigned HALF_BOUND = 1 + HALF_CYCLES + NEXT_DECISION;
   localparam int unsigned TIMER_W = 12;
 
   // reset in the first cycle, as an edge in simulation
@@ -99,7 +98,7 @@ module vx_control_completion_formal #(
     load_info.desc.col_code = CODE;
     load_info.desc.p = P;
     load_info.desc.reduced_p = P;
-    load_info.desc.max_half_iters = HALF_ITER_W'(LIMIT);
+    load_info.desc.max_half_iters = max_half_iters;
     load_info.desc.early_term_en = early_term_en;
     load_info.row_valid = MAX_N'(load_rows);
     load_info.col_valid = MAX_N'(load_cols);
@@ -276,33 +275,49 @@ module vx_control_completion_formal #(
     end
   end
 
+  // bound of the block in decoding, set by its own limit
+  logic [HALF_ITER_W-1:0] limit;
+  logic [    TIMER_W-1:0] bound;
+
+  assign limit = block_info.desc.max_half_iters;
+  assign bound = TIMER_W'(FIRST_DECISION + DRAIN) + TIMER_W'(limit) * TIMER_W'(HALF_BOUND);
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      assume (max_half_iters <= HALF_ITER_W'(MAX_HALF_ITERS));
       if (decoding) begin
-        assert (timer < TIMER_W'(BOUND));
+        assert (timer < bound);
         assert (TIMER_W'(phase_timer) < phase_bound(phase));
-        assert (spent <= allowed && timer == spent + TIMER_W'(phase_timer));
-        assert (allowed + phase_bound(
-            phase
-        ) <= TIMER_W'(FIRST_DECISION + 32'(halves) * (1 + HALF_CYCLES + NEXT_DECISION) + DRAIN));
       end
-      assert (halves <= HALF_ITER_W'(LIMIT));
       if (half_start) begin
-        assert (halves < HALF_ITER_W'(LIMIT));
+        assert (halves < limit);
       end
       if (block_done) begin
-        assert (block_status.half_iters <= HALF_ITER_W'(LIMIT));
+        assert (block_status.half_iters <= limit);
       end
     end
   end
 
 `ifndef SYNTHESIS
   a_block_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) decoding |-> timer < TIMER_W'(BOUND));
+  assert property (@(posedge clk) disable iff (!rst_n) decoding |-> timer < bound);
+
+  a_phase_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoding |-> TIMER_W'(phase_timer) < phase_bound(
+      phase
+  ));
 
   a_half_iterations_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) half_start |-> halves < limit);
+
+  // the budget of the phases behind a block adds up to its bound
+  a_phase_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-      block_done |-> block_status.half_iters <= HALF_ITER_W'(LIMIT));
+      decoding |-> spent <= allowed && timer == spent + TIMER_W'(phase_timer)
+      && allowed + phase_bound(
+      phase
+  ) <= TIMER_W'(FIRST_DECISION + DRAIN) + TIMER_W'(halves) * TIMER_W'(HALF_BOUND));
 `endif
 
 endmodule

@@ -366,6 +366,8 @@ module vx_control_success_formal (
           || !u_convergence.block_status.success || (row_ok == '1 && col_ok == '1 && !overload));
       assert ((control_state == CONTROL_IDLE) == (idle || block_done));
       assert (!go || (control_state == CONTROL_RUN && !running));
+      assert (!decision_valid || ((control_state == CONTROL_RUN || control_state == CONTROL_DRAIN)
+          && !go && !running));
       assert (!running || control_state == CONTROL_RUN);
       assert (control_state != CONTROL_RUN || go || running || decision_valid);
       assert (control_state == CONTROL_IDLE || u_convergence.halves_run == half_index);
@@ -387,8 +389,41 @@ module vx_control_success_formal (
       assert (added_group <= 3'(GROUPS) && added_step < 4'(STEPS)
           && (added_group != 3'(GROUPS) || added_step == '0));
       assert (report_count <= write_group);
+      if (control_state == CONTROL_EVALUATE && u_convergence.evaluate_step != 4'd1) begin
+        assert (u_convergence.invalid_rows == (~u_convergence.row_valid & u_convergence.row_mask));
+        assert (u_convergence.invalid_cols == (~u_convergence.col_valid & u_convergence.col_mask));
+      end
+      if (control_state == CONTROL_EVALUATE && u_convergence.evaluate_step[3:2] != '0) begin
+        assert ((u_convergence.u_invalid_row_count.chunk_count == '0)
+            == (u_convergence.invalid_rows == '0));
+        assert ((u_convergence.u_invalid_col_count.chunk_count == '0)
+            == (u_convergence.invalid_cols == '0));
+      end
+      if (control_state == CONTROL_EVALUATE && u_convergence.evaluate_step[3]) begin
+        assert ((u_convergence.invalid_row_count == '0)
+            == (u_convergence.u_invalid_row_count.chunk_count == '0));
+        assert ((u_convergence.invalid_col_count == '0)
+            == (u_convergence.u_invalid_col_count.chunk_count == '0));
+      end
+      if (sum_valid) begin
+        assert (u_convergence.u_syndrome.capture_step == 5'(sum_step));
+        assert (u_convergence.u_syndrome.capture_last == (sum_group == 3'(GROUPS - 1)));
+        assert (u_convergence.u_syndrome.capture_bits == sum_bits);
+      end
+      if (term_valid) begin
+        assert (u_convergence.u_syndrome.term_step == 5'(term_step));
+        assert (term_parity == u_convergence.u_syndrome.term_parity);
+        for (int k = 0; k < LANES; k++) begin
+          assert (u_convergence.u_syndrome.term_s1[k][7:M] == '0);
+          assert (term_s1[k] == M'(gf_mul(
+              u_convergence.u_syndrome.term_s1[k], WEIGHT[added_group+1'b1], M
+          )));
+        end
+      end
       if (in_half || after_half) begin
         assert (written == added + 6'(sum_valid) + 6'(term_valid));
+        assert (!term_valid || term_step == added_step);
+        assert (!sum_valid || 6'(STEPS * 32'(sum_group) + 32'(sum_step)) == added + 6'(term_valid));
         assert (syndrome_match == '1);
         assert (32'(report_count) == 32'(u_convergence.report_group)
             + 32'(u_convergence.report_captured));
@@ -402,6 +437,7 @@ module vx_control_success_formal (
       end
       if (after_half) begin
         assert (writes_done && report_count == 3'(GROUPS));
+        assert (commit_due || (!sum_valid && !term_valid));
         assert (commit_due || row_ok == (column ? cross_ok : half_report));
         assert (commit_due || col_ok == (column ? half_report : cross_ok));
       end
