@@ -2,6 +2,7 @@
 ring
 success
 completion
+completion_run
 enable
 
 [options]
@@ -9,24 +10,28 @@ ring: mode prove
 success: mode prove
 success: depth 6
 completion: mode bmc
-completion: depth 220
+completion: depth 90
+completion_run: mode bmc
+completion_run: depth 215
 enable: mode prove
 enable: depth 4
 
 [engines]
 ring: abc pdr
 success: smtbmc bitwuzla
-completion: abc scorr; scleanup; bmc3
+completion: abc &get -n; &scorr; &put; scleanup; bmc3
+completion_run: abc scleanup; bmc3
 enable: smtbmc yices
 
 [script]
 ring: read_slang -DSYNTHESIS --top vx_control_ring_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_iteration_scheduler.sv vx_control_ring_formal.sv
 success: read_slang -DSYNTHESIS --top vx_control_success_formal vx_pkg.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_ctrl.sv vx_control_success_formal.sv
 completion: read_slang -DSYNTHESIS --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_iteration_scheduler.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_ctrl.sv vx_control_completion_formal.sv
+completion_run: read_slang -DSYNTHESIS -G EARLY_TERM=0 --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_iteration_scheduler.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_ctrl.sv vx_control_completion_formal.sv
 enable: read_slang -DSYNTHESIS --top vx_control_enable_formal vx_pkg.sv vx_convergence_enable_counter.sv vx_control_enable_formal.sv
 ring: prep -top vx_control_ring_formal
 success: prep -top vx_control_success_formal
-completion: prep -top vx_control_completion_formal
+completion completion_run: prep -top vx_control_completion_formal
 enable: prep -top vx_control_enable_formal
 
 [files]

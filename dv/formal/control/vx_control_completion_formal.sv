@@ -1,4 +1,6 @@
-module vx_control_completion_formal (
+module vx_control_completion_formal #(
+    parameter bit EARLY_TERM = 1'b1
+) (
     input logic                                clk,
     input logic                                load_start_request,
     input logic                                load_done_request,
@@ -99,7 +101,7 @@ module vx_control_completion_formal (
     load_info.desc.p = P;
     load_info.desc.reduced_p = P;
     load_info.desc.max_half_iters = max_half_iters;
-    load_info.desc.early_term_en = early_term_en;
+    load_info.desc.early_term_en = EARLY_TERM && early_term_en;
     load_info.row_valid = MAX_N'(load_rows);
     load_info.col_valid = MAX_N'(load_cols);
   end
