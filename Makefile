@@ -154,8 +154,8 @@ pnr:
 	exit $$failed
 
 # proofs: each line is <folder under dv/formal> <sby file> <task>
-FORMAL_TASKS = $(foreach task,map once $(foreach rows,64 128 256,$(foreach cols,64 128 256,count_$(rows)_$(cols))),array array.sby $(task))
-FORMAL_TASKS += $(foreach task,ring success completion enable,control control.sby $(task))
+FORMAL_TASKS = $(foreach task,success completion_run completion ring enable,control control.sby $(task))
+FORMAL_TASKS += $(foreach task,map once $(foreach rows,64 128 256,$(foreach cols,64 128 256,count_$(rows)_$(cols))),array array.sby $(task))
 
 formal:
 	rm -rf $(BUILD)/formal

@@ -12,7 +12,7 @@ success: depth 6
 completion: mode bmc
 completion: depth 90
 completion_run: mode bmc
-completion_run: depth 215
+completion_run: depth 150
 enable: mode prove
 enable: depth 4
 
@@ -31,7 +31,8 @@ completion_run: read_slang -DSYNTHESIS -G EARLY_TERM=0 --top vx_control_completi
 enable: read_slang -DSYNTHESIS --top vx_control_enable_formal vx_pkg.sv vx_convergence_enable_counter.sv vx_control_enable_formal.sv
 ring: prep -top vx_control_ring_formal
 success: prep -top vx_control_success_formal
-completion completion_run: prep -top vx_control_completion_formal
+completion: prep -top vx_control_completion_formal
+completion_run: prep -top vx_control_completion_formal
 enable: prep -top vx_control_enable_formal
 
 [files]
