@@ -644,7 +644,7 @@ def case_erasures():
 
 
 def case_erasure_marking():
-    """Overloaded blocks whose heavy rows are partly dead rows, with all erasures of some heavy rows outside the stuck columns."""
+    """Overloaded blocks with dead rows beside heavy rows whose erasures lie outside the stuck columns."""
     rng = np.random.default_rng(1313)
     case = Case("top_erasure_marking")
     patterns = []
@@ -686,7 +686,7 @@ def case_erasure_marking():
         case.add_block(soft, erased, desc)
     case.decode_stream()
 
-    # every block is overloaded and leaves at least one heavy row that is neither dead nor failing
+    # heavy rows outside the dead rows decode and stay unmarked, which marking every heavy row would miss
     for result in case.dec_results:
         assert result.erasure_overload and not result.success, hex(result.tag)
         marked = np.array([(result.fail_row_map >> row) & 1 for row in range(result.heavy_rows.size)], dtype=bool)
