@@ -354,9 +354,9 @@ def decode_lines(R, E, code, p, skip_en=False, skip_threshold=0, alpha=0, beta=0
     for correction in (first, second):
         mask = correction >= 0
         bits[line_index[mask], pattern_grid[mask], correction[mask]] ^= 1
-    bits[:, :, n - 1] = bits[:, :, : n - 1].sum(axis=2) & 1
+    bits[:, :, n - 1] = bits[:, :, : n - 1].sum(axis=2, dtype=np.uint8) & 1
     changed = bits != hard[:, None, :]
-    metric = (changed * reliability[:, None, :]).sum(axis=2)
+    metric = np.einsum("lpn,ln->lp", changed, reliability)
     valid &= ~skipped[:, None]
     metric = np.where(valid, metric, NO_METRIC)
 
@@ -367,9 +367,13 @@ def decode_lines(R, E, code, p, skip_en=False, skip_threshold=0, alpha=0, beta=0
     use_candidate = any_valid & ~skipped
     decision = np.where(use_candidate[:, None], bits[rows, decision_index], hard)
 
-    # competitors and extrinsic
-    differs = (bits != decision[:, None, :]) & valid[:, :, None]
-    competitor = np.where(differs, metric[:, :, None], NO_METRIC).min(axis=1)
+    # competitors, taking patterns in rising metric so the first that differs is the least
+    by_metric = np.argsort(metric, axis=1, kind="stable")
+    competitor = np.full(decision.shape, NO_METRIC, dtype=np.int64)
+    for rank in range(num_patterns):
+        index = by_metric[:, rank]
+        differs = (bits[rows, index] != decision) & valid[rows, index][:, None]
+        competitor = np.where(differs & (competitor == NO_METRIC), metric[rows, index][:, None], competitor)
     has_competitor = (competitor < NO_METRIC) & use_candidate[:, None]
     sign = 1 - 2 * decision.astype(np.int64)
     v = (competitor - decision_metric[:, None]) * sign - soft
