@@ -579,6 +579,46 @@ class BlockRules(unittest.TestCase):
         self.assertEqual(result.fail_row_map, 0xF)
         self.assertEqual(result.fail_col_map, (0x7 << 40) | (1 << 16) | 0xF)
 
+    def test_staggered_heavy_rows(self):
+        # rows 1 to 4 hold three erasures each in the stuck columns, so only row 0 is dead
+        rng = np.random.default_rng(26)
+        _, word = random_codeword_block(0, rng)
+        llr = codeword_soft(word, 20)
+        erased = np.zeros(word.shape, dtype=bool)
+        erased[0, [0, 1, 2, 3]] = True
+        for row, columns in ((1, [0, 1, 2, 10]), (2, [1, 2, 3, 11]), (3, [2, 3, 0, 12]), (4, [3, 0, 1, 13])):
+            erased[row, columns] = True
+        llr[erased] = 0
+        heavy, stuck, overload = model.erasure_state(erased, 0, 0)
+        self.assertEqual(np.flatnonzero(heavy).tolist(), [0, 1, 2, 3, 4])
+        self.assertEqual(np.flatnonzero(stuck).tolist(), [0, 1, 2, 3])
+        dead = model.dead_rows(erased, stuck, 0)
+        self.assertEqual(np.flatnonzero(dead).tolist(), [0])
+        self.assertFalse(model.dead_cols(erased, dead, 0).any())
+        self.assertFalse(overload)
+        result = model.decode_block(llr, erased, block_desc(0))
+        self.assertFalse(result.erasure_overload)
+        self.assertTrue(result.success)
+        self.assertTrue(np.array_equal(result.decisions, word))
+        self.assertEqual((result.fail_row_map, result.fail_col_map), (0, 0))
+
+    def test_dead_columns_need_dead_rows(self):
+        # (64,57) rows against (256,239) columns, where a dead column needs six dead rows
+        erased = np.zeros((256, 64), dtype=bool)
+        erased[0:6, 0:4] = True
+        heavy, stuck, overload = model.erasure_state(erased, 0, 2)
+        self.assertEqual((int(heavy.sum()), int(stuck.sum()), overload), (6, 4, True))
+
+        # four dead rows and four staggered heavy rows keep four columns stuck but none dead
+        erased[4:6] = False
+        for row, columns in ((4, [0, 1, 2, 20]), (5, [1, 2, 3, 21]), (6, [2, 3, 0, 22]), (7, [3, 0, 1, 23])):
+            erased[row, columns] = True
+        heavy, stuck, overload = model.erasure_state(erased, 0, 2)
+        dead = model.dead_rows(erased, stuck, 0)
+        self.assertEqual((int(heavy.sum()), int(stuck.sum()), np.flatnonzero(dead).tolist()), (8, 4, [0, 1, 2, 3]))
+        self.assertFalse(model.dead_cols(erased, dead, 2).any())
+        self.assertFalse(overload)
+
     def test_reduction_counts_both_dimensions(self):
         rng = np.random.default_rng(15)
         _, word = random_codeword_block(2, rng)

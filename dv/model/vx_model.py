@@ -569,6 +569,7 @@ class BlockResult:
     heavy_rows: Optional[np.ndarray] = None
     stuck_cols: Optional[np.ndarray] = None
     dead_rows: Optional[np.ndarray] = None
+    dead_cols: Optional[np.ndarray] = None
     load_row_valid: Optional[np.ndarray] = None
     load_col_valid: Optional[np.ndarray] = None
 
@@ -592,7 +593,8 @@ def erasure_state(erased, row_code, col_code):
     heavy_rows = erased.sum(axis=1) >= row_code.d
     in_heavy = (erased & heavy_rows[:, None]).sum(axis=0)
     stuck_cols = in_heavy >= col_code.d
-    overload = int(stuck_cols.sum()) >= row_code.d
+    dead = dead_cols(erased, dead_rows(erased, stuck_cols, row_code), col_code)
+    overload = int(dead.sum()) >= row_code.d
     return heavy_rows, stuck_cols, overload
 
 
@@ -600,6 +602,12 @@ def dead_rows(erased, stuck_cols, row_code):
     """Rows with at least d_r erasures in stuck columns."""
     erased = np.asarray(erased, dtype=bool)
     return (erased & np.asarray(stuck_cols, dtype=bool)[None, :]).sum(axis=1) >= _code(row_code).d
+
+
+def dead_cols(erased, dead, col_code):
+    """Columns with at least d_c erasures in dead rows."""
+    erased = np.asarray(erased, dtype=bool)
+    return (erased & np.asarray(dead, dtype=bool)[:, None]).sum(axis=0) >= _code(col_code).d
 
 
 def array_validity(decisions, row_code, col_code):
@@ -628,6 +636,7 @@ def decode_block(llr, erased, desc, details=False):
     channel_hard = (llr < 0).astype(np.uint8)
     heavy_rows, stuck_cols, overload = erasure_state(erased, row_code, col_code)
     dead = dead_rows(erased, stuck_cols, row_code)
+    dead_columns = dead_cols(erased, dead, col_code)
     row_valid, col_valid = array_validity(channel_hard, row_code, col_code)
     load_row_valid, load_col_valid = row_valid, col_valid
     converged = bool(row_valid.all() and col_valid.all())
@@ -710,7 +719,7 @@ def decode_block(llr, erased, desc, details=False):
     fail_cols = ~col_valid
     if overload:
         fail_rows = fail_rows | dead
-        fail_cols = fail_cols | stuck_cols
+        fail_cols = fail_cols | dead_columns
     corrected = int(last_diff.sum()) if last_diff is not None else 0
     assert corrected == int((decisions != channel_hard).sum())
     return BlockResult(
@@ -732,6 +741,7 @@ def decode_block(llr, erased, desc, details=False):
         heavy_rows=heavy_rows,
         stuck_cols=stuck_cols,
         dead_rows=dead,
+        dead_cols=dead_columns,
         load_row_valid=load_row_valid,
         load_col_valid=load_col_valid,
     )
