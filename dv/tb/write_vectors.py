@@ -700,6 +700,52 @@ def case_erasure_marking():
     return case
 
 
+def case_erasure_staggered():
+    """Heavy rows staggered over stuck columns, which leave those columns short of dead rows."""
+    rng = np.random.default_rng(1414)
+    case = Case("top_erasure_staggered")
+    staggered = ([0, 1, 2], [1, 2, 3], [2, 3, 0], [3, 0, 1])
+    patterns = []
+
+    # one dead row, four stuck columns and no dead column: no overload
+    erased = np.zeros((64, 64), dtype=bool)
+    erased[9, 40:44] = True
+    for index, columns in enumerate(staggered):
+        erased[20 + index, [40 + column for column in columns] + [5 + index]] = True
+    patterns.append((0, 0, erased, dict(stride=3, offset=7)))
+
+    # (64,57) rows on (256,239) columns: four dead rows are two short of a dead column
+    erased = np.zeros((256, 64), dtype=bool)
+    erased[100:104, 8:12] = True
+    for index, columns in enumerate(staggered):
+        erased[150 + index, [8 + column for column in columns] + [30 + index]] = True
+    patterns.append((0, 2, erased, dict(stride=11, offset=60)))
+
+    # an overload whose maps hold the dead columns 0 to 3 but not the stuck columns 10 to 13
+    erased = np.zeros((64, 64), dtype=bool)
+    erased[0:4, 0:4] = True
+    erased[8, 10:14] = True
+    for index, columns in enumerate(staggered):
+        erased[30 + index, [10 + column for column in columns] + [50 + index]] = True
+    patterns.append((0, 0, erased, dict(early_term_en=0, max_half_iters=4)))
+
+    for index, (row_code, col_code, erased, fields) in enumerate(patterns):
+        desc = dec_descriptor(row_code, col_code, 0x0F10 + index, **fields)
+        _, codeword = random_codeword(row_code, col_code, rng)
+        case.add_block(clean_soft(codeword, rng), erased, desc)
+    case.decode_stream()
+
+    results = case.dec_results
+    for result in results:
+        assert result.stuck_cols.sum() >= 4 and not np.array_equal(result.stuck_cols, result.dead_cols), hex(result.tag)
+    assert not results[0].erasure_overload and not results[1].erasure_overload
+    assert results[2].erasure_overload and np.flatnonzero(results[2].dead_cols).tolist() == [0, 1, 2, 3]
+    assert half_iteration_limit is not None or results[2].fail_col_map == 0xF
+    case.irq_enable = 0x7
+    case.watchdog = 300000
+    return case
+
+
 def case_framing():
     rng = np.random.default_rng(404)
     case = Case("top_framing")
@@ -1119,6 +1165,7 @@ CASES = {
     "top_throughput": lambda: case_throughput("top_throughput", 606, 0x0600, 6, (90, 90, 90, 90)),
     "top_throughput_heavy": lambda: case_throughput("top_throughput_heavy", 616, 0x0610, 6, (70, 30, 70, 70)),
     "top_erasure_marking": case_erasure_marking,
+    "top_erasure_staggered": case_erasure_staggered,
     "top_loop": case_loop,
     "top_extension": case_extension,
     "top_encoder_framing": case_encoder_framing,
