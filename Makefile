@@ -88,8 +88,15 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(ELAB_COMMAND) 2>&1 | tee $(BUILD)/elab/elab.log
 
+# tests left out of the coverage run, each with its reason
+COVERAGE_SKIPPED ?= dv/coverage_skipped_tests.txt
+
+coverage: TESTS = $(BUILD)/coverage/tests.txt
 coverage: vectors
 	rm -rf $(BUILD)/coverage
+	mkdir -p $(BUILD)/coverage
+	awk 'NR == FNR { if ($$1 !~ /^#/ && NF > 1) skip[$$1] = 1; next } !($$1 in skip)' \
+	  $(COVERAGE_SKIPPED) dv/tests.txt >$(TESTS)
 	$(RUN_TESTS) --command '$(VERILATOR_TEST_COMMAND)'
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/*/coverage.dat
 	$(PYTHON) dv/coverage_summary.py --goal $(COVERAGE_GOAL) \
