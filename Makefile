@@ -27,14 +27,14 @@ VERILATOR_TEST_COMMAND = flock $(VERILATOR_OBJ).lock sh -c "test -x $(VERILATOR_
 	+verilator+coverage+file+{work}/coverage.dat {plusargs}
 
 .PHONY: model-test model-gap model-power model-figures
-.PHONY: ci lint test test-one elab coverage synth formal mutants pnr versions clean vectors
+.PHONY: ci lint test test-one elab coverage synth formal mutants pnr versions clean vectors regression
 
 # generated test inputs, rebuilt on fixed seeds before every test run
 CASES = $(BUILD)/cases
 ENGINE_CASES = random_n64_p3 random_n64_p4 random_n64_p5 random_n128_p3 random_n128_p4 \
 	random_n128_p5 random_n256_p3 random_n256_p4 random_n256_p5 same_correction \
 	equal_reliabilities skip_mix reduced_p mixed_codes first_half reset_intake reset reset_output
-VECTORS = $(CASES)/encoder_blocks.hex $(BUILD)/vectors/top/.done \
+VECTORS = $(CASES)/encoder_blocks.hex $(BUILD)/vectors/top/.done $(BUILD)/vectors/random/.done \
 	$(patsubst %,$(CASES)/engine/%.hex,$(ENGINE_CASES))
 
 vectors: $(VECTORS)
@@ -52,6 +52,23 @@ $(BUILD)/vectors/top/.done: dv/tb/write_vectors.py dv/model/vx_model.py dv/model
 	rm -rf $(@D)
 	$(PYTHON) $< $(@D)
 	touch $@
+
+# the registered random seeds and the encoder stall test
+$(BUILD)/vectors/random/.done: dv/tb/write_random.py dv/tb/write_vectors.py dv/model/vx_model.py
+	rm -rf $(@D)
+	$(PYTHON) $< $(@D) --jobs $(JOBS)
+	touch $@
+
+# random regression on seeds 1 to SEEDS, each seed a test of its own
+SEEDS ?= 8
+REGRESSION_VECTORS = $(BUILD)/vectors/regression
+
+regression: TESTS = $(REGRESSION_VECTORS)/tests.txt
+regression:
+	rm -rf $(REGRESSION_VECTORS) $(BUILD)/$@
+	mkdir -p $(REGRESSION_VECTORS)
+	$(PYTHON) dv/tb/write_random.py $(REGRESSION_VECTORS) --seeds $(SEEDS) --tests $(TESTS) --jobs $(JOBS)
+	$(RUN_TESTS) --command '$(SIM_TEST_COMMAND)'
 
 ci: model-test lint test elab coverage formal mutants
 

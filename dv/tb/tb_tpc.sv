@@ -361,6 +361,54 @@ module tb_tpc;
   int unsigned framing_settle;
   logic [15:0] framing_tag_seen[MAX_BLOCKS];
 
+  // stress settings, read from stress.hex where a test has one
+  localparam int unsigned STRESS_WORDS = 12;
+  localparam int unsigned STRESS_PERIOD = 0;
+  localparam int unsigned STRESS_LOW = 1;
+  localparam int unsigned STRESS_HIGH = 5;
+  localparam int unsigned STRESS_FULL_PUSHES = 9;
+  localparam int unsigned STRESS_READ_PERIOD = 10;
+  localparam int unsigned STRESS_QUEUE_CHECKS = 11;
+  logic [31:0] stress[STRESS_WORDS];
+  logic [31:0] enc_push_delay[MAX_BLOCKS];
+  int unsigned percent_period;
+  int unsigned full_pushes;
+  int unsigned full_pushes_done;
+  int unsigned read_period;
+  int unsigned next_random_read;
+  int unsigned random_reads_done;
+  logic queue_checks;
+  logic source_hold;
+  int unsigned dec_queue_model;
+  int unsigned enc_queue_model;
+  int unsigned enc_stall_cycles;
+  int unsigned delayed_pushes;
+  int unsigned queue_errors;
+
+  // The interface leaves open whether the registers take a block's
+  // completion at the edge of its last beat or one edge later, so reads
+  // while blocks run accept the state of either cycle.
+  int unsigned dec_done_previous;
+  int unsigned enc_done_previous;
+  int unsigned dec_level_previous;
+  int unsigned enc_level_previous;
+  logic [IRQ_W-1:0] irq_set_previous;
+  logic [IRQ_W-1:0] irq_status_late;
+
+  // tb state in the cycle in which the last APB access completed
+  int unsigned read_dec_done;
+  int unsigned read_dec_done_previous;
+  int unsigned read_enc_done_previous;
+  int unsigned read_dec_level_previous;
+  int unsigned read_enc_level_previous;
+  logic [IRQ_W-1:0] read_irq_status_late;
+  int unsigned read_enc_done;
+  int unsigned read_dec_started;
+  int unsigned read_dec_level;
+  int unsigned read_enc_level;
+  logic [IRQ_W-1:0] read_irq_status;
+  logic [4:0] read_error;
+
   // enable counter pairs read while blocks decode
   int unsigned enable_reads;
   int unsigned enable_reads_done;
@@ -444,6 +492,33 @@ module tb_tpc;
     next_enable_read = 0;
     enable_previous = 0;
     for (int unsigned b = 0; b < MAX_BLOCKS; b++) first_beat_cycle[b] = 0;
+    full_pushes_done = 0;
+    next_random_read = 0;
+    random_reads_done = 0;
+    source_hold = 1'b0;
+    dec_queue_model = 0;
+    enc_queue_model = 0;
+    enc_stall_cycles = 0;
+    delayed_pushes = 0;
+    queue_errors = 0;
+    read_dec_done = 0;
+    read_enc_done = 0;
+    read_dec_started = 0;
+    read_dec_level = 0;
+    read_enc_level = 0;
+    read_irq_status = '0;
+    read_error = '0;
+    read_dec_done_previous = 0;
+    read_enc_done_previous = 0;
+    read_dec_level_previous = 0;
+    read_enc_level_previous = 0;
+    read_irq_status_late = '0;
+    dec_done_previous = 0;
+    enc_done_previous = 0;
+    dec_level_previous = 0;
+    enc_level_previous = 0;
+    irq_set_previous = '0;
+    irq_status_late = '0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -458,6 +533,29 @@ module tb_tpc;
   task automatic fail_now(string reason);
     $display("TEST FAILED %s %s", test_name, reason);
     $fatal(1);
+  endtask
+
+  // stress.hex and enc_push.hex are optional, and a test without them runs at fixed rates
+  task automatic read_stress();
+    int file;
+    for (int unsigned i = 0; i < STRESS_WORDS; i++) stress[i] = '0;
+    for (int unsigned b = 0; b < MAX_BLOCKS; b++) enc_push_delay[b] = NONE;
+    file = $fopen({case_folder, "/stress.hex"}, "r");
+    if (file != 0) begin
+      $fclose(file);
+      for (int unsigned i = 0; i < STRESS_WORDS; i++) stress[i] = 'x;
+      $readmemh({case_folder, "/stress.hex"}, stress);
+      if ($isunknown(stress[STRESS_WORDS-1]))
+        fail_now({"cannot read ", case_folder, "/stress.hex"});
+      $readmemh({case_folder, "/enc_push.hex"}, enc_push_delay);
+      if (num_enc_blocks != 0 && $isunknown(enc_push_delay[num_enc_blocks-1])) begin
+        fail_now("encoder push delays incomplete");
+      end
+    end
+    percent_period = stress[STRESS_PERIOD];
+    full_pushes = stress[STRESS_FULL_PUSHES];
+    read_period = stress[STRESS_READ_PERIOD];
+    queue_checks = stress[STRESS_QUEUE_CHECKS][0];
   endtask
 
   // vector files
@@ -508,6 +606,7 @@ module tb_tpc;
     $readmemh({case_folder, "/enc_in.hex"}, enc_in);
     $readmemh({case_folder, "/enc_out.hex"}, enc_out);
     $readmemh({case_folder, "/noise.hex"}, noise);
+    read_stress();
     if (num_dec_blocks != 0 && $isunknown(dec_block[num_dec_blocks-1])) begin
       fail_now("decoder block table incomplete");
     end
@@ -650,6 +749,20 @@ module tb_tpc;
       return;
     end
     if (!pready) fail_now($sformatf("pready missing for address %h", address));
+
+    // values before this edge's updates, which the register read must match
+    read_dec_done = dec_blocks_done;
+    read_enc_done = enc_blocks_done;
+    read_dec_started = llr_blocks_started;
+    read_dec_level = dec_queue_model;
+    read_enc_level = enc_queue_model;
+    read_irq_status = irq_status_model;
+    read_error = error_model;
+    read_dec_done_previous = dec_done_previous;
+    read_enc_done_previous = enc_done_previous;
+    read_dec_level_previous = dec_level_previous;
+    read_enc_level_previous = enc_level_previous;
+    read_irq_status_late = irq_status_late;
     read_data = prdata;
     error = pslverr;
 
@@ -713,19 +826,38 @@ module tb_tpc;
     push_encoder_words(enc_desc[block]);
   endtask
 
-  // last status record against the status beats of one block
-  task automatic check_record(int unsigned block, input string what);
+  // word w of the last status record after count blocks
+  function automatic logic [31:0] record_word(int unsigned count, int unsigned w);
+    logic [63:0] beat;
+    if (count == 0) return '0;
+    beat = dec_out[status_start((reset_taken?first_after_reset : 0)+count-1)+w/2][63:0];
+    return beat[32*(w%2)+:32];
+  endfunction
+
+  // last status record against the status beats of the block that was last
+  // sent when LAST_STATUS0 was read, or zero before the first block
+  task automatic check_record(input string what, output int unsigned done);
     logic [31:0] data;
     logic [63:0] beat;
+    int unsigned block;
+    done  = 0;
+    block = 0;
     for (int unsigned w = 0; w < LAST_STATUS_WORDS; w++) begin
       apb_read(ADDR_LAST_STATUS + 12'(4 * w), data);
       if (apb_aborted) return;
+      if (w == 0) begin
+        done = read_dec_done;
+        if (done != read_dec_done_previous && data === record_word(read_dec_done_previous, 0)) begin
+          done = read_dec_done_previous;
+        end
+        block = (reset_taken ? first_after_reset : 0) + done - 1;
+      end
       if (w == 5 && race_armed) race_release <= 1'b1;
-      beat = dec_out[status_start(block)+w/2][63:0];
+      beat = done == 0 ? '0 : dec_out[status_start(block)+w/2][63:0];
       apb_checks++;
       if (data !== beat[32*(w%2)+:32]) begin
         $display("error: %sLAST_STATUS%0d of tag %h read %h, expected %h", what, w,
-                 dec_desc[block][63:48], data, beat[32*(w%2)+:32]);
+                 done == 0 ? 16'h0 : dec_desc[block][63:48], data, beat[32*(w%2)+:32]);
         apb_errors++;
       end
     end
@@ -733,8 +865,7 @@ module tb_tpc;
 
   task automatic check_last_status();
     int unsigned done;
-    done = dec_blocks_done;
-    check_record((reset_taken ? first_after_reset : 0) + done - 1, "");
+    check_record("", done);
     if (!apb_aborted) status_checked = done;
   endtask
 
@@ -746,7 +877,7 @@ module tb_tpc;
     done = dec_blocks_done;
     @(posedge clk);
     if (races_done == 0) race_release <= 1'b1;
-    check_record((reset_taken ? first_after_reset : 0) + done - 1, "shadow race: ");
+    check_record("shadow race: ", done);
     waited = 0;
     while (dec_blocks_done == done && waited < 100) begin
       @(posedge clk);
@@ -898,7 +1029,8 @@ module tb_tpc;
         end
         if (llr_drop_tail && next == reset_marker) next = reset_marker + 1;
         llr_pointer <= next;
-        if (llr_enabled && next < llr_available && llr_in[next][135:128] != KIND_RESET) begin
+        if (llr_enabled && next < llr_available && llr_in[next][135:128] != KIND_RESET &&
+            !(source_hold && llr_in[next][128+KIND_USER])) begin
           s_llr_tvalid <= reset_trigger || $urandom_range(99) < llr_valid_percent;
         end else begin
           s_llr_tvalid <= 1'b0;
@@ -1024,7 +1156,8 @@ module tb_tpc;
       next = (s_enc_tvalid && s_enc_tready) ? enc_in_pointer + 1 : enc_in_pointer;
       if (enc_drop_tail && next < enc_post_in && enc_in[next][ENC_USER]) next = enc_post_in;
       enc_in_pointer <= next;
-      s_enc_tvalid <= enc_enabled && next < enc_limit && (reset_trigger || $urandom_range(
+      s_enc_tvalid <= enc_enabled && next < enc_limit && !(source_hold && enc_in[next][ENC_USER]) &&
+          (reset_trigger || $urandom_range(
           99
       ) < enc_valid_percent);
     end
@@ -1118,10 +1251,14 @@ module tb_tpc;
   always @(posedge clk) begin
     if (!tb_rst_n) begin
       irq_status_model <= '0;
+      irq_set_previous <= '0;
+      irq_status_late <= '0;
       irq_enable_model <= '0;
       error_model <= '0;
     end else begin
       irq_status_model <= (irq_status_model & ~irq_clear) | irq_set;
+      irq_set_previous <= irq_set;
+      irq_status_late  <= (irq_status_late & ~irq_clear) | irq_set_previous;
       if (irq_clear != '0) irq_cleared <= 1'b1;
       if (apb_write_done && paddr[11:2] == ADDR_IRQ_ENABLE[11:2]) begin
         irq_enable_model <= pwdata[IRQ_W-1:0];
@@ -1148,12 +1285,71 @@ module tb_tpc;
     end
   end
 
+  // stream rates drawn again at the start of every period
+  always @(posedge clk) begin
+    if (percent_period != 0 && cycle % percent_period == 0) begin
+      llr_valid_percent <= $urandom_range(stress[STRESS_HIGH+0], stress[STRESS_LOW+0]);
+      dec_ready_percent <= $urandom_range(stress[STRESS_HIGH+1], stress[STRESS_LOW+1]);
+      enc_valid_percent <= $urandom_range(stress[STRESS_HIGH+2], stress[STRESS_LOW+2]);
+      enc_ready_percent <= $urandom_range(stress[STRESS_HIGH+3], stress[STRESS_LOW+3]);
+    end
+  end
+
+  // descriptor queue levels, from accepted pushes and first beats taken
+  logic dec_push_done;
+  logic enc_push_done;
+  logic llr_first_taken;
+  logic enc_first_taken;
+
+  assign dec_push_done = apb_write_done && expected_refusal == '0 &&
+      paddr[11:2] == ADDR_DEC_PUSH[11:2];
+  assign enc_push_done = apb_write_done && expected_refusal == '0 &&
+      paddr[11:2] == ADDR_ENC_PUSH[11:2];
+  assign llr_first_taken = s_llr_tvalid && s_llr_tready && s_llr_tuser;
+  assign enc_first_taken = s_enc_tvalid && s_enc_tready && s_enc_tuser;
+
+  always @(posedge clk) begin
+    if (!tb_rst_n) begin
+      dec_queue_model  <= 0;
+      enc_queue_model  <= 0;
+      enc_stall_cycles <= 0;
+    end else begin
+      dec_queue_model  <= dec_queue_model + 32'(dec_push_done) - 32'(llr_first_taken);
+      enc_queue_model  <= enc_queue_model + 32'(enc_push_done) - 32'(enc_first_taken);
+      enc_stall_cycles <= s_enc_tvalid && !s_enc_tready ? enc_stall_cycles + 1 : 0;
+    end
+    dec_done_previous  <= dec_blocks_done;
+    enc_done_previous  <= enc_blocks_done;
+    dec_level_previous <= dec_queue_model;
+    enc_level_previous <= enc_queue_model;
+  end
+
+  // ready rules of the input ports, checked where a test asks for them
+  always @(posedge clk) begin
+    if (queue_checks && tb_rst_n && !ports_closed) begin
+      if (!llr_in_block && dec_queue_model == 0 && s_llr_tready) begin
+        $display("error: cycle %0d s_llr_tready high between blocks with the decoder queue empty",
+                 cycle);
+        queue_errors <= queue_errors + 1;
+      end
+      if (llr_in_block && !s_llr_tready) begin
+        $display("error: cycle %0d s_llr_tready low within a block", cycle);
+        queue_errors <= queue_errors + 1;
+      end
+      if (!enc_in_in_block && enc_queue_model == 0 && s_enc_tready) begin
+        $display("error: cycle %0d s_enc_tready high between blocks with the encoder queue empty",
+                 cycle);
+        queue_errors <= queue_errors + 1;
+      end
+    end
+  end
+
   // irq pin, compared once the expectation has held for a cycle
   always @(posedge clk) begin
     irq_expected_previous <= irq_expected;
     if (tb_rst_n && !ports_closed && irq_expected == irq_expected_previous) begin
       irq_checks <= irq_checks + 1;
-      if (irq !== irq_expected) begin
+      if (irq !== irq_expected && irq !== |(irq_status_late & irq_enable_model)) begin
         $display("error: cycle %0d irq %b with IRQ_STATUS %b and IRQ_ENABLE %b", cycle, irq,
                  irq_status_model, irq_enable_model);
         irq_errors <= irq_errors + 1;
@@ -1229,9 +1425,189 @@ module tb_tpc;
       apb_errors++;
     end
     enable_previous = value;
-    enable_reads_done++;
-    next_enable_read = cycle + 600;
   endtask
+
+  // sums of status beat 0 fields over decoded blocks 0 to count-1
+  function automatic longint unsigned model_sum(int unsigned count, int unsigned low,
+                                                int unsigned width);
+    longint unsigned sum;
+    sum = 0;
+    for (int unsigned b = 0; b < count && b < num_dec_blocks; b++) begin
+      sum += longint'((dec_out[status_start(b)][63:0] >> low) & ((64'd1 << width) - 1));
+    end
+    return sum;
+  endfunction
+
+  task automatic check_range(input logic [11:0] address, input longint unsigned lower,
+                             input longint unsigned upper, input string what);
+    logic [31:0] data;
+    apb_read(address, data);
+    if (apb_aborted) return;
+    apb_checks++;
+    if (longint'(data) < lower || longint'(data) > upper) begin
+      $display("error: %s read %0d, expected %0d to %0d", what, data, lower, upper);
+      apb_errors++;
+    end
+  endtask
+
+  // register value after count decoded blocks and encoder count_enc blocks
+  function automatic logic [31:0] register_value(logic [11:0] address, int unsigned count,
+                                                 int unsigned count_enc, int unsigned dec_level,
+                                                 int unsigned enc_level, logic [IRQ_W-1:0] status);
+    case (address)
+      ADDR_QUEUE_LEVEL: return {21'd0, 3'(enc_level), 5'd0, 3'(dec_level)};
+      ADDR_ERROR: return {27'd0, read_error};
+      ADDR_IRQ_STATUS: return {28'd0, status};
+      ADDR_STAT: return count;
+      ADDR_STAT + 12'h4: return 32'(count) - 32'(model_sum(count, 20, 1));
+      default: return count_enc;
+    endcase
+  endfunction
+
+  // checks a register against the testbench state of the cycle of its read,
+  // or of the cycle before where the completion of a block is concerned
+  task automatic check_now(input logic [11:0] address, input string what);
+    logic [31:0] data;
+    logic [31:0] expected;
+    logic [31:0] late;
+    logic ok;
+    apb_read(address, data);
+    if (apb_aborted) return;
+    expected = register_value(address, read_dec_done, read_enc_done, read_dec_level, read_enc_level,
+                              read_irq_status);
+    late = register_value(
+        address,
+        read_dec_done_previous,
+        read_enc_done_previous,
+        read_dec_level_previous,
+        read_enc_level_previous,
+        read_irq_status_late
+    );
+    ok = data === expected || data === late;
+    if (address == ADDR_QUEUE_LEVEL) begin
+      ok = data[2:0] inside {expected[2:0], late[2:0]} &&
+          data[10:8] inside {expected[10:8], late[10:8]} && data[31:11] === '0 && data[7:3] === '0;
+    end
+    apb_checks++;
+    if (!ok) begin
+      $display("error: cycle %0d %s read %h, expected %h", cycle, what, data, expected);
+      apb_errors++;
+    end
+  endtask
+
+  // one random register access while blocks run
+  task automatic random_access();
+    int unsigned done;
+    int unsigned started;
+    logic [31:0] clear;
+    done = dec_blocks_done;
+    started = llr_blocks_started;
+    case ($urandom_range(
+        6
+    ))
+      0: check_record("random read: ", done);
+      1: begin
+        check_now(ADDR_STAT, "STAT_DEC_BLOCKS");
+        check_now(ADDR_STAT + 12'h4, "STAT_DEC_FAILED");
+        check_now(ADDR_STAT + 12'h8, "STAT_ENC_BLOCKS");
+      end
+      2: begin
+        check_range(ADDR_STAT + 12'hc, model_sum(done, 16, 4), model_sum(started, 16, 4),
+                    "STAT_HALF_ITERS while decoding");
+        check_range(ADDR_STAT + 12'h10, model_sum(done, 32, 17), model_sum(started, 32, 17),
+                    "STAT_CORRECTED while decoding");
+        check_range(ADDR_STAT + 12'h14, model_sum(done, 22, 1), model_sum(started, 22, 1),
+                    "STAT_DEC_FRAMING while decoding");
+      end
+      3: enable_pair_read();
+      4: begin
+        check_now(ADDR_IRQ_STATUS, "IRQ_STATUS while decoding");
+        check_now(ADDR_ERROR, "ERROR while decoding");
+      end
+      5: begin
+        clear = 32'($urandom_range(15));
+        apb_write(ADDR_IRQ_STATUS, clear);
+        check_now(ADDR_IRQ_STATUS, "IRQ_STATUS after a clear");
+      end
+      default: check_now(ADDR_QUEUE_LEVEL, "QUEUE_LEVEL while decoding");
+    endcase
+    random_reads_done++;
+    next_random_read = cycle + $urandom_range(2 * read_period);
+  endtask
+
+  // a push to a full queue, with both sources held before their next first beat
+  // so that no descriptor leaves the queue meanwhile
+  task automatic full_push();
+    logic [31:0] level;
+    logic [ 4:0] refused;
+    source_hold = 1'b1;
+    psel <= 1'b0;
+    @(posedge clk);
+
+    // a first beat already on offer is let through, with its descriptor if the queue is empty
+    while ((s_llr_tvalid && s_llr_tuser) || (s_enc_tvalid && s_enc_tuser)) begin
+      if (s_llr_tvalid && s_llr_tuser && dec_queue_model == 0 && dec_pushed < num_dec_blocks) begin
+        push_decoder(dec_pushed);
+        dec_pushed++;
+      end else if (s_enc_tvalid && s_enc_tuser && enc_queue_model == 0 &&
+                   enc_pushed < num_enc_blocks) begin
+        push_encoder(enc_pushed);
+        enc_pushed++;
+      end
+      psel <= 1'b0;
+      @(posedge clk);
+    end
+    check_now(ADDR_QUEUE_LEVEL, "QUEUE_LEVEL with the sources held");
+    level = {21'd0, 3'(read_enc_level), 5'd0, 3'(read_dec_level)};
+    while (level[2:0] < 3'(QUEUE_DEPTH) && dec_pushed < num_dec_blocks) begin
+      push_decoder(dec_pushed);
+      dec_pushed++;
+      level[2:0]++;
+    end
+    while (level[10:8] < 3'(QUEUE_DEPTH) && enc_pushed < num_enc_blocks &&
+           enc_push_delay[enc_pushed] == NONE) begin
+      push_encoder(enc_pushed);
+      enc_pushed++;
+      level[10:8]++;
+    end
+    refused = '0;
+    if (level[2:0] == 3'(QUEUE_DEPTH)) begin
+      refused[ERROR_DEC_FULL] = 1'b1;
+      expected_refusal <= 5'(1 << ERROR_DEC_FULL);
+      push_decoder_words(dec_desc[dec_pushed%num_dec_blocks]);
+      expected_refusal <= '0;
+      dec_full_refusals++;
+    end
+    if (level[10:8] == 3'(QUEUE_DEPTH)) begin
+      refused[ERROR_ENC_FULL] = 1'b1;
+      expected_refusal <= 5'(1 << ERROR_ENC_FULL);
+      push_encoder_words(enc_desc[enc_pushed%num_enc_blocks]);
+      expected_refusal <= '0;
+      enc_full_refusals++;
+    end
+    if (refused != '0) begin
+      check_now(ADDR_QUEUE_LEVEL, "QUEUE_LEVEL after a push to a full queue");
+      check_now(ADDR_ERROR, "ERROR after a push to a full queue");
+      if (read_error != refused) begin
+        $display("error: refused pushes %b, the testbench expects ERROR %b", refused, read_error);
+        apb_errors++;
+      end
+      check_now(ADDR_IRQ_STATUS, "IRQ_STATUS after a push to a full queue");
+      apb_write(ADDR_ERROR, 32'h1f);
+      apb_write(ADDR_IRQ_STATUS, 32'(1 << IRQ_ERROR));
+      check_now(ADDR_ERROR, "ERROR cleared after a push to a full queue");
+      full_pushes_done++;
+    end
+    source_hold = 1'b0;
+  endtask
+
+  // an encoder descriptor waits until the block's first beat has stalled for its delay
+  function automatic logic encoder_push_due(int unsigned block);
+    if (enc_push_delay[block] == NONE) return 1'b1;
+    return enc_in_pointer == enc_in_start(
+        block
+    ) && s_enc_tvalid && !s_enc_tready && enc_stall_cycles >= enc_push_delay[block];
+  endfunction
 
   // apb sequence
   task automatic final_checks();
@@ -1256,7 +1632,7 @@ module tb_tpc;
     if (plan[PLAN_ENC_FRAMING_TAG] != NONE) begin
       apb_check(ADDR_ENC_FRAMING_TAG, plan[PLAN_ENC_FRAMING_TAG], "ENC_FRAMING_TAG at the end");
     end
-    apb_check(ADDR_IRQ_STATUS, {28'd0, irq_status_model}, "IRQ_STATUS");
+    check_now(ADDR_IRQ_STATUS, "IRQ_STATUS");
     apb_check(ADDR_IRQ_ENABLE, {28'd0, irq_enable_setting}, "IRQ_ENABLE");
     apb_check(ADDR_QUEUE_LEVEL, '0, "QUEUE_LEVEL");
     if (!irq_cleared && {28'd0, irq_status_model} !== plan[PLAN_IRQ_STATUS]) begin
@@ -1300,6 +1676,14 @@ module tb_tpc;
       end else if (enable_reads_done < enable_reads && cycle >= next_enable_read &&
                    cycle - last_engine_cycle < 4 && !reset_taken) begin
         enable_pair_read();
+        enable_reads_done++;
+        next_enable_read = cycle + 600;
+      end else if (full_pushes_done < full_pushes && dec_blocks_done >= 3 * full_pushes_done &&
+                   (dec_pushed < num_dec_blocks || enc_pushed < num_enc_blocks)) begin
+        full_push();
+      end else if (read_period != 0 && cycle >= next_random_read && !reset_taken &&
+                   out_pointer < num_out) begin
+        random_access();
       end else if (race_armed && !race_release && m_dec_tvalid && !m_dec_tready &&
                    out_pointer < num_out && dec_out[out_pointer][66]) begin
         shadow_race();
@@ -1312,10 +1696,25 @@ module tb_tpc;
           push_decoder(dec_pushed);
           if (!apb_aborted) dec_pushed++;
         end
+        if (!apb_aborted && queue_checks &&
+            !(level[2:0] inside {3'(read_dec_level), 3'(read_dec_level_previous)} &&
+              level[10:8] inside {3'(read_enc_level), 3'(read_enc_level_previous)} &&
+              level[31:11] == '0 && level[7:3] == '0)) begin
+          $display("error: cycle %0d QUEUE_LEVEL read %h, expected decoder %0d encoder %0d", cycle,
+                   level, read_dec_level, read_enc_level);
+          apb_errors++;
+        end
         if (!apb_aborted && enc_pushed < enc_limit_blocks && 32'(level[10:8]) < QUEUE_DEPTH &&
             encoder_push_allowed(
                 enc_pushed
+            ) && encoder_push_due(
+                enc_pushed
             )) begin
+          if (enc_push_delay[enc_pushed] != NONE) begin
+            $display("encoder block %0d pushed after its first beat stalled for %0d cycles",
+                     enc_pushed, enc_stall_cycles);
+            delayed_pushes++;
+          end
           push_encoder(enc_pushed);
           if (!apb_aborted) enc_pushed++;
         end
@@ -1651,7 +2050,8 @@ module tb_tpc;
     int unsigned all_errors;
     int unsigned all_checks;
     all_errors = apb_errors + out_errors + engine_errors + enc_errors + irq_errors +
-        assert_errors + stream_errors[0] + stream_errors[1] + stream_errors[2] + stream_errors[3];
+        assert_errors + queue_errors + stream_errors[0] + stream_errors[1] + stream_errors[2] +
+        stream_errors[3];
     all_checks = apb_checks + out_checks + engine_checks + enc_checks + irq_checks;
     if (all_errors > max_errors) begin
       cover_summary();
@@ -1699,14 +2099,23 @@ module tb_tpc;
         $display("error: %0d of %0d encoder framing cases seen", framing_seen, framing_expected());
         all_errors++;
       end
+      if (full_pushes_done != full_pushes) begin
+        $display("error: %0d of %0d pushes to a full queue made", full_pushes_done, full_pushes);
+        all_errors++;
+      end
       if (enable_reads_done != enable_reads) begin
         $display("error: %0d of %0d enable counter reads made while decoding", enable_reads_done,
                  enable_reads);
         all_errors++;
       end
+      if (percent_period != 0 || read_period != 0 || full_pushes != 0) begin
+        $display(
+            "%s: %0d random register accesses, %0d pushes to a full queue, %0d delayed encoder pushes",
+            test_name, random_reads_done, full_pushes_done, delayed_pushes);
+      end
       cover_summary();
-      $display("%s: %0d checks, %0d decoded beats, %0d engine beats, %0d encoder beats", test_name,
-               all_checks, out_pointer, engine_pointer, enc_out_pointer);
+      $display("%s: %0d checks, %0d decoded beats, %0d engine beats, %0d encoder beats, %0d cycles",
+               test_name, all_checks, out_pointer, engine_pointer, enc_out_pointer, cycle);
       if (all_errors == 0 && all_checks != 0) begin
         $display("TEST PASSED %s", test_name);
         $finish;
