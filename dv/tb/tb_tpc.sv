@@ -403,7 +403,6 @@ module tb_tpc;
   int unsigned read_enc_level_previous;
   logic [IRQ_W-1:0] read_irq_status_late;
   int unsigned read_enc_done;
-  int unsigned read_dec_started;
   int unsigned read_dec_level;
   int unsigned read_enc_level;
   logic [IRQ_W-1:0] read_irq_status;
@@ -503,7 +502,6 @@ module tb_tpc;
     queue_errors = 0;
     read_dec_done = 0;
     read_enc_done = 0;
-    read_dec_started = 0;
     read_dec_level = 0;
     read_enc_level = 0;
     read_irq_status = '0;
@@ -753,7 +751,6 @@ module tb_tpc;
     // values before this edge's updates, which the register read must match
     read_dec_done = dec_blocks_done;
     read_enc_done = enc_blocks_done;
-    read_dec_started = llr_blocks_started;
     read_dec_level = dec_queue_model;
     read_enc_level = enc_queue_model;
     read_irq_status = irq_status_model;
@@ -1485,8 +1482,9 @@ module tb_tpc;
     );
     ok = data === expected || data === late;
     if (address == ADDR_QUEUE_LEVEL) begin
-      ok = data[2:0] inside {expected[2:0], late[2:0]} &&
-          data[10:8] inside {expected[10:8], late[10:8]} && data[31:11] === '0 && data[7:3] === '0;
+      ok = (data[2:0] === expected[2:0] || data[2:0] === late[2:0]) &&
+          (data[10:8] === expected[10:8] || data[10:8] === late[10:8]) &&
+          data[31:11] === '0 && data[7:3] === '0;
     end
     apb_checks++;
     if (!ok) begin
@@ -1697,9 +1695,9 @@ module tb_tpc;
           if (!apb_aborted) dec_pushed++;
         end
         if (!apb_aborted && queue_checks &&
-            !(level[2:0] inside {3'(read_dec_level), 3'(read_dec_level_previous)} &&
-              level[10:8] inside {3'(read_enc_level), 3'(read_enc_level_previous)} &&
-              level[31:11] == '0 && level[7:3] == '0)) begin
+            !((level[2:0] === 3'(read_dec_level) || level[2:0] === 3'(read_dec_level_previous)) &&
+              (level[10:8] === 3'(read_enc_level) || level[10:8] === 3'(read_enc_level_previous)) &&
+              level[31:11] === '0 && level[7:3] === '0)) begin
           $display("error: cycle %0d QUEUE_LEVEL read %h, expected decoder %0d encoder %0d", cycle,
                    level, read_dec_level, read_enc_level);
           apb_errors++;
