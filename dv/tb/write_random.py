@@ -167,7 +167,9 @@ def case_random(name, seed, budget):
         "read_period": int(rng.choice([50, 200, 600])),
         "queue_checks": 1,
     }
-    case.enc_push_delays = [NONE] * encoder_blocks
+    case.enc_push_delays = [
+        NONE if rng.random() < 0.7 else int(rng.choice([0, 1, 2, 5, 30])) for _ in range(encoder_blocks)
+    ]
     results = case.dec_results
     summary = " ".join(
         f"{desc['row_code']}{desc['col_code']}:{result.half_iters}{'s' if result.success else 'f'}:{kind}"
