@@ -929,6 +929,32 @@ module tb_tpc;
     expect_error(bits, what);
   endtask
 
+  // descriptors with one invalid field, nine decoder and four encoder variants
+  function automatic logic [159:0] invalid_decoder_words(logic [159:0] words, int unsigned variant);
+    case (variant)
+      0: words[1:0] = 2'd3;
+      1: words[3:2] = 2'd3;
+      2: words[10:8] = 3'd2;
+      3: {words[14:12], words[10:8]} = {3'd3, 3'd6};
+      4: {words[14:12], words[10:8]} = {3'd2, 3'd4};
+      5: {words[14:12], words[10:8]} = {3'd4, 3'd3};
+      6: words[7:4] = 4'd9;
+      7: words[32+:8] = 8'd2;
+      default: {words[18], words[14:12]} = {1'b0, 3'd6};
+    endcase
+    return words;
+  endfunction
+
+  function automatic logic [63:0] invalid_encoder_words(logic [63:0] words, int unsigned variant);
+    case (variant)
+      0: words[1:0] = 2'd3;
+      1: words[3:2] = 2'd3;
+      2: words[32+:8] = 8'd6;
+      default: words[32+:8] = 8'd0;
+    endcase
+    return words;
+  endfunction
+
   task automatic register_checks();
     logic [159:0] words;
     logic [ 63:0] encoder_words;
@@ -940,18 +966,7 @@ module tb_tpc;
     // every invalid decoder field, queue empty
     invalid = 5'(1 << ERROR_DEC_INVALID);
     for (int unsigned variant = 0; variant < 9; variant++) begin
-      words = dec_desc[0];
-      case (variant)
-        0: words[1:0] = 2'd3;
-        1: words[3:2] = 2'd3;
-        2: words[10:8] = 3'd2;
-        3: {words[14:12], words[10:8]} = {3'd3, 3'd6};
-        4: {words[14:12], words[10:8]} = {3'd2, 3'd4};
-        5: {words[14:12], words[10:8]} = {3'd4, 3'd3};
-        6: words[7:4] = 4'd9;
-        7: words[32+:8] = 8'd2;
-        default: {words[18], words[14:12]} = {1'b0, 3'd6};
-      endcase
+      words = invalid_decoder_words(dec_desc[0], variant);
       expected_refusal <= invalid;
       refused_decoder_push(words, invalid, '0, $sformatf("invalid decoder push %0d", variant));
     end
@@ -974,13 +989,7 @@ module tb_tpc;
     // the encoder queue
     invalid = 5'(1 << ERROR_ENC_INVALID);
     for (int unsigned variant = 0; variant < 4; variant++) begin
-      encoder_words = enc_desc[0];
-      case (variant)
-        0: encoder_words[1:0] = 2'd3;
-        1: encoder_words[3:2] = 2'd3;
-        2: encoder_words[32+:8] = 8'd6;
-        default: encoder_words[32+:8] = 8'd0;
-      endcase
+      encoder_words = invalid_encoder_words(enc_desc[0], variant);
       expected_refusal <= invalid;
       refused_encoder_push(encoder_words, invalid, 32'(QUEUE_DEPTH), $sformatf(
                            "invalid encoder push %0d", variant));
@@ -1533,11 +1542,31 @@ module tb_tpc;
     next_random_read = cycle + $urandom_range(2 * read_period);
   endtask
 
-  // a push to a full queue, with both sources held before their next first beat
-  // so that no descriptor leaves the queue meanwhile
+  // ERROR, QUEUE_LEVEL and IRQ_STATUS after refused pushes, then the error cleared
+  task automatic refusal_check(input logic [4:0] refused, input string what);
+    check_now(ADDR_QUEUE_LEVEL, {"QUEUE_LEVEL after ", what});
+    check_now(ADDR_ERROR, {"ERROR after ", what});
+    if (read_error != refused) begin
+      $display("error: %s, the testbench expects ERROR %b instead of %b", what, read_error,
+               refused);
+      apb_errors++;
+    end
+    check_now(ADDR_IRQ_STATUS, {"IRQ_STATUS after ", what});
+    apb_write(ADDR_ERROR, 32'h1f);
+    apb_write(ADDR_IRQ_STATUS, 32'(1 << IRQ_ERROR));
+    check_now(ADDR_ERROR, {"ERROR cleared after ", what});
+  endtask
+
+  // Pushes to full queues, with both sources held before their next first
+  // beat so that no descriptor leaves a queue meanwhile. An invalid push to
+  // each queue comes first, and the push to a full queue has an invalid
+  // field in about half of the cases.
   task automatic full_push();
-    logic [31:0] level;
-    logic [ 4:0] refused;
+    logic [ 31:0] level;
+    logic [  4:0] refused;
+    logic [  4:0] bits;
+    logic [159:0] words;
+    logic [ 63:0] encoder_words;
     source_hold = 1'b1;
     psel <= 1'b0;
     @(posedge clk);
@@ -1556,7 +1585,32 @@ module tb_tpc;
       @(posedge clk);
     end
     check_now(ADDR_QUEUE_LEVEL, "QUEUE_LEVEL with the sources held");
-    level = {21'd0, 3'(read_enc_level), 5'd0, 3'(read_dec_level)};
+    level   = {21'd0, 3'(read_enc_level), 5'd0, 3'(read_dec_level)};
+
+    // invalid pushes
+    refused = '0;
+    if (num_dec_blocks != 0) begin
+      bits = 5'(1 << ERROR_DEC_INVALID);
+      if (level[2:0] == 3'(QUEUE_DEPTH)) bits[ERROR_DEC_FULL] = 1'b1;
+      expected_refusal <= bits;
+      push_decoder_words(invalid_decoder_words(dec_desc[0], $urandom_range(8)));
+      expected_refusal <= '0;
+      refused |= bits;
+    end
+    if (num_enc_blocks != 0) begin
+      bits = 5'(1 << ERROR_ENC_INVALID);
+      if (level[10:8] == 3'(QUEUE_DEPTH)) bits[ERROR_ENC_FULL] = 1'b1;
+      expected_refusal <= bits;
+      push_encoder_words(invalid_encoder_words(enc_desc[0], $urandom_range(3)));
+      expected_refusal <= '0;
+      refused |= bits;
+    end
+    if (refused != '0) begin
+      invalid_refusals++;
+      refusal_check(refused, "invalid pushes with the sources held");
+    end
+
+    // fill both queues
     while (level[2:0] < 3'(QUEUE_DEPTH) && dec_pushed < num_dec_blocks) begin
       push_decoder(dec_pushed);
       dec_pushed++;
@@ -1568,32 +1622,37 @@ module tb_tpc;
       enc_pushed++;
       level[10:8]++;
     end
+
+    // one more push to each full queue
     refused = '0;
     if (level[2:0] == 3'(QUEUE_DEPTH)) begin
-      refused[ERROR_DEC_FULL] = 1'b1;
-      expected_refusal <= 5'(1 << ERROR_DEC_FULL);
-      push_decoder_words(dec_desc[dec_pushed%num_dec_blocks]);
+      bits  = 5'(1 << ERROR_DEC_FULL);
+      words = dec_desc[dec_pushed%num_dec_blocks];
+      if ($urandom_range(1) == 1) begin
+        words = invalid_decoder_words(words, $urandom_range(8));
+        bits[ERROR_DEC_INVALID] = 1'b1;
+      end
+      expected_refusal <= bits;
+      push_decoder_words(words);
       expected_refusal <= '0;
       dec_full_refusals++;
+      refused |= bits;
     end
     if (level[10:8] == 3'(QUEUE_DEPTH)) begin
-      refused[ERROR_ENC_FULL] = 1'b1;
-      expected_refusal <= 5'(1 << ERROR_ENC_FULL);
-      push_encoder_words(enc_desc[enc_pushed%num_enc_blocks]);
+      bits = 5'(1 << ERROR_ENC_FULL);
+      encoder_words = enc_desc[enc_pushed%num_enc_blocks];
+      if ($urandom_range(1) == 1) begin
+        encoder_words = invalid_encoder_words(encoder_words, $urandom_range(3));
+        bits[ERROR_ENC_INVALID] = 1'b1;
+      end
+      expected_refusal <= bits;
+      push_encoder_words(encoder_words);
       expected_refusal <= '0;
       enc_full_refusals++;
+      refused |= bits;
     end
     if (refused != '0) begin
-      check_now(ADDR_QUEUE_LEVEL, "QUEUE_LEVEL after a push to a full queue");
-      check_now(ADDR_ERROR, "ERROR after a push to a full queue");
-      if (read_error != refused) begin
-        $display("error: refused pushes %b, the testbench expects ERROR %b", refused, read_error);
-        apb_errors++;
-      end
-      check_now(ADDR_IRQ_STATUS, "IRQ_STATUS after a push to a full queue");
-      apb_write(ADDR_ERROR, 32'h1f);
-      apb_write(ADDR_IRQ_STATUS, 32'(1 << IRQ_ERROR));
-      check_now(ADDR_ERROR, "ERROR cleared after a push to a full queue");
+      refusal_check(refused, "pushes to a full queue");
       full_pushes_done++;
     end
     source_hold = 1'b0;

@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Write the vectors of the random top-level tests and of the encoder stall test.
-
-Each random test is one seed: a run of decoder and encoder blocks with random
-descriptors, channels and erasures, and settings for the testbench's random
-stream rates, APB traffic and refused pushes, which go into stress.hex beside
-the files of write_vectors.py.
-"""
+"""Write the vectors of the random top-level tests and of the encoder stall test from the reference model."""
 
 import argparse
 import concurrent.futures
@@ -247,8 +241,7 @@ def main():
         budget = args.budget or CI_BUDGET
         write_case(case_encoder_stall(), args.folder)
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for name in pool.map(write_random, *zip(*[(args.folder, name, seed, budget) for name, seed in jobs])):
-            pass
+        list(pool.map(write_random, *zip(*[(args.folder, name, seed, budget) for name, seed in jobs])))
     if args.tests:
         with open(args.tests, "w") as handle:
             for name, _ in jobs:
