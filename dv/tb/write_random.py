@@ -141,7 +141,7 @@ def case_random(name, seed, budget):
         used += estimate_cycles(desc, mean_rates)
 
     # encoder blocks beside the decoder blocks
-    encoder_blocks = int(rng.integers(2, 7))
+    encoder_blocks = int(rng.integers(4, 11))
     for index in range(encoder_blocks):
         row_code, col_code = (int(code) for code in rng.choice(3, 2, p=[0.5, 0.3, 0.2]))
         user, _ = vectors.random_codeword(row_code, col_code, rng)
