@@ -1508,7 +1508,9 @@ module tb_tpc;
     int unsigned started;
     logic [31:0] clear;
     done = dec_blocks_done;
-    started = llr_blocks_started;
+
+    // a block can start during the read
+    started = llr_blocks_started + 1;
     case ($urandom_range(
         6
     ))
