@@ -59,15 +59,16 @@ $(BUILD)/vectors/random/.done: dv/tb/write_random.py dv/tb/write_vectors.py dv/m
 	$(PYTHON) $< $(@D) --jobs $(JOBS)
 	touch $@
 
-# random regression on seeds 1 to SEEDS, each seed a test of its own, T=random_<seed> runs one
+# random regression on SEEDS seeds from FIRST_SEED, each seed a test of its own, T=random_<seed> runs one
 SEEDS ?= 8
+FIRST_SEED ?= 1
 REGRESSION_VECTORS = $(BUILD)/vectors/regression
 
 regression: TESTS = $(REGRESSION_VECTORS)/tests.txt
 regression:
 	rm -rf $(REGRESSION_VECTORS) $(BUILD)/$@
 	mkdir -p $(REGRESSION_VECTORS)
-	$(PYTHON) dv/tb/write_random.py $(REGRESSION_VECTORS) --seeds $(SEEDS) --tests $(TESTS) --jobs $(JOBS)
+	$(PYTHON) dv/tb/write_random.py $(REGRESSION_VECTORS) --seeds $(SEEDS) --first-seed $(FIRST_SEED) --tests $(TESTS) --jobs $(JOBS)
 	$(RUN_TESTS) $(if $(T),--only $(T)) --command '$(SIM_TEST_COMMAND)'
 
 ci: model-test lint test elab coverage formal mutants

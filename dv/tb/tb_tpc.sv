@@ -1751,10 +1751,6 @@ module tb_tpc;
         race_armed = 1'b1;
       end else if (dec_pushed < dec_limit || enc_pushed < enc_limit_blocks) begin
         apb_read(ADDR_QUEUE_LEVEL, level);
-        if (!apb_aborted && dec_pushed < dec_limit && 32'(level[2:0]) < QUEUE_DEPTH) begin
-          push_decoder(dec_pushed);
-          if (!apb_aborted) dec_pushed++;
-        end
         if (!apb_aborted && queue_checks &&
             !((level[2:0] === 3'(read_dec_level) || level[2:0] === 3'(read_dec_level_previous)) &&
               (level[10:8] === 3'(read_enc_level) || level[10:8] === 3'(read_enc_level_previous)) &&
@@ -1762,6 +1758,10 @@ module tb_tpc;
           $display("error: cycle %0d QUEUE_LEVEL read %h, expected decoder %0d encoder %0d", cycle,
                    level, read_dec_level, read_enc_level);
           apb_errors++;
+        end
+        if (!apb_aborted && dec_pushed < dec_limit && 32'(level[2:0]) < QUEUE_DEPTH) begin
+          push_decoder(dec_pushed);
+          if (!apb_aborted) dec_pushed++;
         end
         if (!apb_aborted && enc_pushed < enc_limit_blocks && 32'(level[10:8]) < QUEUE_DEPTH &&
             encoder_push_allowed(

@@ -228,13 +228,14 @@ def write_random(folder, name, seed, budget):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder", help="output folder, one subfolder per test")
-    parser.add_argument("--seeds", type=int, help="write random_1 to random_N and their test list instead")
+    parser.add_argument("--seeds", type=int, help="write N random tests and their test list instead")
+    parser.add_argument("--first-seed", type=int, default=1, help="seed of the first of the N tests")
     parser.add_argument("--tests", help="test list to write for --seeds")
     parser.add_argument("--budget", type=int, help="simulated cycles of one seed")
     parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
     if args.seeds is not None:
-        jobs = [(f"random_{seed}", seed) for seed in range(1, args.seeds + 1)]
+        jobs = [(f"random_{seed}", seed) for seed in range(args.first_seed, args.first_seed + args.seeds)]
         budget = args.budget or REGRESSION_BUDGET
     else:
         jobs = list(CI_TESTS)
