@@ -1660,9 +1660,15 @@ module tb_tpc;
     source_hold = 1'b0;
   endtask
 
-  // an encoder descriptor waits until the block's first beat has stalled for its delay
+  // An encoder descriptor with a delay waits until the block's first beat has
+  // stalled for that many cycles. With bit 31 set it waits only until the
+  // source is within bits 15:0 beats of that first beat, so that the push
+  // lands near the end of the block before.
   function automatic logic encoder_push_due(int unsigned block);
     if (enc_push_delay[block] == NONE) return 1'b1;
+    if (enc_push_delay[block][31]) begin
+      return enc_in_pointer + enc_push_delay[block][15:0] >= enc_in_start(block);
+    end
     return enc_in_pointer == enc_in_start(
         block
     ) && s_enc_tvalid && !s_enc_tready && enc_stall_cycles >= enc_push_delay[block];
@@ -1769,7 +1775,11 @@ module tb_tpc;
             ) && encoder_push_due(
                 enc_pushed
             )) begin
-          if (enc_push_delay[enc_pushed] != NONE) begin
+          if (enc_push_delay[enc_pushed] != NONE && enc_push_delay[enc_pushed][31]) begin
+            $display("encoder block %0d pushed %0d beats before its first beat", enc_pushed,
+                     enc_in_start(enc_pushed) - enc_in_pointer);
+            delayed_pushes++;
+          end else if (enc_push_delay[enc_pushed] != NONE) begin
             $display("encoder block %0d pushed after its first beat stalled for %0d cycles",
                      enc_pushed, enc_stall_cycles);
             delayed_pushes++;

@@ -40,6 +40,7 @@ EBN0_CHOICES = (None, 7.0, 5.5, 4.5, 4.0, 3.5, 3.0, 2.0, 1.0)
 EBN0_WEIGHTS = (0.15, 0.1, 0.15, 0.2, 0.15, 0.1, 0.07, 0.05, 0.03)
 HALF_ITER_WEIGHTS = np.array([1, 1, 1, 1, 1, 2, 2, 2, 5]) / 16
 STRIDE_CHOICES = (1, 3, 5, 255)
+EARLY = 1 << 31
 
 
 def estimate_cycles(desc, rates):
@@ -178,9 +179,14 @@ def case_encoder_stall():
     rng = np.random.default_rng(1212)
     case = vectors.Case("top_encoder_stall")
     modes = [(0, 0), (0, 0), (1, 0), (0, 0), (0, 1), (2, 0), (0, 0), (0, 0), (1, 1), (0, 2), (0, 0), (2, 2)]
+    modes += [(0, 0)] * 8
 
-    # push delays in cycles of a first beat stalled, NONE pushes as soon as the queue has room
+    # Push delays in cycles of a first beat stalled, and NONE to push as soon
+    # as the queue has room. EARLY + k pushes once the source is k beats
+    # before the block's first beat, which puts the push around the end of
+    # the block before.
     delays = [3, 0, 1, 2, NONE, NONE, NONE, 17, 5, NONE, 100, 1]
+    delays += [EARLY + beats for beats in (1, 2, 3, 4, 5, 6, 8, 12)]
     for index, (row_code, col_code) in enumerate(modes):
         user, _ = vectors.random_codeword(row_code, col_code, rng)
         stride = 2 * int(rng.integers(0, 128)) + 1
