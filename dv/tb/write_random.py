@@ -163,7 +163,8 @@ def case_random(name, seed, budget):
         "queue_checks": 1,
     }
     case.enc_push_delays = [
-        NONE if rng.random() < 0.7 else int(rng.choice([0, 1, 2, 5, 30])) for _ in range(encoder_blocks)
+        NONE if rng.random() < 0.7 else int(rng.choice([0, 1, 2, 5, 30, EARLY + 2, EARLY + 6]))
+        for _ in range(encoder_blocks)
     ]
     results = case.dec_results
     summary = " ".join(
