@@ -202,4 +202,4 @@ versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; yosys -V; sby --version
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,test test-one coverage elab syn formal mutants)
+	rm -rf $(addprefix $(BUILD)/,test test-one coverage elab syn formal mutants regression vectors/regression)
