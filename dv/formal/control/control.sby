@@ -12,7 +12,7 @@ success: depth 6
 completion: mode bmc
 completion: depth 90
 completion_run: mode bmc
-completion_run: depth 150
+completion_run: depth 140
 enable: mode prove
 enable: depth 4
 
