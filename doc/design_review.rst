@@ -3,7 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no
 part in it, working concrete cases through the plan. A second review of the
-plan and the requirements added R9 to R13. Every finding below changed the
+plan and the requirements added R9 to R13. A review of the stage windows
+sized by their work, the overload marking and the extra read register added
+R14 to R16. Every finding below changed the
 specification or the design, and each row names the test or run that
 covers it. A test listed in the known issues of the README does not yet
 pass.
@@ -113,3 +115,35 @@ pass.
      - A read of LAST_STATUS0 copies the whole record into a shadow that
        serves the other words.
      - apb_regs, top_apb
+   * - R14
+     - Eleven heavy rows of a (256,239)-squared block with staggered erasure
+       bursts make six stuck columns but only one row that cannot be
+       resolved, and 36 heavy rows with one erasure each in six columns make
+       an overload with no such row. Both blocks can be resolved, but success
+       was withheld and a rewrite asked for.
+     - medium
+     - Rows with at least d_r erasures in stuck columns are dead, columns
+       with at least d_c erasures in dead rows are dead, and an overload
+       needs d_r dead columns. The maps hold the dead rows and columns
+       (decoding rules, Erasures and erasure overload).
+     - top_erasure_staggered, top_erasure_marking, top_erasures, model test
+   * - R15
+     - The pattern decoder ran on the union of the stage A and B clocks, so
+       in a half-iteration in which every line skips its solver was still
+       clocked for every stage A window, which the enable count does not
+       include.
+     - medium
+     - The intake part of the pattern decoder runs on the stage A clock and
+       the pattern part on the stage B clock. No engine flop is on a clock
+       outside the four counted stage enables.
+     - engine tests (assertions that each part is idle while its stage
+       clock is stopped), top_power
+   * - R16
+     - After an overloaded block `s_llr_tready` stays low for the dead-row
+       pass, which the interface did not state, so a port checker written
+       from it disagrees with the unit.
+     - low
+     - The interface gives the hold after the last beat with and without the
+       pass (interface, LLR input).
+     - input formatter assertions on the load-done timing, run by
+       top_erasures, top_erasure_marking and top_erasure_staggered
