@@ -602,16 +602,19 @@ Interrupts
 
 `irq` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. A
 write of 1 clears a status bit. A bit that is set and cleared in the same
-cycle stays set.
+cycle stays set. DEC_DONE, DEC_FAIL and ENC_DONE are set at the clock edge
+after the one at which the last beat of the block transfers, so a clear that
+completes at the transfer edge itself does not remove them.
 
 Last status record
 ~~~~~~~~~~~~~~~~~~
 
 The register block keeps the status record of the last decoded block, in
 the layout of the status beats. LAST_STATUS(2w) holds bits 31:0 of status
-beat w and LAST_STATUS(2w+1) holds bits 63:32. The record is replaced when
-the last status beat of a block is sent, at the same time as STAT_DEC_BLOCKS
-counts it and IRQ_STATUS.DEC_DONE is set.
+beat w and LAST_STATUS(2w+1) holds bits 63:32. The record is replaced at the
+clock edge after the one at which the last status beat of a block transfers,
+at the same edge at which STAT_DEC_BLOCKS counts it and IRQ_STATUS.DEC_DONE
+is set.
 
 Software reads the record starting at LAST_STATUS0. That read copies the
 whole record into a shadow and returns its first word, and reads of
