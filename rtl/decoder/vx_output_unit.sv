@@ -330,9 +330,11 @@ module vx_output_unit #(
       .level(fifo_level)
   );
 
+  // The fifo storage has no reset, so the flags are held low without a beat
+  // to keep them known from the first cycle of reset.
   assign m_dec_tdata = fifo_out.data;
-  assign m_dec_tuser = fifo_out.user;
-  assign m_dec_tlast = fifo_out.last;
+  assign m_dec_tuser = m_dec_tvalid ? fifo_out.user : '0;
+  assign m_dec_tlast = m_dec_tvalid && fifo_out.last;
 
   // block release
   logic done_q;

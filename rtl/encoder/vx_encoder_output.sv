@@ -184,9 +184,11 @@ module vx_encoder_output (
       .level(fifo_level)
   );
 
+  // The fifo storage has no reset, so the flags are held low without a beat
+  // to keep them known from the first cycle of reset.
   assign m_enc_tdata = out_beat.data;
-  assign m_enc_tuser = out_beat.user;
-  assign m_enc_tlast = out_beat.last;
+  assign m_enc_tuser = m_enc_tvalid && out_beat.user;
+  assign m_enc_tlast = m_enc_tvalid && out_beat.last;
   assign block_sent  = m_enc_tvalid && m_enc_tready && out_beat.last;
 
 `ifndef SYNTHESIS
