@@ -18,11 +18,12 @@ RUN_TESTS = $(PYTHON) tools/run_tests.py --tests $(TESTS) --known $(KNOWN_FAILUR
 	--out $(BUILD)/$@ --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --seed $(SEED)
 
 # one coverage build per testbench, shared by its tests
+# The builds run before the tests, so that the time limit of a test counts
+# its simulation alone.
 VERILATOR_OBJ = $(abspath $(BUILD))/coverage/obj_{top}
-VERILATOR_TEST_COMMAND = flock $(VERILATOR_OBJ).lock sh -c "test -x $(VERILATOR_OBJ)/V{top} || \
-	verilator --binary --timing --assert -Wno-fatal \
-	--coverage-line --coverage-user --x-assign unique --x-initial unique \
-	-j 2 --Mdir $(VERILATOR_OBJ) -f {list} --top-module {top} >$(VERILATOR_OBJ).log 2>&1" \
+VERILATOR_BUILD = verilator --binary --timing --assert -Wno-fatal \
+	--coverage-line --coverage-user --x-assign unique --x-initial unique -j 2
+VERILATOR_TEST_COMMAND = test -x $(VERILATOR_OBJ)/V{top} \
 	&& $(VERILATOR_OBJ)/V{top} +verilator+rand+reset+2 +verilator+seed+{seed} \
 	+verilator+coverage+file+{work}/coverage.dat {plusargs}
 
@@ -116,6 +117,10 @@ coverage: vectors
 	mkdir -p $(BUILD)/coverage
 	awk 'NR == FNR { if ($$1 !~ /^#/ && NF > 1) skip[$$1] = 1; next } !($$1 in skip)' \
 	  $(COVERAGE_SKIPPED) dv/tests.txt >$(TESTS)
+	awk '$$1 !~ /^#/ && NF >= 3 { print $$2, $$3 }' $(TESTS) | sort -u | \
+	  xargs -P $(JOBS) -L 1 bash -c 'obj=$(abspath $(BUILD))/coverage/obj_$$1; \
+	    $(VERILATOR_BUILD) --Mdir $$obj -f $$0 --top-module $$1 >$$obj.log 2>&1 \
+	    || { echo "coverage: build of $$1 failed, see $$obj.log" >&2; exit 255; }'
 	$(RUN_TESTS) --command '$(VERILATOR_TEST_COMMAND)'
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/*/coverage.dat
 	$(PYTHON) dv/coverage_summary.py --goal $(COVERAGE_GOAL) \

@@ -5,7 +5,7 @@ module tb_tpc;
   localparam int unsigned MAX_OUT = 393216;
   localparam int unsigned MAX_ENGINE = 131072;
   localparam int unsigned MAX_BLOCKS = 416;
-  localparam int unsigned MAX_ENC = 4096;
+  localparam int unsigned MAX_ENC = 16384;
   localparam int unsigned MAX_NOISE = 131072;
   localparam int unsigned PLAN_WORDS = 39;
   localparam int unsigned ENGINE_W = NUM_ENGINES * $bits(engine_out_t);
