@@ -114,44 +114,75 @@ synth:
 	  echo "synth: negative setup slack by the layout estimate, the clock is not met" >&2; exit 1; \
 	fi
 
-# blocks taken through layout, each with its own file list rtl/<block>.f
-PNR_BLOCKS ?= vx_engine
+# units taken through layout, each with its own file list rtl/<unit>.f
+PNR_UNITS = vx_apb_regs vx_job_queue vx_iteration_scheduler vx_convergence_ctrl \
+	vx_input_formatter vx_output_unit vx_engine vx_product_encoder vx_soft_array
+PNR_BLOCKS ?= $(PNR_UNITS)
 PNR_DIR = $(abspath $(BUILD))/syn/pnr
+# layouts run at once, and cores given to each
+PNR_PARALLEL ?= 1
+PNR_CORES ?= 2
 
 pnr:
 	@if [[ -z "$(SYNTH_CELL_LIBS)" ]]; then echo "pnr: no cell library found, is FLOW_HOME set?" >&2; exit 1; fi
+	@$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-,$(PNR_BLOCKS)) || true
 	@failed=0; \
+	printf '%-24s %9s %8s %6s %9s %8s %9s %8s %9s %5s %-11s %7s\n' unit cells flops macros \
+	  "setup WC" "hold WC" "setup BC" "hold BC" unrouted drc equivalence minutes; \
 	for block in $(PNR_BLOCKS); do \
-	  work=$(PNR_DIR)/$$block; \
-	  list=rtl/$$block.f; \
-	  if [[ ! -f $$list ]]; then echo "pnr: $$list does not exist" >&2; failed=1; continue; fi; \
-	  rm -rf $$work; \
-	  mkdir -p $$work/synth $$work/equiv/inputs; \
-	  echo "pnr: $$block synthesis"; \
-	  if ! $(call SYNTH_COMMAND,$$block,$$list,$$work/synth,none) >$$work/synth/synth.log 2>&1; then \
-	    echo "pnr: $$block synthesis failed" >&2; failed=1; continue; \
-	  fi; \
-	  echo "pnr: $$block layout"; \
-	  if ! ( cd $$work && $(PNR_COMMAND) DESIGN_NAME=$$block \
-	      SYNTH_NETLIST_FILES=$$work/synth/$$block.v finish ) >$$work/layout.log 2>&1; then \
-	    echo "pnr: $$block layout failed, see $$work/layout.log" >&2; failed=1; continue; \
-	  fi; \
-	  checks=$$work/reports/asap7/$$block/base/layout_checks.txt; \
-	  cat $$checks || { failed=1; continue; }; \
-	  grep -qx 'result: pass' $$checks || failed=1; \
-	  echo "pnr: $$block equivalence"; \
-	  cp $$work/results/asap7/$$block/base/6_final.v $$work/equiv/inputs/routed.v; \
-	  $(call EQUIV_REF_COMMAND,$$block,$$list,$$work/equiv/inputs) >$$work/equiv/reference.log 2>&1 \
-	    || { echo "pnr: $$block reference failed" >&2; failed=1; continue; }; \
-	  cp -r $$work/synth/stages $$work/equiv/inputs/stages; \
-	  $(call EQUIV_JOB,$$block) >$$work/equiv/job.yaml; \
-	  if ( cd $$work/equiv && $(EQUIV_COMMAND) ) >$$work/equiv/equiv.log 2>&1; then \
-	    echo "pnr: $$block routed netlist equals the RTL"; \
-	  else \
-	    echo "pnr: $$block equivalence not proved, see $$work/equiv/equiv.log" >&2; failed=1; \
-	  fi; \
+	  result=$(PNR_DIR)/$$block/result.txt; \
+	  if [[ ! -f $$result ]]; then echo "$$block: no result" >&2; failed=1; continue; fi; \
+	  awk -v unit=$$block 'function get(key) { return (key in field) ? field[key] : "-" } \
+	    { value = $$NF; $$NF = ""; sub(/ +$$/, ""); field[$$0] = value } \
+	    END { printf "%-24s %9s %8s %6s %9s %8s %9s %8s %9s %5s %-11s %7s\n", unit, get("cells"), \
+	      get("flip-flops"), get("macros"), get("setup slack WC"), get("hold slack WC"), \
+	      get("setup slack BC"), get("hold slack BC"), get("unrouted nets"), \
+	      get("router drc violations"), get("equivalence"), get("minutes") }' $$result; \
+	  grep -qx 'unit result: pass' $$result || failed=1; \
 	done; \
 	exit $$failed
+
+pnr-%:
+	@work=$(PNR_DIR)/$*; \
+	list=rtl/$*.f; \
+	rm -rf $$work; \
+	mkdir -p $$work/synth $$work/equiv/inputs; \
+	result=$$work/result.txt; \
+	started=$$(date +%s); \
+	finish() { \
+	  echo "minutes $$(( ($$(date +%s) - started + 30) / 60 ))" >>$$result; \
+	  echo "unit result: $$1" >>$$result; \
+	  echo "pnr: $* $$1"; \
+	  [[ $$1 == pass ]]; \
+	}; \
+	if [[ ! -f $$list ]]; then echo "pnr: $$list does not exist" >&2; finish fail; exit 1; fi; \
+	echo "pnr: $* synthesis"; \
+	if ! $(call SYNTH_COMMAND,$*,$$list,$$work/synth,none) >$$work/synth/synth.log 2>&1; then \
+	  echo "pnr: $* synthesis failed, see $$work/synth/synth.log" >&2; finish fail; exit 1; \
+	fi; \
+	echo "pnr: $* layout"; \
+	if ! ( cd $$work && MAKEFLAGS= $(PNR_COMMAND) DESIGN_NAME=$* NUM_CORES=$(PNR_CORES) \
+	    SYNTH_NETLIST_FILES=$$work/synth/$*.v finish ) >$$work/layout.log 2>&1; then \
+	  echo "pnr: $* layout failed, see $$work/layout.log" >&2; finish fail; exit 1; \
+	fi; \
+	checks=$$work/reports/asap7/$*/base/layout_checks.txt; \
+	if [[ ! -f $$checks ]]; then echo "pnr: $* has no layout checks" >&2; finish fail; exit 1; fi; \
+	cp $$checks $$result; \
+	status=pass; \
+	grep -qx 'result: pass' $$checks || status=fail; \
+	echo "pnr: $* equivalence"; \
+	cp $$work/results/asap7/$*/base/6_final.v $$work/equiv/inputs/routed.v; \
+	cp -r $$work/synth/stages $$work/equiv/inputs/stages; \
+	$(call EQUIV_JOB,$*) >$$work/equiv/job.yaml; \
+	if $(call EQUIV_REF_COMMAND,$*,$$list,$$work/equiv/inputs) >$$work/equiv/reference.log 2>&1 \
+	    && ( cd $$work/equiv && $(EQUIV_COMMAND) ) >$$work/equiv/equiv.log 2>&1; then \
+	  echo "equivalence proved" >>$$result; \
+	else \
+	  echo "equivalence failed" >>$$result; \
+	  echo "pnr: $* equivalence not proved, see $$work/equiv" >&2; \
+	  status=fail; \
+	fi; \
+	finish $$status
 
 # proofs: each line is <folder under dv/formal> <sby file> <task>
 FORMAL_TASKS = $(foreach task,map once $(foreach rows,64 128 256,$(foreach cols,64 128 256,count_$(rows)_$(cols))),array array.sby $(task))

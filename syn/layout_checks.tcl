@@ -10,9 +10,14 @@ proc record {channel text} {
 record $checks "layout checks of $::env(DESIGN_NAME)"
 
 # size
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set die [$block getDieArea]
+record $checks [format "die size %.1fx%.1f" \
+  [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
 set logic_count 0
 set macro_count 0
-foreach instance [[ord::get_db_block] getInsts] {
+foreach instance [$block getInsts] {
   set master [$instance getMaster]
   if {[$master isBlock]} {
     incr macro_count
@@ -35,11 +40,19 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# routing
-if {[design_is_routed]} {
-  record $checks "unrouted nets 0"
-} else {
-  record $checks "unrouted nets present"
+# routing, counting signal nets with more than one pin and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL" && [$net getSigType] ne "CLOCK"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+record $checks "unrouted nets $unrouted"
+if {$unrouted > 0 || ![design_is_routed]} {
   set failed 1
 }
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt

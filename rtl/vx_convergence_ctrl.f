@@ -1,0 +1,5 @@
+rtl/vx_pkg.sv
+rtl/decoder/vx_convergence_popcount.sv
+rtl/decoder/vx_convergence_syndrome.sv
+rtl/decoder/vx_convergence_enable_counter.sv
+rtl/decoder/vx_convergence_ctrl.sv

@@ -1,0 +1,3 @@
+rtl/vx_pkg.sv
+rtl/decoder/vx_formatter_checks.sv
+rtl/decoder/vx_input_formatter.sv

@@ -1,0 +1,3 @@
+rtl/vx_pkg.sv
+rtl/decoder/vx_scheduler_slot_counter.sv
+rtl/decoder/vx_iteration_scheduler.sv

@@ -1,0 +1,3 @@
+rtl/vx_pkg.sv
+rtl/common/vx_sync_fifo.sv
+rtl/regs/vx_job_queue.sv

@@ -1,0 +1,9 @@
+rtl/vx_pkg.sv
+rtl/common/vx_ram_sp.sv
+rtl/array/vx_array_region_map.sv
+rtl/array/vx_array_beat_map.sv
+rtl/array/vx_array_gather.sv
+rtl/array/vx_array_scatter.sv
+rtl/array/vx_array_bank_group.sv
+rtl/array/vx_array_region_check.sv
+rtl/array/vx_soft_array.sv
