@@ -14,8 +14,8 @@ MACRO_NAMES = $(basename $(notdir $(filter rtl/common/macros/fake%,\
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 6 6
-export MACRO_PLACEMENT_TCL = $(REPO_DIR)/syn/macro_place.tcl
+export MACRO_PLACE_HALO = 2 2
+# export MACRO_PLACEMENT_TCL = $(REPO_DIR)/syn/macro_place.tcl
 
 # slow and fast corners
 export CORNER = WC
@@ -27,11 +27,22 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # platform bars, so the list is given again without ICG.
 export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
-# floorplan and placement
+# floorplan and placement, with more room where macros take most of the core
+ifeq ($(DESIGN_NAME),vx_product_encoder)
+export CORE_UTILIZATION ?= 30
+else ifeq ($(DESIGN_NAME),vx_soft_array)
+export CORE_UTILIZATION ?= 40
+else
 export CORE_UTILIZATION ?= 45
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
+
+# Pins take every track rather than every second one, because the scheduler
+# and the convergence controller have more ports than the perimeter of their
+# logic offers at every second track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # timing repair
 export HOLD_SLACK_MARGIN = 10

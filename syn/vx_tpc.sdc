@@ -9,9 +9,12 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # The logic outside the block is given 700 ps of the cycle on each side and
-# must hold for 50 ps after the edge.
+# must hold for 50 ps after the edge. The minimum input delay adds 100 ps for
+# the clock tree of the neighbouring units. At the top level they hang on the
+# same tree as the unit, whose insertion delay is taken to be at least that,
+# while a unit laid out alone times its ports from the ideal edge.
 set input_delay_max 700
-set input_delay_min 50
+set input_delay_min 150
 set output_delay_max 700
 set output_delay_min -50
 
