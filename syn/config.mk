@@ -15,7 +15,6 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
-# export MACRO_PLACEMENT_TCL = $(REPO_DIR)/syn/macro_place.tcl
 
 # slow and fast corners
 export CORNER = WC
@@ -45,7 +44,14 @@ export PLACE_DENSITY ?= 0.55
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # timing repair
+# After detailed routing the clock reached three of the array's macros later
+# than the estimate of global routing had it, and their pins missed hold at
+# the fast corner by up to 21 ps, so hold repair keeps more in hand there.
+ifeq ($(DESIGN_NAME),vx_soft_array)
+export HOLD_SLACK_MARGIN = 35
+else
 export HOLD_SLACK_MARGIN = 10
+endif
 export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT = 100
 
