@@ -125,16 +125,17 @@ PNR_CORES ?= 2
 
 pnr:
 	@if [[ -z "$(SYNTH_CELL_LIBS)" ]]; then echo "pnr: no cell library found, is FLOW_HOME set?" >&2; exit 1; fi
+	@if [[ -z "$(strip $(PNR_BLOCKS))" ]]; then echo "pnr: PNR_BLOCKS names no unit" >&2; exit 1; fi
 	@$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-,$(PNR_BLOCKS)) || true
 	@failed=0; \
-	printf '%-24s %9s %8s %6s %9s %8s %9s %8s %9s %5s %-11s %7s\n' unit cells flops macros \
+	printf '%-24s %13s %9s %8s %6s %9s %8s %9s %8s %9s %5s %-11s %7s\n' unit "die um" cells flops macros \
 	  "setup WC" "hold WC" "setup BC" "hold BC" unrouted drc equivalence minutes; \
 	for block in $(PNR_BLOCKS); do \
 	  result=$(PNR_DIR)/$$block/result.txt; \
 	  if [[ ! -f $$result ]]; then echo "$$block: no result" >&2; failed=1; continue; fi; \
 	  awk -v unit=$$block 'function get(key) { return (key in field) ? field[key] : "-" } \
 	    { value = $$NF; $$NF = ""; sub(/ +$$/, ""); field[$$0] = value } \
-	    END { printf "%-24s %9s %8s %6s %9s %8s %9s %8s %9s %5s %-11s %7s\n", unit, get("cells"), \
+	    END { printf "%-24s %13s %9s %8s %6s %9s %8s %9s %8s %9s %5s %-11s %7s\n", unit, get("die size"), get("cells"), \
 	      get("flip-flops"), get("macros"), get("setup slack WC"), get("hold slack WC"), \
 	      get("setup slack BC"), get("hold slack BC"), get("unrouted nets"), \
 	      get("router drc violations"), get("equivalence"), get("minutes") }' $$result; \
