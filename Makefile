@@ -114,9 +114,9 @@ synth:
 	  echo "synth: negative setup slack by the layout estimate, the clock is not met" >&2; exit 1; \
 	fi
 
-# units taken through layout, each with its own file list rtl/<unit>.f
-PNR_UNITS = vx_apb_regs vx_job_queue vx_iteration_scheduler vx_convergence_ctrl \
-	vx_input_formatter vx_output_unit vx_engine vx_product_encoder vx_soft_array
+# units taken through layout, each with its own file list rtl/<unit>.f, longest first
+PNR_UNITS = vx_engine vx_soft_array vx_convergence_ctrl vx_input_formatter \
+	vx_iteration_scheduler vx_product_encoder vx_output_unit vx_apb_regs vx_job_queue
 PNR_BLOCKS ?= $(PNR_UNITS)
 PNR_DIR = $(abspath $(BUILD))/syn/pnr
 # layouts run at once, and cores given to each
