@@ -27,14 +27,14 @@ VERILATOR_TEST_COMMAND = flock $(VERILATOR_OBJ).lock sh -c "test -x $(VERILATOR_
 	+verilator+coverage+file+{work}/coverage.dat {plusargs}
 
 .PHONY: model-test model-gap model-power model-figures
-.PHONY: ci lint test test-one elab coverage synth formal mutants pnr versions clean vectors
+.PHONY: ci lint test test-one elab coverage synth formal mutants pnr versions clean vectors regression
 
 # generated test inputs, rebuilt on fixed seeds before every test run
 CASES = $(BUILD)/cases
 ENGINE_CASES = random_n64_p3 random_n64_p4 random_n64_p5 random_n128_p3 random_n128_p4 \
 	random_n128_p5 random_n256_p3 random_n256_p4 random_n256_p5 same_correction \
 	equal_reliabilities skip_mix reduced_p mixed_codes first_half reset_intake reset reset_output
-VECTORS = $(CASES)/encoder_blocks.hex $(BUILD)/vectors/top/.done \
+VECTORS = $(CASES)/encoder_blocks.hex $(BUILD)/vectors/top/.done $(BUILD)/vectors/random/.done \
 	$(patsubst %,$(CASES)/engine/%.hex,$(ENGINE_CASES))
 
 vectors: $(VECTORS)
@@ -52,6 +52,24 @@ $(BUILD)/vectors/top/.done: dv/tb/write_vectors.py dv/model/vx_model.py dv/model
 	rm -rf $(@D)
 	$(PYTHON) $< $(@D)
 	touch $@
+
+# the registered random seeds and the encoder stall test
+$(BUILD)/vectors/random/.done: dv/tb/write_random.py dv/tb/write_vectors.py dv/model/vx_model.py
+	rm -rf $(@D)
+	$(PYTHON) $< $(@D) --jobs $(JOBS)
+	touch $@
+
+# random regression on SEEDS seeds from FIRST_SEED, each seed a test of its own, T=random_<seed> runs one
+SEEDS ?= 8
+FIRST_SEED ?= 1
+REGRESSION_VECTORS = $(BUILD)/vectors/regression
+
+regression: TESTS = $(REGRESSION_VECTORS)/tests.txt
+regression:
+	rm -rf $(REGRESSION_VECTORS) $(BUILD)/$@
+	mkdir -p $(REGRESSION_VECTORS)
+	$(PYTHON) dv/tb/write_random.py $(REGRESSION_VECTORS) --seeds $(SEEDS) --first-seed $(FIRST_SEED) --tests $(TESTS) --jobs $(JOBS)
+	$(RUN_TESTS) $(if $(T),--only $(T)) --command '$(SIM_TEST_COMMAND)'
 
 ci: model-test lint test elab coverage formal mutants
 
@@ -88,8 +106,15 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(ELAB_COMMAND) 2>&1 | tee $(BUILD)/elab/elab.log
 
+# tests left out of the coverage run, each with its reason
+COVERAGE_SKIPPED ?= dv/coverage_skipped_tests.txt
+
+coverage: TESTS = $(BUILD)/coverage/tests.txt
 coverage: vectors
 	rm -rf $(BUILD)/coverage
+	mkdir -p $(BUILD)/coverage
+	awk 'NR == FNR { if ($$1 !~ /^#/ && NF > 1) skip[$$1] = 1; next } !($$1 in skip)' \
+	  $(COVERAGE_SKIPPED) dv/tests.txt >$(TESTS)
 	$(RUN_TESTS) --command '$(VERILATOR_TEST_COMMAND)'
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/*/coverage.dat
 	$(PYTHON) dv/coverage_summary.py --goal $(COVERAGE_GOAL) \
@@ -186,8 +211,8 @@ pnr-%:
 	finish $$status
 
 # proofs: each line is <folder under dv/formal> <sby file> <task>
-FORMAL_TASKS = $(foreach task,map once $(foreach rows,64 128 256,$(foreach cols,64 128 256,count_$(rows)_$(cols))),array array.sby $(task))
-FORMAL_TASKS += $(foreach task,ring success completion,control control.sby $(task))
+FORMAL_TASKS = $(foreach task,success completion_run completion ring enable,control control.sby $(task))
+FORMAL_TASKS += $(foreach task,map once $(foreach rows,64 128 256,$(foreach cols,64 128 256,count_$(rows)_$(cols))),array array.sby $(task))
 
 formal:
 	rm -rf $(BUILD)/formal
@@ -209,4 +234,4 @@ versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; yosys -V; sby --version
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,test test-one coverage elab syn formal mutants)
+	rm -rf $(addprefix $(BUILD)/,test test-one coverage elab syn formal mutants regression vectors/regression)

@@ -179,6 +179,14 @@ takes the next decoder descriptor from the queue at that beat. It holds
 free, so a block can wait at its first beat for software to push its
 descriptor. Within a block `s_llr_tready` is high.
 
+After the last beat of a block `s_llr_tready` stays low while the load
+checks finish. A block with fewer than d_r stuck columns (see the decoding
+rules, section Erasures and erasure overload) holds it low for 6 cycles. A
+block with at least d_r stuck columns takes a pass over its n_c rows to find
+the dead rows and dead columns and holds it low for n_c + 11 cycles, which
+is 267 cycles for a (256,239)-squared block. The input stays stalled for
+longer while the decoder queue is empty or no block buffer is free.
+
 Framing
 ~~~~~~~
 
@@ -203,7 +211,8 @@ Framing
 
 The framing error is reported in the block's status record and counted in
 STAT_DEC_FRAMING. A short block is completed at one position group per
-cycle with `s_llr_tready` low.
+cycle with `s_llr_tready` low, and the hold after its last beat is counted
+from the last completed position group.
 
 Decoded output
 --------------
@@ -269,7 +278,8 @@ User data is packed as on the decoded output, in ceil(k_r k_c / 64) beats
 with `s_enc_tuser` on the first and `s_enc_tlast` on the last. The encoder
 starts a block only at a beat with `s_enc_tuser` set and takes the next
 encoder descriptor at that beat. It holds `s_enc_tready` low while the
-encoder queue is empty or no transposition buffer is free.
+encoder queue is empty or no transposition buffer is free. `s_enc_tready`
+is driven by a flop and rises in the cycle after a descriptor is queued.
 
 .. list-table:: Encoder framing
    :header-rows: 1
@@ -341,7 +351,8 @@ and reads as 0.
    * - 0x000
      - ID
      - RO
-     - 0x5658_0100
+     - 0x5658_0100: bits 31:16 block code 0x5658, bits 15:8 major
+       version 1, bits 7:0 minor version 0
    * - 0x004
      - CONFIG
      - RO
@@ -591,16 +602,19 @@ Interrupts
 
 `irq` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. A
 write of 1 clears a status bit. A bit that is set and cleared in the same
-cycle stays set.
+cycle stays set. DEC_DONE, DEC_FAIL and ENC_DONE are set at the clock edge
+after the one at which the last beat of the block transfers, so a clear that
+completes at the transfer edge itself does not remove them.
 
 Last status record
 ~~~~~~~~~~~~~~~~~~
 
 The register block keeps the status record of the last decoded block, in
 the layout of the status beats. LAST_STATUS(2w) holds bits 31:0 of status
-beat w and LAST_STATUS(2w+1) holds bits 63:32. The record is replaced when
-the last status beat of a block is sent, at the same time as STAT_DEC_BLOCKS
-counts it and IRQ_STATUS.DEC_DONE is set.
+beat w and LAST_STATUS(2w+1) holds bits 63:32. The record is replaced at the
+clock edge after the one at which the last status beat of a block transfers,
+at the same edge at which STAT_DEC_BLOCKS counts it and IRQ_STATUS.DEC_DONE
+is set.
 
 Software reads the record starting at LAST_STATUS0. That read copies the
 whole record into a shadow and returns its first word, and reads of

@@ -71,6 +71,75 @@ were loaded.
      - output unit
      - the last status beat has been sent and the buffer is free
 
+Input unit
+----------
+
+vx_input_formatter takes one LLR beat per cycle, converts its sixteen lanes
+(saturation, erasure to zero, hard decision) and writes them into the load
+port of the soft array one cycle later. A short block is completed with
+erased beats at one beat per cycle while s_llr_tready is low. The load
+checks in vx_formatter_checks follow the array writes and work out the load
+results of the block while it arrives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - load result
+     - formed by
+   * - row_valid
+     - the syndromes and parity of each line, from its hard decisions, at
+       the end of the line
+   * - col_valid
+     - syndrome and parity accumulators of all 256 columns, which take the
+       sixteen columns of each beat
+   * - erasure_count
+     - the erased lanes of every beat, the fill included
+   * - erasure_overload
+     - the number of dead columns, as sixteen group counts and their sum,
+       at the end of the pass, and 0 for a block without the pass
+   * - dead_rows
+     - the pass over the heavy rows, zero for a block without the pass
+   * - dead_cols
+     - e(c) for every column, counted in the pass and saturated at 7, zero
+       for a block without the pass
+
+h(c) is counted for every column at the end of each heavy line and
+saturated at 7, and the stuck columns are formed from it after the last
+line. Each heavy line also writes its erasure mask, one 256-bit word, to a
+single-port RAM at the address of its row.
+
+The dead rows depend only on the stuck columns, so the dead rows and the
+dead columns are found in one pass after the load. Every dead column is
+stuck, so the pass runs only when at least d_r columns are stuck. It takes
+one row per cycle in five stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - read
+     - the mask of the row is read if the row is heavy
+   * - count
+     - the erasures of the mask in stuck columns, as sixteen group counts
+   * - sum
+     - the sum of the group counts, and the row is dead when the row is
+       heavy and the sum is at least d_r
+   * - add
+     - the mask of a dead row is added to e(c) of every column
+   * - columns
+     - after the last row, a column is dead when e(c) is at least d_c, and
+       the dead columns are counted in sixteen groups and summed in the
+       next cycle
+
+The block is in erasure overload when at least d_r columns are dead. The
+dead rows of a block that is not in overload are left in dead_rows, and the
+convergence controller takes dead_rows and dead_cols into the failing maps
+only with erasure_overload. load_done follows the last array write by 5
+cycles, or by n_c + 10 cycles when the pass runs. The unit takes the next
+block only after load_done. The time that s_llr_tready stays low after a
+block is given in the interface description, section LLR input.
+
 Soft array
 ----------
 
@@ -86,18 +155,63 @@ assertion:
   of group g and step s is rows 16g to 16g+15, word s, and engine e takes
   row 16g+e. A column region (column = 1) is rows 8s to 8s+7, words 2g and
   2g+1, and engine e takes the eight values of column 16g+e. Read data
-  appears ARRAY_READ_LATENCY cycles after the request. The extrinsic read is
-  disabled in half-iteration 0, where the array returns zero without reading
-  the RAM, and the extrinsic write is disabled in the last half-iteration
-  that the descriptor allows.
-* The unload port reads sixteen decisions of one row per cycle, with the
-  same latency.
+  appears ARRAY_READ_LATENCY (4) cycles after the request. The extrinsic
+  read is disabled in half-iteration 0, where the array returns zero without
+  reading the RAM, and the extrinsic write is disabled in the last
+  half-iteration that the descriptor allows.
+* The unload port reads sixteen decisions of one row per cycle, which appear
+  ARRAY_UNLOAD_LATENCY (3) cycles after the request.
+
+The read pipeline has the following stages. The unload data leaves from the
+first output register, so it has one stage less than the decode read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle after the request
+     - stage
+   * - 1
+     - bank registers, which drive the RAM
+   * - 2
+     - RAM read data
+   * - 3
+     - first output register, after the lane gather (unload data)
+   * - 4
+     - second output register (decode read data)
+
+The second output register has no enable and repeats the first one cycle
+later, so layout can place it between the array and each engine without a
+select net that spans the engines.
 
 Every bank takes its enable, address and write data from registers placed
 beside it, loaded with the decoded request, so each access reaches the RAM
-one cycle after the request and no port drives a wide fan-out. Bank enables
-are the request valids of each port, so banks that are not addressed are
-not clocked.
+one cycle after the request and no port drives a wide fan-out. A bank is
+requested only when a port addresses it, so banks that are not addressed
+are not clocked. The requests of each store are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - bank b is requested in a cycle with
+   * - LLR, buffer k
+     - a load beat into buffer k whose row has a word in bank b, or a
+       region read of buffer k
+   * - decision, buffer k
+     - a load beat into buffer k or an unload beat from buffer k whose row
+       has a word in bank b, or a region write of buffer k
+   * - extrinsic, copy c
+     - a region read or write with the extrinsic enabled and copy c
+       selected
+
+A load or unload beat b of row r addresses the banks of words 2b and 2b+1,
+which are r mod 16 and (r + 8) mod 16. A region addresses every bank once.
+These requests are checked by assertions in vx_soft_array. In
+vx_array_bank_group, every bank's enable register and the enable pins of
+its macros must be set in exactly the cycles that follow a request of that
+bank, with the write, address and write data of that request. In
+vx_ram_sp, exactly one row of macros is enabled with the wrapper's enable
+and none without it.
 
 Decoding schedule
 -----------------
@@ -105,9 +219,14 @@ Decoding schedule
 In every half-iteration the scheduler sends line_start and line_cfg to all
 sixteen engines together, once per slot of S = slot_cycles(code, p) cycles,
 and reads region (g, s) for s = 0 to n/8 - 1 in the first n/8 cycles of slot
-g. The engines return their output engine_latency(S) cycles after each line
-start, and the scheduler writes region (g, s) with the same step order.
-After the last write and the last report of the half-iteration the
+g. The scheduler raises line_start and engine_in_valid ARRAY_READ_LATENCY
+cycles after the read of the same step, which is the cycle in which the
+read data leaves the array. The engines return their output
+engine_latency(S) cycles after each line start, and the scheduler writes
+region (g, s) with the same step order. The writes start ARRAY_READ_LATENCY
++ engine_latency(S) cycles after the first read of the half-iteration, and
+an assertion checks that every region write coincides with an engine output
+beat. After the last write and the last report of the half-iteration the
 scheduler signals half_end and waits for the convergence controller's
 decision before it starts the next half-iteration or releases the buffer.
 
@@ -124,6 +243,24 @@ or the reduced p. When it stops, it gives the status record of the block.
 It also counts the engine stage enables: the popcount of the 64 enables is
 registered and then added to the block count and to the 64-bit global
 counter.
+
+Product encoder
+---------------
+
+The encoder input stage packs the user data into a bit FIFO of 80 bits, from
+which the row pass takes one chunk of up to sixteen bits per cycle and
+writes the coded rows into one of two transposition buffers. The column
+pass and then the output pass work on the other buffer. A buffer is taken
+when a block starts at the input and freed when its output pass ends.
+
+s_enc_tready is a flop. Its value for the next cycle is formed from the
+next state of the input stage: between blocks it needs a queued descriptor
+and a free buffer, and in every case room for a whole beat in the FIFO even
+if the row pass takes nothing in that cycle. It is never high when the
+stage cannot take a beat, and it rises one cycle after a descriptor is
+queued or a buffer is freed. The start beat held back from a cut block is
+taken under a second flop formed the same way, and s_enc_tready stays low
+while that beat is held.
 
 Unit interfaces
 ---------------
@@ -363,11 +500,12 @@ apart. A line whose S differs from the previous line's starts only after
 that line's report. The first output beat of a line comes exactly
 engine_latency(S) = 3(S + 16) + 4 cycles after its line start, followed by
 the other n/8 - 1 beats on consecutive cycles, and report_valid pulses in
-the cycle after the last output beat. Stage X of a line is enabled in the
-window of S + 16 cycles that starts (S + 16) times the stage number after
-the line start, and stage_enable shows the union of these windows over the
-lines that use the stage, with bit 0 for stage A and bit 3 for stage D.
-Stage B and C windows are left out for a skipped line.
+the cycle after the last output beat. Stage X of a line starts (S + 16)
+times the stage number after the line start and is enabled for the W_X
+cycles given in the engine enable count of the decoding chapter.
+stage_enable shows the union of these windows over the lines that use the
+stage, with bit 0 for stage A and bit 3 for stage D. Stage B and C windows
+are left out for a skipped line.
 
 Each line in flight carries a small tag under which its settings, its line
 buffers and the results of each stage are kept, and each stage starts from
@@ -381,3 +519,42 @@ into a ring that stage D reads. The engine holds about 33 kbit of RAM (line
 buffers, two reliability copies and the competitor ring) and about 15,000
 flops, which is about three times the storage that the architecture
 estimated for an engine.
+
+Each stage runs on its own gated clock, and every gated flop of the engine
+is on one of these four clocks, so the enable count covers all of them. The
+pattern decoder is split between stages A and B. Its input register and the
+running base syndrome take the intake beats on the stage A clock, while the
+pattern syndromes, the solver pipeline, the extension check and the results
+run on the stage B clock. The base syndrome of a line reaches stage B
+through the intake tables. A window lasts until the clock edge that clears
+the last valid flag of the line in that stage, so the RAM ports on the
+free-running clock see no stray read or write while a stage clock is
+stopped. Where W_X exceeds S, the windows of lines in consecutive slots
+overlap, and a new window only ever extends the one in progress. Every
+result handed to a later stage is kept in flops or RAM words, which hold
+their value while the clock is stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - last enabled cycle of a window
+     - held across a stopped clock
+   * - A
+     - the fifth cycle after the last beat, in which the sorter result is
+       written to the intake tables
+     - least reliable positions and reliabilities, base syndrome and
+       extension reliability of each line tag, soft and reliability line
+       buffers
+   * - B
+     - the third cycle after the last solver result, in which the last
+       minimum table write is made
+     - decision of each line, minimum table groups, candidate ring, lines
+       waiting for their results
+   * - C
+     - the cycle after the last candidate read, with the last scan update,
+       or the cycle of the last table word copied, whichever is later
+     - scan result of each line, competitor ring
+   * - D
+     - the cycle of the report, which clears report_valid
+     - report, line settings of the two lines in output

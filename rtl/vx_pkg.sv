@@ -40,7 +40,8 @@ package vx_pkg;
   // every engine stage stays enabled this many cycles past its slot for each line
   localparam int unsigned ENGINE_STAGE_TAIL = 16;
   localparam int unsigned ENGINE_OUT_DELAY = 4;
-  localparam int unsigned ARRAY_READ_LATENCY = 3;
+  localparam int unsigned ARRAY_READ_LATENCY = 4;
+  localparam int unsigned ARRAY_UNLOAD_LATENCY = 3;
 
   // descriptors, status and queues
   localparam int unsigned TAG_W = 16;
@@ -168,8 +169,8 @@ package vx_pkg;
     logic [BLOCK_COUNT_W-1:0] erasure_count;
     logic [MAX_N-1:0] row_valid;
     logic [MAX_N-1:0] col_valid;
-    logic [MAX_N-1:0] heavy_rows;
-    logic [MAX_N-1:0] stuck_cols;
+    logic [MAX_N-1:0] dead_rows;
+    logic [MAX_N-1:0] dead_cols;
   } load_info_t;
 
   // syndromes and parity of a hard line

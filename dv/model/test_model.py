@@ -376,17 +376,20 @@ class FloatModel(unittest.TestCase):
 
 
 def union_enable_cycles(num_lines, n, p, skipped):
-    """Enable count by marking the enabled cycles of every stage."""
+    """Enable count by marking the enabled cycles of every stage, each line's
+    stage X starting X (S + 16) + g S cycles into the half-iteration."""
     slot = max(n // 8, 1 << p)
     slots = num_lines // 16
+    windows = {"A": n // 8 + 5, "B": (1 << p) + 11, "C": max((1 << p) + 2, n // 8 + 1), "D": n // 8 + 5}
     total = 0
     for engine in range(16):
-        for stage in "ABCD":
+        for number, stage in enumerate("ABCD"):
             enabled = set()
             for g in range(slots):
                 if stage in "BC" and skipped[16 * g + engine]:
                     continue
-                enabled.update(range(g * slot, g * slot + slot + 16))
+                begin = number * (slot + 16) + g * slot
+                enabled.update(range(begin, begin + windows[stage]))
             total += len(enabled)
     return total
 
@@ -398,7 +401,18 @@ class BlockRules(unittest.TestCase):
             for density in (0.0, 0.3, 0.8, 1.0):
                 skipped = rng.random(num_lines) < density
                 self.assertEqual(model.half_enable_cycles(num_lines, n, p, skipped), union_enable_cycles(num_lines, n, p, skipped))
-        self.assertEqual(model.half_enable_cycles(256, 256, 4, np.zeros(256, dtype=bool)), 16 * 2112)
+        self.assertEqual(model.half_enable_cycles(256, 256, 4, np.zeros(256, dtype=bool)), 16 * (517 + 432 + 513 + 517))
+        self.assertEqual(model.half_enable_cycles(256, 256, 3, np.zeros(256, dtype=bool)), 16 * (517 + 304 + 513 + 517))
+        self.assertEqual(model.half_enable_cycles(64, 64, 5, np.zeros(64, dtype=bool)), 16 * (52 + 139 + 130 + 52))
+
+    def test_stage_enable_gaps(self):
+        used = np.array([1, 1, 0, 0, 1, 0, 1], dtype=bool)
+        self.assertEqual(model.stage_enable_cycles(used, 32, 27), 27 + 27 + 27 + 27)
+        self.assertEqual(model.stage_enable_cycles(used, 32, 43), 43 + 32 + 43 + 43)
+        self.assertEqual(model.stage_enable_cycles(used, 8, 13), 13 + 8 + 13 + 13)
+        self.assertEqual(model.stage_enable_cycles(np.zeros(5, dtype=bool), 32, 27), 0)
+        self.assertEqual(model.stage_windows(256, 4), (37, 27, 33, 37))
+        self.assertEqual(model.stage_windows(64, 5), (13, 43, 34, 13))
 
     def test_clean_block_zero_iterations(self):
         rng = np.random.default_rng(10)
@@ -523,6 +537,88 @@ class BlockRules(unittest.TestCase):
         heavy, stuck, overload = model.erasure_state(erased, 0, 0)
         self.assertEqual((int(heavy.sum()), overload), (0, False))
 
+    def test_overload_marks_dead_rows_only(self):
+        rng = np.random.default_rng(24)
+        _, word = random_codeword_block(0, rng)
+        llr = codeword_soft(word, 20)
+        erased = np.zeros(word.shape, dtype=bool)
+        erased[0:4, 0:4] = True
+        erased[10, 20:25] = True
+        erased[11, [0, 1, 30, 31, 32]] = True
+        erased[12, [0, 1, 2, 3, 40]] = True
+        llr[erased] = 0
+        heavy, stuck, overload = model.erasure_state(erased, 0, 0)
+        self.assertEqual(np.flatnonzero(heavy).tolist(), [0, 1, 2, 3, 10, 11, 12])
+        self.assertEqual(np.flatnonzero(stuck).tolist(), [0, 1, 2, 3])
+        self.assertTrue(overload)
+        self.assertEqual(np.flatnonzero(model.dead_rows(erased, stuck, 0)).tolist(), [0, 1, 2, 3, 12])
+
+        # every line decodes, so the maps hold exactly the dead rows and stuck columns
+        result = model.decode_block(llr, erased, block_desc(0))
+        self.assertTrue(np.array_equal(result.decisions, word))
+        self.assertTrue(result.halves[-1].row_valid.all() and result.halves[-1].col_valid.all())
+        self.assertTrue(result.erasure_overload)
+        self.assertFalse(result.success)
+        self.assertEqual(result.fail_row_map, 0x100F)
+        self.assertEqual(result.fail_col_map, 0xF)
+        self.assertEqual((result.fail_row_count, result.fail_col_count), (5, 4))
+
+    def test_overload_map_adds_invalid_lines(self):
+        rng = np.random.default_rng(25)
+        _, word = random_codeword_block(0, rng)
+        llr = codeword_soft(word, 20)
+        llr[30, [40, 41, 42]] *= -1
+        erased = np.zeros(word.shape, dtype=bool)
+        erased[0:4, 0:4] = True
+        erased[10, 20:25] = True
+        llr[erased] = 0
+        result = model.decode_block(llr, erased, block_desc(0, max_half_iters=1, early_term_en=0))
+        last = result.halves[-1]
+        self.assertTrue(last.row_valid.all())
+        self.assertEqual(np.flatnonzero(~last.col_valid).tolist(), [16, 40, 41, 42])
+        self.assertEqual(result.fail_row_map, 0xF)
+        self.assertEqual(result.fail_col_map, (0x7 << 40) | (1 << 16) | 0xF)
+
+    def test_staggered_heavy_rows(self):
+        # rows 1 to 4 hold three erasures each in the stuck columns, so only row 0 is dead
+        rng = np.random.default_rng(26)
+        _, word = random_codeword_block(0, rng)
+        llr = codeword_soft(word, 20)
+        erased = np.zeros(word.shape, dtype=bool)
+        erased[0, [0, 1, 2, 3]] = True
+        for row, columns in ((1, [0, 1, 2, 10]), (2, [1, 2, 3, 11]), (3, [2, 3, 0, 12]), (4, [3, 0, 1, 13])):
+            erased[row, columns] = True
+        llr[erased] = 0
+        heavy, stuck, overload = model.erasure_state(erased, 0, 0)
+        self.assertEqual(np.flatnonzero(heavy).tolist(), [0, 1, 2, 3, 4])
+        self.assertEqual(np.flatnonzero(stuck).tolist(), [0, 1, 2, 3])
+        dead = model.dead_rows(erased, stuck, 0)
+        self.assertEqual(np.flatnonzero(dead).tolist(), [0])
+        self.assertFalse(model.dead_cols(erased, dead, 0).any())
+        self.assertFalse(overload)
+        result = model.decode_block(llr, erased, block_desc(0))
+        self.assertFalse(result.erasure_overload)
+        self.assertTrue(result.success)
+        self.assertTrue(np.array_equal(result.decisions, word))
+        self.assertEqual((result.fail_row_map, result.fail_col_map), (0, 0))
+
+    def test_dead_columns_need_dead_rows(self):
+        # (64,57) rows against (256,239) columns, where a dead column needs six dead rows
+        erased = np.zeros((256, 64), dtype=bool)
+        erased[0:6, 0:4] = True
+        heavy, stuck, overload = model.erasure_state(erased, 0, 2)
+        self.assertEqual((int(heavy.sum()), int(stuck.sum()), overload), (6, 4, True))
+
+        # four dead rows and four staggered heavy rows keep four columns stuck but none dead
+        erased[4:6] = False
+        for row, columns in ((4, [0, 1, 2, 20]), (5, [1, 2, 3, 21]), (6, [2, 3, 0, 22]), (7, [3, 0, 1, 23])):
+            erased[row, columns] = True
+        heavy, stuck, overload = model.erasure_state(erased, 0, 2)
+        dead = model.dead_rows(erased, stuck, 0)
+        self.assertEqual((int(heavy.sum()), int(stuck.sum()), np.flatnonzero(dead).tolist()), (8, 4, [0, 1, 2, 3]))
+        self.assertFalse(model.dead_cols(erased, dead, 2).any())
+        self.assertFalse(overload)
+
     def test_reduction_counts_both_dimensions(self):
         rng = np.random.default_rng(15)
         _, word = random_codeword_block(2, rng)
@@ -548,8 +644,19 @@ class BlockRules(unittest.TestCase):
         desc = block_desc(0, p=5, reduced_p=3, reduce_threshold=0, early_term_en=0, skip_en=0, max_half_iters=2)
         result = model.decode_block(llr, np.zeros(word.shape, dtype=bool), desc)
         self.assertEqual([h.p for h in result.halves], [5, 3])
-        self.assertEqual(result.halves[0].enable_cycles, 16 * (2 * (4 * 32 + 16) * 2))
-        self.assertEqual(result.halves[1].enable_cycles, 16 * (2 * (4 * 8 + 16) * 2))
+        self.assertEqual(result.halves[0].enable_cycles, 16 * (2 * (13 + 3 * 13) + (43 + 3 * 32) + (34 + 3 * 32)))
+        self.assertEqual(result.halves[1].enable_cycles, 16 * (2 * (13 + 3 * 8) + (19 + 3 * 8) + (10 + 3 * 8)))
+
+    def test_reduction_in_long_lines(self):
+        # the slot stays at 32 cycles, only stage B shrinks from 27 to 19 cycles a line
+        rng = np.random.default_rng(23)
+        _, word = random_codeword_block(2, rng)
+        llr = codeword_soft(word, 9)
+        llr[5, 7] = -llr[5, 7] // 3
+        desc = block_desc(2, p=4, reduced_p=3, reduce_threshold=0, early_term_en=0, skip_en=0, max_half_iters=2)
+        result = model.decode_block(llr, np.zeros(word.shape, dtype=bool), desc)
+        self.assertEqual([h.p for h in result.halves], [4, 3])
+        self.assertEqual(result.halves[0].enable_cycles - result.halves[1].enable_cycles, 16 * (27 + 15 * 27 - (19 + 15 * 19)))
 
 
 class Streams(unittest.TestCase):

@@ -354,9 +354,9 @@ def decode_lines(R, E, code, p, skip_en=False, skip_threshold=0, alpha=0, beta=0
     for correction in (first, second):
         mask = correction >= 0
         bits[line_index[mask], pattern_grid[mask], correction[mask]] ^= 1
-    bits[:, :, n - 1] = bits[:, :, : n - 1].sum(axis=2) & 1
+    bits[:, :, n - 1] = bits[:, :, : n - 1].sum(axis=2, dtype=np.uint8) & 1
     changed = bits != hard[:, None, :]
-    metric = (changed * reliability[:, None, :]).sum(axis=2)
+    metric = np.einsum("lpn,ln->lp", changed, reliability)
     valid &= ~skipped[:, None]
     metric = np.where(valid, metric, NO_METRIC)
 
@@ -367,9 +367,13 @@ def decode_lines(R, E, code, p, skip_en=False, skip_threshold=0, alpha=0, beta=0
     use_candidate = any_valid & ~skipped
     decision = np.where(use_candidate[:, None], bits[rows, decision_index], hard)
 
-    # competitors and extrinsic
-    differs = (bits != decision[:, None, :]) & valid[:, :, None]
-    competitor = np.where(differs, metric[:, :, None], NO_METRIC).min(axis=1)
+    # competitors, taking patterns in rising metric so the first that differs is the least
+    by_metric = np.argsort(metric, axis=1, kind="stable")
+    competitor = np.full(decision.shape, NO_METRIC, dtype=np.int64)
+    for rank in range(num_patterns):
+        index = by_metric[:, rank]
+        differs = (bits[rows, index] != decision) & valid[rows, index][:, None]
+        competitor = np.where(differs & (competitor == NO_METRIC), metric[rows, index][:, None], competitor)
     has_competitor = (competitor < NO_METRIC) & use_candidate[:, None]
     sign = 1 - 2 * decision.astype(np.int64)
     v = (competitor - decision_metric[:, None]) * sign - soft
@@ -470,12 +474,18 @@ def decode_line(R, E, cfg):
 # engine enable count
 
 
-def stage_enable_cycles(used, slot):
+def stage_windows(n, p):
+    """Window lengths of stages A to D for lines of length n at p."""
+    beats = n // LANES
+    patterns = 1 << p
+    return (beats + 5, patterns + 11, max(patterns + 2, beats + 1), beats + 5)
+
+
+def stage_enable_cycles(used, slot, window):
     """Cycles in the union of the windows of the used slots of one stage."""
     lines = np.flatnonzero(np.asarray(used, dtype=bool))
     if lines.size == 0:
         return 0
-    window = slot + ENGINE_STAGE_TAIL
     gaps = np.diff(lines) * slot
     return int(np.minimum(gaps, window).sum()) + window
 
@@ -485,11 +495,15 @@ def half_enable_cycles(num_lines, n, p, skipped):
     slot = max(n // LANES, 1 << p)
     slots = num_lines // NUM_ENGINES
     skipped = np.asarray(skipped, dtype=bool)
+    window_a, window_b, window_c, window_d = stage_windows(n, p)
     total = 0
     for engine in range(NUM_ENGINES):
+        every = np.ones(slots, dtype=bool)
         working = ~skipped[engine::NUM_ENGINES]
-        total += 2 * stage_enable_cycles(np.ones(slots, dtype=bool), slot)
-        total += 2 * stage_enable_cycles(working, slot)
+        total += stage_enable_cycles(every, slot, window_a)
+        total += stage_enable_cycles(working, slot, window_b)
+        total += stage_enable_cycles(working, slot, window_c)
+        total += stage_enable_cycles(every, slot, window_d)
     return total
 
 
@@ -554,6 +568,8 @@ class BlockResult:
     halves: list = field(default_factory=list)
     heavy_rows: Optional[np.ndarray] = None
     stuck_cols: Optional[np.ndarray] = None
+    dead_rows: Optional[np.ndarray] = None
+    dead_cols: Optional[np.ndarray] = None
     load_row_valid: Optional[np.ndarray] = None
     load_col_valid: Optional[np.ndarray] = None
 
@@ -577,8 +593,21 @@ def erasure_state(erased, row_code, col_code):
     heavy_rows = erased.sum(axis=1) >= row_code.d
     in_heavy = (erased & heavy_rows[:, None]).sum(axis=0)
     stuck_cols = in_heavy >= col_code.d
-    overload = int(stuck_cols.sum()) >= row_code.d
+    dead = dead_cols(erased, dead_rows(erased, stuck_cols, row_code), col_code)
+    overload = int(dead.sum()) >= row_code.d
     return heavy_rows, stuck_cols, overload
+
+
+def dead_rows(erased, stuck_cols, row_code):
+    """Rows with at least d_r erasures in stuck columns."""
+    erased = np.asarray(erased, dtype=bool)
+    return (erased & np.asarray(stuck_cols, dtype=bool)[None, :]).sum(axis=1) >= _code(row_code).d
+
+
+def dead_cols(erased, dead, col_code):
+    """Columns with at least d_c erasures in dead rows."""
+    erased = np.asarray(erased, dtype=bool)
+    return (erased & np.asarray(dead, dtype=bool)[:, None]).sum(axis=0) >= _code(col_code).d
 
 
 def array_validity(decisions, row_code, col_code):
@@ -606,6 +635,8 @@ def decode_block(llr, erased, desc, details=False):
     # loading
     channel_hard = (llr < 0).astype(np.uint8)
     heavy_rows, stuck_cols, overload = erasure_state(erased, row_code, col_code)
+    dead = dead_rows(erased, stuck_cols, row_code)
+    dead_columns = dead_cols(erased, dead, col_code)
     row_valid, col_valid = array_validity(channel_hard, row_code, col_code)
     load_row_valid, load_col_valid = row_valid, col_valid
     converged = bool(row_valid.all() and col_valid.all())
@@ -687,8 +718,8 @@ def decode_block(llr, erased, desc, details=False):
     fail_rows = ~row_valid
     fail_cols = ~col_valid
     if overload:
-        fail_rows = fail_rows | heavy_rows
-        fail_cols = fail_cols | stuck_cols
+        fail_rows = fail_rows | dead
+        fail_cols = fail_cols | dead_columns
     corrected = int(last_diff.sum()) if last_diff is not None else 0
     assert corrected == int((decisions != channel_hard).sum())
     return BlockResult(
@@ -709,6 +740,8 @@ def decode_block(llr, erased, desc, details=False):
         halves=halves,
         heavy_rows=heavy_rows,
         stuck_cols=stuck_cols,
+        dead_rows=dead,
+        dead_cols=dead_columns,
         load_row_valid=load_row_valid,
         load_col_valid=load_col_valid,
     )
@@ -762,17 +795,13 @@ def llr_stream_beats(soft, erased, desc):
     n_c, n_r = soft.shape
     assert np.all((soft >= -64) & (soft <= 63))
     order = interleave_rows(desc, n_c)
+    lanes = ((soft[order] & 0x7F) | np.where(erased[order], 0x80, 0)).astype(np.uint8)
+    raw = lanes.reshape(-1, IN_LANES).tobytes()
+    count = n_c * n_r // IN_LANES
     beats = []
-    for line, row in enumerate(order):
-        for b in range(n_r // IN_LANES):
-            data = 0
-            for lane in range(IN_LANES):
-                position = IN_LANES * b + lane
-                value = (int(soft[row, position]) & 0x7F) | (0x80 if erased[row, position] else 0)
-                data |= value << (8 * lane)
-            first = line == 0 and b == 0
-            last = line == n_c - 1 and b == n_r // IN_LANES - 1
-            beats.append(_beat(data, first, last))
+    for index in range(count):
+        data = int.from_bytes(raw[IN_LANES * index : IN_LANES * (index + 1)], "little")
+        beats.append(_beat(data, index == 0, index == count - 1))
     return beats
 
 
@@ -810,17 +839,23 @@ def llr_block_from_beats(beats, desc):
     taken, framing_error = _take_block(beats, n_c * beats_per_line)
     llr = np.zeros((n_c, n_r), dtype=np.int64)
     erased = np.ones((n_c, n_r), dtype=bool)
-    order = interleave_rows(desc, n_c)
-    for index, beat in enumerate(taken):
-        line, b = divmod(index, beats_per_line)
-        row = order[line]
-        for lane in range(IN_LANES):
-            byte = (beat["tdata"] >> (8 * lane)) & 0xFF
-            value = byte & 0x7F
-            value = value - 0x80 if value & 0x40 else value
-            position = IN_LANES * b + lane
-            erased[row, position] = bool(byte & 0x80)
-            llr[row, position] = 0 if byte & 0x80 else int(saturate(value))
+    order = np.array(interleave_rows(desc, n_c))
+    raw = b"".join((beat["tdata"] & ((1 << (8 * IN_LANES)) - 1)).to_bytes(IN_LANES, "little") for beat in taken)
+    lanes = np.frombuffer(raw, dtype=np.uint8).astype(np.int64)
+    flagged = (lanes & 0x80) != 0
+    value = lanes & 0x7F
+    value = np.where(value & 0x40, value - 0x80, value)
+    value = np.where(flagged, 0, saturate(value))
+
+    # whole lines first, then the part of a cut line
+    whole = lanes.size // n_r
+    rows = order[:whole]
+    llr[rows] = value[: whole * n_r].reshape(whole, n_r)
+    erased[rows] = flagged[: whole * n_r].reshape(whole, n_r)
+    rest = lanes.size - whole * n_r
+    if rest:
+        llr[order[whole], :rest] = value[whole * n_r :]
+        erased[order[whole], :rest] = flagged[whole * n_r :]
     return llr, erased, framing_error
 
 
@@ -831,22 +866,21 @@ def user_beat_count(row_code, col_code):
 
 def pack_bits(bits, width=OUT_BEAT_BITS):
     """Pack a flat bit sequence into words from bit 0, last word zero padded."""
-    bits = np.asarray(bits, dtype=np.uint8).ravel()
-    words = []
-    for start in range(0, bits.size, width):
-        value = 0
-        for i, bit in enumerate(bits[start : start + width]):
-            if bit:
-                value |= 1 << i
-        words.append(value)
-    return words
+    assert width % 8 == 0
+    bits = np.asarray(bits, dtype=np.uint8).ravel() & 1
+    count = (bits.size + width - 1) // width
+    padded = np.zeros(count * width, dtype=np.uint8)
+    padded[: bits.size] = bits
+    raw = np.packbits(padded, bitorder="little").tobytes()
+    size = width // 8
+    return [int.from_bytes(raw[size * i : size * (i + 1)], "little") for i in range(count)]
 
 
 def unpack_bits(words, count, width=OUT_BEAT_BITS):
-    bits = np.zeros(count, dtype=np.uint8)
-    for i in range(count):
-        bits[i] = (int(words[i // width]) >> (i % width)) & 1
-    return bits
+    assert width % 8 == 0
+    mask = (1 << width) - 1
+    raw = b"".join((int(word) & mask).to_bytes(width // 8, "little") for word in words)
+    return np.unpackbits(np.frombuffer(raw, dtype=np.uint8), bitorder="little")[:count].copy()
 
 
 def status_words(status):
