@@ -1,4 +1,5 @@
 rtl/vx_pkg.sv
+rtl/common/vx_macro_pkg.sv
 rtl/common/vx_ram_sp.sv
 rtl/common/vx_sync_fifo.sv
 rtl/encoder/vx_encoder_divider.sv
