@@ -56,9 +56,11 @@ which runs the model's self-test against galois (`model-test`), `lint`,
 `test`, `elab`, `coverage`, `formal` and `mutants`.
 `.ci/run` installs the Python packages (numpy and galois, pinned in
 `dv/model/requirements.txt`) into `build/venv` and calls it. The release
-targets `synth` and `pnr` and the model's
-figures `model-gap` and `model-power` run outside CI. `tools/README.rst`
-names the tool behind each target.
+checks run outside CI: `synth` synthesizes the whole design, `netlist-test`
+and `netlist-x` then simulate its netlist, and `pnr` takes every unit
+through layout and the equivalence check. So do the model's figures
+`model-gap` and `model-power`, and `regression SEEDS=N`, which writes and
+runs N random seeds. `tools/README.rst` names the tool behind each target.
 
 Tests are listed in `dv/tests.txt` and their inputs are written by the
 model on fixed seeds into `build/` before every run. The mutant table, with
@@ -73,17 +75,21 @@ requirements are given beside the result and are never adjusted to it.
 
 | figure | target | result | make target |
 |---|---|---|---|
-| decoded user data, (256,239)-squared, 8 half-iterations, early termination off, 10% stalls on both streams | at most 7,587 cycles per block (400 MB/s at 425 MHz) | 5,396 cycles per block, 562 MB/s | `make test` (top_throughput) |
-| encoder user data, (256,239)-squared, 30% valid and 25% ready | at most 7,587 cycles per block | 5,278 cycles per block | `make test` (encoder_backpressure) |
-| engine enable count against the baseline, 200 (256,239)-squared blocks at 4.9 dB, 2.995 half-iterations on average (model) | at most 35% | 33.9% | `make model-power` |
-| engine enable count against the baseline, first 20 of those blocks (RTL, every block equal to the model) | at most 35% | 33.5% | `make test` (top_power) |
+| decoded user data, (256,239)-squared, 8 half-iterations, early termination off, 10% stalls on both streams | at most 7,587 cycles per block (400 MB/s at 425 MHz) | 5,408 cycles per block, 561 MB/s | `make test` (top_throughput) |
+| decoded user data, as above with the LLR input valid 70% and the decoded output ready 30% of cycles | at most 7,587 cycles per block | 5,829 cycles per block, 521 MB/s | `make test` (top_throughput_heavy) |
+| encoder user data, (256,239)-squared, 30% valid and 25% ready | at most 7,587 cycles per block | 5,366 cycles per block | `make test` (encoder_backpressure) |
+| engine enable count against the baseline, 200 (256,239)-squared blocks at 4.9 dB, 2.995 half-iterations on average (model) | at most 35% | 33.1% | `make model-power` |
+| engine enable count against the baseline, the same 200 blocks in RTL, every block equal to the model | at most 35% | 33.1% (16,789,925 against 50,662,400 cycles) | `make test` (top_power) |
+| enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
-| line and branch coverage of the RTL, Verilator | 90% | 96.1% of lines, 98.7% of branches | `make coverage` |
+| random regression, bit-exact against the model | pass | the 4 seeds of CI pass. On the released RTL seeds 5 to 44 pass (seed 28 first stopped at a testbench array limit, since enlarged), and on earlier RTL of this release seeds 41 to 120 passed | `make test` (top_random_1 to 4), `make regression SEEDS=40 FIRST_SEED=5` |
+| line and branch coverage of the RTL, Verilator | 90% | 96.6% of lines, 98.4% of branches | `make coverage` |
 | cover points of the test plan | all | 42 of 42 hit | `make coverage` |
-| proofs (SymbiYosys) | pass | 14 of 14 pass, depths in `dv/formal/*/README.rst` | `make formal` |
+| proofs (SymbiYosys) | pass | 16 of 16 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
 | mutants | at most two waived survivors | 30 of 30 killed, none waived | `make mutants` |
-| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met: +78 ps by the layout estimate, +66.1 ps with ideal clocks, 1,394,929 cells, 279,071 flops, 320 macros | `make synth` |
-| vx_engine layout, WC and BC corners | every net routed, no DRC, no negative slack, equivalent | met: setup +454 ps (WC), hold +19 ps (BC), routed netlist proved equal | `make pnr` |
+| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met: +111 ps by the layout estimate, whose path list has no negative path (worst +1.2 ps, engine report register to its port, and +2.9 ps, array read data to the engine intake), +13.2 ps with ideal clocks, 1,404,914 cells, 282,566 flops, 321 macros | `make synth` |
+| synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke passes with the same checks as on the RTL, and every control output is known through and after reset | `make netlist-test`, `make netlist-x` |
+| layout of every unit (engine, soft array, input formatter, output unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all nine units: worst setup +274.1 ps (APB registers, WC), worst hold +9.1 ps (scheduler, BC), every routed netlist proved equal | `make pnr` |
 
 `syn/README.rst` has the synthesis and layout tables and
 `dv/model/results.rst` the model figures with the settings behind them.
@@ -91,23 +97,26 @@ The model's recommended descriptor is alpha 3, 5, 7, 9, 11, 13, 15, 15,
 beta 1, 1, 2, 2, 3, 3, 4, 4, p of 4, skip threshold 2, reduced p of 3 at
 eight failing lines.
 
+## Release
+
+This is release 1.0, and the ID register reads 0x5658_0100 (major version
+1, minor version 0). Every feature of the specification is built, and no
+known data corruption or hang remains.
+
 ## Known issues
 
-No test of the suite fails. The following checks are missing, incomplete
-or below what a release needs.
+No test of the suite fails. The following checks are incomplete, or fall
+short of what they could show.
 
 | item | reason |
 |---|---|
-| layout of the whole design and of every unit but the engine | `make pnr` takes only `vx_engine` through layout. The soft array holds 208 macros and the encoder 32, which the macro placement script cannot place yet |
-| engine layout figures | taken before the last pipelining of the engine's extrinsic stage and pattern lookup, so they are from an earlier RTL |
-| netlist simulation, start from X, full-design equivalence | not run. `make pnr` proves only the routed engine equal to its RTL |
-| one path of the synthesis layout estimate | `u_array.read_data` to the engine intake shows -35 ps in the path list while the summary meets the clock by 78 ps |
-| engine storage | about 33 kbit of RAM and 15,000 flops per engine, about three times the architecture's estimate, so the design holds about 279,000 flops |
-| `s_enc_tready` | depends on the encoder descriptor queue through a few gates, not on registers alone |
-| proofs are bounded | depths are stated in `dv/formal/*/README.rst`. The success proof covers (64,57)-squared blocks with one decision bit per half-iteration, and the completion proof uses a stand-in convergence controller for limits 0 and 1 |
-| `STAT_ENABLE_HI` | never non-zero in a test, because it needs 2^32 enabled cycles |
-| power margin | 33.9% against 35% comes mostly from skipping. Pattern reduction saves nothing in (256,239) mode, where a slot is 32 cycles for every p |
+| completion proof | bounded. The completion proofs run to 90 cycles with early termination free and 140 with it off, which takes a block of limit 0 to its end and checks the first half-iteration of every limit. Two unbounded attempts (PDR on the whole harness and on the per-phase bounds) did not close. Blocks of limits 1 to 8 run to their end only in simulation |
+| `top_power` under coverage | left out of the coverage run, because its 400 blocks take about 23 minutes in the coverage build (`dv/coverage_skipped_tests.txt`). It runs in `make test` |
+| register updates at block completion | the interface fixes the edge after the last beat's transfer, but the top-level testbench accepts the register reads and `irq` at that edge or one edge earlier |
+| random tests | they have no framing errors on the LLR input and no resets, which the directed tests cover |
+| unknown values in Verilator | the testbench's checks that no vector word is unknown cannot fire in Verilator, which simulates in two states. They run in the simulator of `make test` |
+| engine storage | about 33 kbit of RAM and 15,000 flops per engine, about three times the architecture's estimate, so the design holds about 280,000 flops |
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
-| `top_power` | runs 20 of the 200 blocks of the model's power figure |
-| erasure overload marking | an overloaded block marks every heavy row, including heavy rows whose erasures lie only in columns that are not stuck |
-| structural warnings | the elaboration check reports four same-edge warnings on the reset synchronizer and the engine clock-gate enables, which were read and judged harmless because the gate latches its enable |
+| structural warnings | the elaboration check reports four same-edge warnings: the reset synchronizer, whose output resets flops, and three registers that drive the engine clock-gate enables (the scheduler's line start and two in the engine control). They were read and judged harmless, because the gate latches its enable |
+| layout of the whole design | not run. Every unit is laid out alone with its ports timed from the clock at one of its registers (`syn/vx_tpc.sdc`), so the paths between units, among them the array read data to the engine intake at +2.9 ps by the synthesis estimate, are timed only by synthesis |
+| engine macro placement | the flow's own macro placer left the engine's five register-file macros with unreachable pins (562 router violations), so the engine keeps the project's placement script (`syn/README.rst`, Macro placement). Every other unit uses the flow's placer |
