@@ -301,25 +301,37 @@ module vx_formatter_checks (
     end
   end
 
+  // line counts in two steps, groups of one input beat and then their sum
+  typedef logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] group_counts_t;
+
+  function automatic group_counts_t count_groups(logic [MAX_N-1:0] lines);
+    group_counts_t counts;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      counts[g] = '0;
+      for (int k = 0; k < LANES_IN; k++) begin
+        counts[g] = counts[g] + GROUP_COUNT_W'(lines[g*LANES_IN+k]);
+      end
+    end
+    return counts;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] sum_groups(group_counts_t counts);
+    logic [COUNT_W-1:0] total;
+    total = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      total = total + COUNT_W'(counts[g]);
+    end
+    return total;
+  endfunction
+
   // stuck column count
-  logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
-  logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] group_count_q;
+  group_counts_t group_count;
+  group_counts_t group_count_q;
   logic [COUNT_W-1:0] stuck_total;
   logic pass_needed;
 
-  always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      group_count[g] = '0;
-      for (int k = 0; k < LANES_IN; k++) begin
-        group_count[g] = group_count[g] + GROUP_COUNT_W'(stuck_q[g*LANES_IN+k]);
-      end
-    end
-
-    stuck_total = '0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      stuck_total = stuck_total + COUNT_W'(group_count_q[g]);
-    end
-  end
+  assign group_count = count_groups(stuck_q);
+  assign stuck_total = sum_groups(group_count_q);
 
   assign pass_needed = stuck_total >= row_distance;
 
@@ -360,8 +372,8 @@ module vx_formatter_checks (
   logic count_heavy_q;
   logic count_last_q;
   pos_t count_row_q;
-  logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] dead_group;
-  logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] dead_group_q;
+  group_counts_t dead_group;
+  group_counts_t dead_group_q;
   logic sum_valid_q;
   logic sum_heavy_q;
   logic sum_last_q;
@@ -402,20 +414,8 @@ module vx_formatter_checks (
     end
   end
 
-  always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      dead_group[g] = '0;
-      for (int k = 0; k < LANES_IN; k++) begin
-        dead_group[g] = dead_group[g]
-            + GROUP_COUNT_W'(mask_rdata[g*LANES_IN+k] && stuck_q[g*LANES_IN+k]);
-      end
-    end
-
-    dead_total = '0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      dead_total = dead_total + COUNT_W'(dead_group_q[g]);
-    end
-  end
+  assign dead_group = count_groups(mask_rdata & stuck_q);
+  assign dead_total = sum_groups(dead_group_q);
 
   always_ff @(posedge clk) begin
     if (pass_start) begin
@@ -469,8 +469,8 @@ module vx_formatter_checks (
   // dead columns and overload
   logic [MAX_N-1:0] column_dead;
   logic [MAX_N-1:0] dead_cols_q;
-  logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] column_group;
-  logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] column_group_q;
+  group_counts_t column_group;
+  group_counts_t column_group_q;
   logic [COUNT_W-1:0] column_total;
   logic overload_q;
 
@@ -478,19 +478,10 @@ module vx_formatter_checks (
     for (int c = 0; c < MAX_N; c++) begin
       column_dead[c] = column_mask[c] && dead_count_q[c] >= col_distance;
     end
-
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      column_group[g] = '0;
-      for (int k = 0; k < LANES_IN; k++) begin
-        column_group[g] = column_group[g] + GROUP_COUNT_W'(column_dead[g*LANES_IN+k]);
-      end
-    end
-
-    column_total = '0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      column_total = column_total + COUNT_W'(column_group_q[g]);
-    end
   end
+
+  assign column_group = count_groups(column_dead);
+  assign column_total = sum_groups(column_group_q);
 
   always_ff @(posedge clk) begin
     if (final_q) begin
