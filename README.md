@@ -87,7 +87,7 @@ requirements are given beside the result and are never adjusted to it.
 | cover points of the test plan | all | 42 of 42 hit | `make coverage` |
 | proofs (SymbiYosys) | pass | 16 of 16 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
 | mutants | at most two waived survivors | 30 of 30 killed, none waived | `make mutants` |
-| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met: +111 ps by the layout estimate, whose path list has no negative path (worst +1.2 ps, engine report register to its port, and +2.9 ps, array read data to the engine intake), +13.2 ps with ideal clocks, 1,404,914 cells, 282,566 flops, 321 macros | `make synth` |
+| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met: +42 ps by the layout estimate (APB port to port), whose path list has no negative path (worst +1.2 ps, engine report register to its port, and +2.4 ps, array read data to the engine intake), +83.0 ps with ideal clocks, 1,405,066 cells, 282,566 flops, 321 macros | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke passes with the same checks as on the RTL, and every control output is known through and after reset | `make netlist-test`, `make netlist-x` |
 | layout of every unit (engine, soft array, input formatter, output unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all nine units: worst setup +274.1 ps (APB registers, WC), worst hold +9.1 ps (scheduler, BC), every routed netlist proved equal | `make pnr` |
 
@@ -118,5 +118,5 @@ short of what they could show.
 | engine storage | about 33 kbit of RAM and 15,000 flops per engine, about three times the architecture's estimate, so the design holds about 280,000 flops |
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports four same-edge warnings: the reset synchronizer, whose output resets flops, and three registers that drive the engine clock-gate enables (the scheduler's line start and two in the engine control). They were read and judged harmless, because the gate latches its enable |
-| layout of the whole design | not run. Every unit is laid out alone with its ports timed from the clock at one of its registers (`syn/vx_tpc.sdc`), so the paths between units, among them the array read data to the engine intake at +2.9 ps by the synthesis estimate, are timed only by synthesis |
+| layout of the whole design | not run. Every unit is laid out alone with its ports timed from the clock at one of its registers (`syn/vx_tpc.sdc`), so the paths between units, among them the array read data to the engine intake at +2.4 ps by the synthesis estimate, are timed only by synthesis |
 | engine macro placement | the flow's own macro placer left the engine's five register-file macros with unreachable pins (562 router violations), so the engine keeps the project's placement script (`syn/README.rst`, Macro placement). Every other unit uses the flow's placer |
