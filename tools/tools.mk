@@ -16,8 +16,10 @@ TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr --version; eqcheck --
 ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIST ?= rtl/vx_tpc.f
 SYNTH_TOP ?= $(basename $(notdir $(SYNTH_LIST)))
-# the sixteen engines are built once, from one copy
-SYNTH_KEEP ?= $(if $(filter vx_tpc,$(SYNTH_TOP)),vx_engine,none)
+# every unit keeps its boundary, as in its own layout, and the sixteen
+# engines are built once, from one copy
+SYNTH_UNITS = vx_engine,vx_soft_array,vx_input_formatter,vx_iteration_scheduler,vx_convergence_ctrl,vx_output_unit,vx_product_encoder,vx_apb_regs,vx_job_queue
+SYNTH_KEEP ?= $(if $(filter vx_tpc,$(SYNTH_TOP)),$(SYNTH_UNITS),none)
 SYNTH_THREADS ?= 2
 SYNTH_CELL_LIBS = $(foreach group,AO INVBUF OA SEQ SIMPLE,\
 	$(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
