@@ -143,6 +143,15 @@ synth:
 	if [[ $$status -ne 0 ]]; then echo "synth: failed, see $(SYNTH_DIR)" >&2; exit $$status; fi; \
 	if ! $(call SYNTH_TIMING_CHECK,$(SYNTH_DIR)/synth.log); then \
 	  echo "synth: negative setup slack by the layout estimate, the clock is not met" >&2; exit 1; \
+	fi; \
+	if [[ "$(SYNTH_KEEP)" != none ]]; then \
+	  worst=$$(sed -n 's/^worst slack across unit boundaries: \(-\{0,1\}[0-9.]*\) ps$$/\1/p' $(SYNTH_DIR)/summary.txt); \
+	  if [[ -z "$$worst" ]]; then echo "synth: no paths across unit boundaries were found" >&2; exit 1; fi; \
+	  allowance=$$(sed -n 's/^set wire_allowance \([0-9]*\)$$/\1/p' syn/vx_tpc.sdc); \
+	  if [[ -z "$$allowance" ]]; then echo "synth: no wire allowance in syn/vx_tpc.sdc" >&2; exit 1; fi; \
+	  if awk -v slack="$$worst" -v allowance="$$allowance" 'BEGIN { exit !(slack < allowance) }'; then \
+	    echo "synth: a path between units keeps $$worst ps, less than the wire allowance of $$allowance ps" >&2; \
+	  fi; \
 	fi
 
 # simulation of the synthesized netlist, four-state from unknown values

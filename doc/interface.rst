@@ -124,6 +124,22 @@ Every stream follows AXI4-Stream: a beat transfers in a cycle in which
 tvalid and tready are both high, and an asserted tvalid and its data stay
 until the beat transfers.
 
+Every port but clk is synchronous to the rising edge of clk. The logic
+outside the block is given the following share of the 2,350 ps cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - maximum delay
+     - minimum delay
+   * - inputs, including rst_n
+     - valid at most 700 ps after the edge
+     - held at least 50 ps after the edge
+   * - outputs
+     - needed 700 ps before the next edge
+     - may change 50 ps after the edge
+
 Block geometry
 --------------
 
