@@ -543,8 +543,16 @@ Push and refusal
 
 A write to DEC_PUSH or ENC_PUSH copies the staging registers into the tail
 of the queue, which holds four descriptors. The staging registers keep their
-values. A push is refused, and leaves the queue unchanged, when the queue
-is full or a field is invalid:
+values. The push is accepted or refused in the access phase of the write.
+An accepted descriptor is written into the queue at the clock edge after the
+one that completes the access phase, and from that edge on it is counted in
+QUEUE_LEVEL and can be taken by the input unit or the encoder. APB access
+phases are at least two cycles apart, so the next transfer already sees the
+descriptor in QUEUE_LEVEL, and a further push is checked against a level
+that includes it.
+
+A push is refused, and leaves the queue unchanged, when the queue is full or
+a field is invalid:
 
 * a row or column code of 3,
 * p outside 3 to 5 (decoder),
@@ -630,11 +638,12 @@ Concurrent requests
 
    * - requests that meet
      - outcome
-   * - a push and the input unit taking a descriptor from the same queue in
-       one cycle
+   * - the access phase of a push and the input unit or the encoder taking
+       a descriptor from the same queue in one cycle
      - both take effect. A push finds the queue full by its level before
        that cycle's removal, so a push to a full queue is refused even when
-       a descriptor leaves in the same cycle
+       a descriptor leaves in the same cycle. An accepted descriptor enters
+       the queue one edge later, as given under Push and refusal
    * - the decoder and encoder queues
      - independent; the order between decoder and encoder blocks is free
    * - a read of the last status record while it is replaced

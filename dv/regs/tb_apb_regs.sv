@@ -177,6 +177,15 @@ module tb_apb_regs;
   assign enc_block_sent = enc_sent_pulse || (enc_sent_in_access && access_cycle);
   assign enc_framing_error = framing_pulse || (framing_in_access && access_cycle);
 
+  // queue levels by cycle, for the edge at which a push lands
+  logic [2:0] dec_level_log[16];
+  logic [2:0] enc_level_log[16];
+
+  always @(posedge clk) begin
+    dec_level_log[cycle%16] <= dec_level;
+    enc_level_log[cycle%16] <= enc_level;
+  end
+
   // transfer monitor
   logic done_seen;
   logic [31:0] done_rdata;
@@ -230,6 +239,35 @@ module tb_apb_regs;
     logic error;
     transfer(1'b1, address, data, unused, error);
     check($sformatf("pslverr of write to %h", address), 32'(error), 32'(0));
+  endtask
+
+  // a write whose setup phase is the cycle after the previous access
+  task automatic write_next(input logic [11:0] address, input logic [31:0] data);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = address;
+    pwdata = data;
+    @(negedge clk);
+    penable = 1'b1;
+    do @(negedge clk); while (!done_seen);
+    psel = 1'b0;
+    penable = 1'b0;
+    check($sformatf("pslverr of write to %h", address), 32'(done_error), 32'(0));
+  endtask
+
+  // A push in access cycle n leaves the level unchanged after edge n, apart
+  // from a pop in that cycle, and is counted after edge n + 1.
+  task automatic check_push_edge(input string what, input logic encoder, input int unsigned access,
+                                 input logic [2:0] after_access, input logic [2:0] after_next);
+    logic [2:0] level_access_edge;
+    logic [2:0] level_next_edge;
+    while (cycle < access + 3) @(negedge clk);
+    level_access_edge = encoder ? enc_level_log[(access+1)%16] : dec_level_log[(access+1)%16];
+    level_next_edge   = encoder ? enc_level_log[(access+2)%16] : dec_level_log[(access+2)%16];
+    check($sformatf("%s, level after the access edge", what), 32'(level_access_edge),
+          32'(after_access));
+    check($sformatf("%s, level one edge later", what), 32'(level_next_edge), 32'(after_next));
   endtask
 
   task automatic read_check(input logic [11:0] address, input logic [31:0] expected);
@@ -300,10 +338,14 @@ module tb_apb_regs;
   task automatic dec_push_expect(input logic [31:0] desc0, input logic [31:0] desc1,
                                  input logic [31:0] expected_error, input string what);
     logic [31:0] level_before;
+    int unsigned push_cycle;
     read_value(QUEUE_LEVEL, level_before);
     write_reg(DEC_DESC0, desc0);
     write_reg(DEC_DESC1, desc1);
     write_reg(DEC_PUSH, 32'h0);
+    push_cycle = done_cycle;
+    check_push_edge($sformatf("decoder push, %s", what), 1'b0, push_cycle, 3'(level_before),
+                    3'(level_before) + 3'(expected_error == 0));
     read_check(ERROR, expected_error);
     read_check(QUEUE_LEVEL, (expected_error == 0) ? level_before + 1 : level_before);
     if (expected_error != 0) begin
@@ -443,6 +485,7 @@ module tb_apb_regs;
     pop_dec_in_access = 1'b1;
     write_reg(DEC_PUSH, 32'h0);
     pop_dec_in_access = 1'b0;
+    check_push_edge("push to a full queue with a pop", 1'b0, done_cycle, 3'd3, 3'd3);
     read_check(ERROR, ERR_DEC_FULL);
     read_check(QUEUE_LEVEL, 32'd3);
     write_reg(ERROR, 32'hffff_ffff);
@@ -452,8 +495,20 @@ module tb_apb_regs;
     pop_dec_in_access = 1'b1;
     write_reg(DEC_PUSH, 32'h0);
     pop_dec_in_access = 1'b0;
+    check_push_edge("push with a pop below full", 1'b0, done_cycle, 3'd2, 3'd3);
     read_check(ERROR, 32'h0);
     read_check(QUEUE_LEVEL, 32'd3);
+
+    // back-to-back pushes into the last free entry, where the second access
+    // must already find the queue full
+    write_reg(DEC_PUSH, 32'h0);
+    start_cycle = done_cycle;
+    write_next(DEC_PUSH, 32'h0);
+    check("second push two cycles after the first", done_cycle - start_cycle, 32'd2);
+    check_push_edge("back-to-back push", 1'b0, start_cycle, 3'd3, 3'd4);
+    read_check(ERROR, ERR_DEC_FULL);
+    read_check(QUEUE_LEVEL, 32'd4);
+    write_reg(ERROR, ERR_DEC_FULL);
     drain_queues();
     read_check(QUEUE_LEVEL, 32'd0);
 
@@ -461,6 +516,7 @@ module tb_apb_regs;
     write_reg(ENC_DESC0, 32'h0000_0009);
     write_reg(ENC_DESC1, 32'h1234_0503);
     write_reg(ENC_PUSH, 32'h0);
+    check_push_edge("encoder push", 1'b1, done_cycle, 3'd0, 3'd1);
     read_check(QUEUE_LEVEL, 32'h100);
     check("queued encoder descriptor",
           32'(enc_head == vx_pkg::enc_desc_t'({16'h1234, 8'h05, 8'h03, 2'd2, 2'd1})), 32'd1);

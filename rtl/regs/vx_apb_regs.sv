@@ -114,6 +114,10 @@ module vx_apb_regs #(
   logic [31:0] stat_amount[NUM_STATS];
   logic [31:0] read_data;
   logic enc_block_sent_q;
+  logic dec_accept;
+  logic enc_accept;
+  logic dec_push_q;
+  logic enc_push_q;
 
   function automatic logic [31:0] saturating_add(logic [31:0] value, logic [31:0] increment);
     logic [32:0] sum;
@@ -189,8 +193,24 @@ module vx_apb_regs #(
 
   assign dec_push_write = write_access && (word == ADDR_DEC_PUSH);
   assign enc_push_write = write_access && (word == ADDR_ENC_PUSH);
-  assign dec_push = dec_push_write && !dec_invalid && !dec_full;
-  assign enc_push = enc_push_write && !enc_invalid && !enc_full;
+  assign dec_accept = dec_push_write && !dec_invalid && !dec_full;
+  assign enc_accept = enc_push_write && !enc_invalid && !enc_full;
+
+  // A push is decided in the access cycle and reaches its queue one edge
+  // later. The descriptor ports need no register of their own, because the
+  // staging registers cannot be written again before the queue takes them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_push_q <= 1'b0;
+      enc_push_q <= 1'b0;
+    end else begin
+      dec_push_q <= dec_accept;
+      enc_push_q <= enc_accept;
+    end
+  end
+
+  assign dec_push = dec_push_q;
+  assign enc_push = enc_push_q;
 
   // Register the sent encoder block, because it arrives through logic from
   // the encoder's output handshake. It counts and sets ENC_DONE one cycle late.
@@ -360,6 +380,23 @@ module vx_apb_regs #(
   error_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable)
   else $error("vx_apb_regs: pslverr outside an access phase");
+
+  access_phases_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) access |=> !penable)
+  else $error("vx_apb_regs: access phases in consecutive cycles");
+
+  one_push_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_push || enc_push |-> !dec_push_write && !enc_push_write)
+  else $error("vx_apb_regs: push decided before the previous push reached its queue");
+
+  dec_staging_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_push |-> $stable(dec_push_desc))
+  else $error("vx_apb_regs: decoder staging changed under a push");
+
+  enc_staging_held :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_push |-> $stable(enc_push_desc))
+  else $error("vx_apb_regs: encoder staging changed under a push");
 
   push_only_when_room :
   assert property (@(posedge clk) disable iff (!rst_n) !(dec_push && dec_full) && !(enc_push && enc_full))
