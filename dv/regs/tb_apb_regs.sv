@@ -283,9 +283,11 @@ module tb_apb_regs;
     transfer(1'b0, address, 32'h0, data, error);
   endtask
 
+  // sent_status is held for a cycle before status_sent, as the output unit does
   task automatic pulse_status(input vx_pkg::status_t status);
     @(negedge clk);
-    sent_status  = status;
+    sent_status = status;
+    @(negedge clk);
     status_pulse = 1'b1;
     @(negedge clk);
     status_pulse = 1'b0;
@@ -680,6 +682,7 @@ module tb_apb_regs;
     sent_status.half_iters = 4'd8;
     sent_status.success = 1'b1;
     sent_status.framing_error = 1'b1;
+    @(negedge clk);
     status_pulse = 1'b1;
     repeat (32770) @(negedge clk);
     status_pulse = 1'b0;

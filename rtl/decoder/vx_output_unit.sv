@@ -423,6 +423,11 @@ module vx_output_unit #(
 
   a_done_after_last :
   assert property (@(posedge clk) disable iff (!rst_n) unload_done |-> state_q == UNLOAD_RELEASE);
+
+  // the register block adds up a copy of sent_status taken a cycle before status_sent
+  a_status_held_before_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) status_sent |-> $stable(sent_status))
+  else $error("vx_output_unit: sent_status changed in the cycle before status_sent");
 `endif
 
 endmodule

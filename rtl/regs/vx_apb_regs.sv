@@ -118,6 +118,8 @@ module vx_apb_regs #(
   logic enc_accept;
   logic dec_push_q;
   logic enc_push_q;
+  logic [vx_pkg::HALF_ITER_W-1:0] sent_half_iters_q;
+  logic [vx_pkg::BLOCK_COUNT_W-1:0] sent_corrected_q;
 
   function automatic logic [31:0] saturating_add(logic [31:0] value, logic [31:0] increment);
     logic [32:0] sum;
@@ -241,8 +243,14 @@ module vx_apb_regs #(
   assign irq_clear   = (write_access && (word == ADDR_IRQ_STATUS)) ? pwdata[IRQ_W-1:0] : '0;
 
   // statistics
-  // The event only enables the counter, so that the sum is formed from
-  // registers alone and the late event does not pass through the adder.
+  // The event only enables the counter, and the adders take a copy of the
+  // summed fields from the cycle before. The output unit holds sent_status
+  // for at least that cycle, and the late input stays out of the adders.
+  always_ff @(posedge clk) begin
+    sent_half_iters_q <= sent_status.half_iters;
+    sent_corrected_q  <= sent_status.corrected_bits;
+  end
+
   always_comb begin
     stat_event[STAT_DEC_BLOCKS] = status_sent;
     stat_event[STAT_DEC_FAILED] = status_sent && !sent_status.success;
@@ -253,8 +261,8 @@ module vx_apb_regs #(
     stat_amount[STAT_DEC_BLOCKS] = 32'd1;
     stat_amount[STAT_DEC_FAILED] = 32'd1;
     stat_amount[STAT_ENC_BLOCKS] = 32'd1;
-    stat_amount[STAT_HALF_ITERS] = 32'(sent_status.half_iters);
-    stat_amount[STAT_CORRECTED] = 32'(sent_status.corrected_bits);
+    stat_amount[STAT_HALF_ITERS] = 32'(sent_half_iters_q);
+    stat_amount[STAT_CORRECTED] = 32'(sent_corrected_q);
     stat_amount[STAT_DEC_FRAMING] = 32'd1;
   end
 
@@ -397,6 +405,10 @@ module vx_apb_regs #(
   enc_staging_held :
   assert property (@(posedge clk) disable iff (!rst_n) enc_push |-> $stable(enc_push_desc))
   else $error("vx_apb_regs: encoder staging changed under a push");
+
+  status_held_before_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) status_sent |-> $stable(sent_status))
+  else $error("vx_apb_regs: sent_status changed in the cycle before status_sent");
 
   push_only_when_room :
   assert property (@(posedge clk) disable iff (!rst_n) !(dec_push && dec_full) && !(enc_push && enc_full))
