@@ -85,6 +85,21 @@ module vx_apb_regs #(
 
   localparam int unsigned NUM_STATS = 6;
 
+  // read word selects, in the order of the word values
+  localparam int unsigned SELECT_ID = 0;
+  localparam int unsigned SELECT_CONFIG = 1;
+  localparam int unsigned SELECT_DEC_DESC = 2;
+  localparam int unsigned SELECT_ENC_DESC = SELECT_DEC_DESC + 5;
+  localparam int unsigned SELECT_ERROR = SELECT_ENC_DESC + 2;
+  localparam int unsigned SELECT_ENC_FRAMING_TAG = SELECT_ERROR + 1;
+  localparam int unsigned SELECT_IRQ_STATUS = SELECT_ENC_FRAMING_TAG + 1;
+  localparam int unsigned SELECT_IRQ_ENABLE = SELECT_IRQ_STATUS + 1;
+  localparam int unsigned SELECT_STAT = SELECT_IRQ_ENABLE + 1;
+  localparam int unsigned SELECT_ENABLE_HIGH = SELECT_STAT + NUM_STATS;
+  localparam int unsigned SELECT_RECORD = SELECT_ENABLE_HIGH + 1;
+  localparam int unsigned SELECT_SHADOW = SELECT_RECORD + 1;
+  localparam int unsigned NUM_SELECTS = SELECT_SHADOW + STATUS_WORDS - 1;
+
   logic [31:0] dec_staging_q[5];
   logic [31:0] enc_staging_q[2];
   logic [ERROR_W-1:0] error_q;
@@ -99,7 +114,6 @@ module vx_apb_regs #(
   logic [WORD_W-1:0] word;
   logic access;
   logic write_access;
-  logic read_access;
   logic mapped;
   logic last_status_word;
   logic dec_push_write;
@@ -112,7 +126,6 @@ module vx_apb_regs #(
   logic [IRQ_W-1:0] irq_clear;
   logic [NUM_STATS-1:0] stat_event;
   logic [31:0] stat_amount[NUM_STATS];
-  logic [31:0] read_data;
   logic enc_block_sent_q;
   logic dec_accept;
   logic enc_accept;
@@ -120,6 +133,16 @@ module vx_apb_regs #(
   logic enc_push_q;
   logic [vx_pkg::HALF_ITER_W-1:0] sent_half_iters_q;
   logic [vx_pkg::BLOCK_COUNT_W-1:0] sent_corrected_q;
+  logic decode;
+  logic [NUM_SELECTS-1:0] word_select;
+  logic level_select;
+  logic enable_low_select;
+  logic [NUM_SELECTS-1:0] read_select_q;
+  logic level_select_q;
+  logic enable_low_select_q;
+  logic unmapped_q;
+  logic [31:0] word_value[NUM_SELECTS];
+  (* keep *) logic [31:0] local_data;
 
   function automatic logic [31:0] saturating_add(logic [31:0] value, logic [31:0] increment);
     logic [32:0] sum;
@@ -138,7 +161,6 @@ module vx_apb_regs #(
   assign word = paddr[11:2];
   assign access = psel && penable && ready;
   assign write_access = access && pwrite;
-  assign read_access = access && !pwrite;
   assign last_status_word = (word >= ADDR_LAST_STATUS0) &&
       (word < ADDR_LAST_STATUS0 + WORD_W'(STATUS_WORDS));
 
@@ -154,7 +176,54 @@ module vx_apb_regs #(
     endcase
   end
 
-  assign pslverr = psel && penable && !mapped;
+  // read word select
+  always_comb begin
+    word_select = '0;
+    level_select = 1'b0;
+    enable_low_select = 1'b0;
+    case (word)
+      ADDR_ID: word_select[SELECT_ID] = 1'b1;
+      ADDR_CONFIG: word_select[SELECT_CONFIG] = 1'b1;
+      ADDR_DEC_DESC0: word_select[SELECT_DEC_DESC] = 1'b1;
+      ADDR_DEC_DESC1: word_select[SELECT_DEC_DESC+1] = 1'b1;
+      ADDR_DEC_DESC2: word_select[SELECT_DEC_DESC+2] = 1'b1;
+      ADDR_DEC_DESC3: word_select[SELECT_DEC_DESC+3] = 1'b1;
+      ADDR_DEC_DESC4: word_select[SELECT_DEC_DESC+4] = 1'b1;
+      ADDR_ENC_DESC0: word_select[SELECT_ENC_DESC] = 1'b1;
+      ADDR_ENC_DESC1: word_select[SELECT_ENC_DESC+1] = 1'b1;
+      ADDR_QUEUE_LEVEL: level_select = 1'b1;
+      ADDR_ERROR: word_select[SELECT_ERROR] = 1'b1;
+      ADDR_ENC_FRAMING_TAG: word_select[SELECT_ENC_FRAMING_TAG] = 1'b1;
+      ADDR_IRQ_STATUS: word_select[SELECT_IRQ_STATUS] = 1'b1;
+      ADDR_IRQ_ENABLE: word_select[SELECT_IRQ_ENABLE] = 1'b1;
+      ADDR_STAT_ENABLE_LO: enable_low_select = 1'b1;
+      ADDR_STAT_ENABLE_HI: word_select[SELECT_ENABLE_HIGH] = 1'b1;
+      ADDR_LAST_STATUS0: word_select[SELECT_RECORD] = 1'b1;
+      default: begin
+        for (int unsigned i = 0; i < NUM_STATS; i++) begin
+          word_select[SELECT_STAT+i] = word == ADDR_STAT_DEC_BLOCKS + WORD_W'(i);
+        end
+        for (int unsigned w = 1; w < STATUS_WORDS; w++) begin
+          word_select[SELECT_SHADOW+w-1] = word == ADDR_LAST_STATUS0 + WORD_W'(w);
+        end
+      end
+    endcase
+  end
+
+  // The address is decoded in the setup phase and in wait states, and the
+  // access phase reads through the registered select. The selects have no
+  // reset, so that a transfer set up while the block is still in reset reads
+  // its word once the block is ready.
+  assign decode = psel && !(penable && ready);
+
+  always_ff @(posedge clk) begin
+    read_select_q <= (decode && !pwrite) ? word_select : '0;
+    level_select_q <= decode && !pwrite && level_select;
+    enable_low_select_q <= decode && !pwrite && enable_low_select;
+    unmapped_q <= decode && !mapped;
+  end
+
+  assign pslverr = psel && penable && unmapped_q;
 
   // descriptor pushes
   assign dec_push_desc = '{
@@ -307,10 +376,10 @@ module vx_apb_regs #(
       end
 
       // two-word reads
-      if (read_access && (word == ADDR_STAT_ENABLE_LO)) begin
+      if (access && enable_low_select_q) begin
         enable_high_q <= enable_count[63:32];
       end
-      if (read_access && (word == ADDR_LAST_STATUS0)) begin
+      if (access && read_select_q[SELECT_RECORD]) begin
         shadow_q <= record_q;
       end
       if (status_sent) begin
@@ -321,42 +390,34 @@ module vx_apb_regs #(
 
   // read data
   always_comb begin
-    logic [4:0] status_index;
-    status_index = 5'(word - ADDR_LAST_STATUS0);
-    read_data = '0;
-    case (word)
-      ADDR_ID: read_data = ID_VALUE;
-      ADDR_CONFIG: read_data = {20'd0, 4'(CFG.queue_depth), 8'(CFG.num_engines)};
-      ADDR_DEC_DESC0: read_data = dec_staging_q[0];
-      ADDR_DEC_DESC1: read_data = dec_staging_q[1];
-      ADDR_DEC_DESC2: read_data = dec_staging_q[2];
-      ADDR_DEC_DESC3: read_data = dec_staging_q[3];
-      ADDR_DEC_DESC4: read_data = dec_staging_q[4];
-      ADDR_ENC_DESC0: read_data = enc_staging_q[0];
-      ADDR_ENC_DESC1: read_data = enc_staging_q[1];
-      ADDR_QUEUE_LEVEL: read_data = {21'd0, enc_level, 5'd0, dec_level};
-      ADDR_ERROR: read_data = 32'(error_q);
-      ADDR_ENC_FRAMING_TAG: read_data = 32'(framing_tag_q);
-      ADDR_IRQ_STATUS: read_data = 32'(irq_status_q);
-      ADDR_IRQ_ENABLE: read_data = 32'(irq_enable_q);
-      ADDR_STAT_DEC_BLOCKS: read_data = stat_q[STAT_DEC_BLOCKS];
-      ADDR_STAT_DEC_FAILED: read_data = stat_q[STAT_DEC_FAILED];
-      ADDR_STAT_ENC_BLOCKS: read_data = stat_q[STAT_ENC_BLOCKS];
-      ADDR_STAT_HALF_ITERS: read_data = stat_q[STAT_HALF_ITERS];
-      ADDR_STAT_CORRECTED: read_data = stat_q[STAT_CORRECTED];
-      ADDR_STAT_DEC_FRAMING: read_data = stat_q[STAT_DEC_FRAMING];
-      ADDR_STAT_ENABLE_LO: read_data = enable_count[31:0];
-      ADDR_STAT_ENABLE_HI: read_data = enable_high_q;
-      ADDR_LAST_STATUS0: read_data = status_word(record_q, 5'd0);
-      default: begin
-        if (last_status_word) begin
-          read_data = status_word(shadow_q, status_index);
-        end
-      end
-    endcase
+    word_value[SELECT_ID] = ID_VALUE;
+    word_value[SELECT_CONFIG] = {20'd0, 4'(CFG.queue_depth), 8'(CFG.num_engines)};
+    for (int unsigned i = 0; i < 5; i++) word_value[SELECT_DEC_DESC+i] = dec_staging_q[i];
+    for (int unsigned i = 0; i < 2; i++) word_value[SELECT_ENC_DESC+i] = enc_staging_q[i];
+    word_value[SELECT_ERROR] = 32'(error_q);
+    word_value[SELECT_ENC_FRAMING_TAG] = 32'(framing_tag_q);
+    word_value[SELECT_IRQ_STATUS] = 32'(irq_status_q);
+    word_value[SELECT_IRQ_ENABLE] = 32'(irq_enable_q);
+    for (int unsigned i = 0; i < NUM_STATS; i++) word_value[SELECT_STAT+i] = stat_q[i];
+    word_value[SELECT_ENABLE_HIGH] = enable_high_q;
+    word_value[SELECT_RECORD] = status_word(record_q, 5'd0);
+    for (int unsigned w = 1; w < STATUS_WORDS; w++) begin
+      word_value[SELECT_SHADOW+w-1] = status_word(shadow_q, 5'(w));
+    end
   end
 
-  assign prdata = (psel && !pwrite) ? read_data : '0;
+  always_comb begin
+    local_data = '0;
+    for (int unsigned i = 0; i < NUM_SELECTS; i++) begin
+      local_data = local_data | ({32{read_select_q[i]}} & word_value[i]);
+    end
+  end
+
+  // The queue levels and the enable counter come late from other units. The
+  // kept local_data stops synthesis from merging them into the select tree,
+  // so they pass through the last gate alone.
+  assign prdata = local_data | ({32{level_select_q}} & {21'd0, enc_level, 5'd0, dec_level}) |
+      ({32{enable_low_select_q}} & enable_count[31:0]);
   assign irq = |(irq_status_q & irq_enable_q);
 
 `ifndef SYNTHESIS
@@ -388,6 +449,10 @@ module vx_apb_regs #(
   error_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable)
   else $error("vx_apb_regs: pslverr outside an access phase");
+
+  access_follows_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> $past(decode))
+  else $error("vx_apb_regs: access phase without a setup phase");
 
   access_phases_apart :
   assert property (@(posedge clk) disable iff (!rst_n) access |=> !penable)
