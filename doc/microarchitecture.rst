@@ -262,6 +262,80 @@ queued or a buffer is freed. The start beat held back from a cut block is
 taken under a second flop formed the same way, and s_enc_tready stays low
 while that beat is held.
 
+Output unit
+-----------
+
+vx_output_unit takes the buffer in the UNLOAD role and reads the decisions
+of rows 0 to k_c-1 from the unload port of the soft array, sixteen bits per
+request. The read data are packed into 64-bit data beats, the eleven status
+beats follow, and every beat passes through an output FIFO of 16 beats
+(CFG.out_fifo_depth). A request is issued only while the FIFO has room for
+it and for every request still in the read pipeline.
+
+unload_done and status_sent are asserted together, in the cycle after the
+last status beat transfers. sent_status carries the status record that was
+taken with the descriptor at the start of the unload, and it holds that
+value until the next block starts. The register block relies on it being
+stable in the cycle before status_sent.
+
+Descriptor queues
+-----------------
+
+Each queue is a vx_job_queue of four entries (vx_pkg::QUEUE_DEPTH) around a
+vx_sync_fifo. full and level come from the level register, so they give the
+level before that cycle's pop. A push is written at the clock edge that ends
+its cycle and counts in level from that edge. The input unit and the
+encoder pop the head with desc_pop in the cycle in which they take a
+descriptor, and a push and a pop in one cycle both take effect.
+
+Register block
+--------------
+
+vx_apb_regs holds the staging registers, the error, interrupt and
+statistics registers and the last status record. Its timing at the unit
+ports is given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - timing
+   * - dec_push, enc_push
+     - asserted from a register for one cycle, the cycle after the access
+       phase of an accepted push
+   * - dec_push_desc, enc_push_desc
+     - driven by the staging registers, unchanged since the access phase of
+       the push
+   * - prdata, pslverr
+     - formed in the access phase from the word select registered in the
+       setup phase or the previous wait state
+   * - dec_level, enc_level, enable_count
+     - read in the access phase through one gate to prdata
+   * - sent_status
+     - must be stable in the cycle before status_sent
+
+A push is decided in the access phase of the write, from that cycle's full
+flag and the staging registers. APB access phases are at least two cycles
+apart. For this reason the staging registers cannot change before the queue
+takes the push, and a second push is not decided before the queue counts
+the first.
+
+The address is decoded in the setup phase into a one-hot word select, which
+APB allows because paddr and pwrite hold from the setup phase through the
+access phase. prdata is an AND-OR of the selected word over the current
+register values, and every read returns the state of its access cycle. The
+select registers have no reset, because a transfer that is set up while the
+block is still in reset must read its word once ready rises. The queue
+levels and the enable counter arrive late from other units. They join the
+read data of the block's own registers in the last gate, and that read data
+is kept as one net (the keep attribute on local_data) to stop synthesis from
+merging them into the select tree.
+
+The statistics adders take half_iters and corrected_bits from a copy of
+sent_status that is registered in every cycle. Every update that status_sent
+makes (LAST_STATUS, the counters and the interrupt bits) is still made at
+the edge that ends the cycle of status_sent.
+
 Unit interfaces
 ---------------
 
