@@ -18,9 +18,9 @@ set block_delay_min 50
 # Ports between units compose. The source unit may take unit_budget from
 # its register to its port and the sink unit unit_budget from its port to
 # its register, which leaves wire_allowance of the cycle to the route
-# between them. The allowance covers a repeated route across about 1 mm of
-# the floorplan, where the engines lie far from the array, and neither the
-# unit layouts nor the layout estimate of synthesis count that route.
+# between them. The allowance is kept for the buffered route between units,
+# which neither the unit layouts nor the layout estimate of synthesis count,
+# and which is long where the engines lie far from the array.
 set wire_allowance 400
 set unit_budget [expr {($clock_period - $setup_uncertainty - $wire_allowance) / 2}]
 set unit_delay_max [expr {$clock_period - $setup_uncertainty - $unit_budget}]
