@@ -329,7 +329,6 @@ module tb_tpc;
   logic [4:0] error_model;
   logic [4:0] expected_refusal;
   logic irq_expected;
-  logic irq_expected_previous;
   logic irq_cleared;
 
   // last status shadow races
@@ -387,23 +386,20 @@ module tb_tpc;
   int unsigned delayed_pushes;
   int unsigned queue_errors;
 
-  // The interface leaves open whether the registers take a block's
-  // completion at the edge of its last beat or one edge later, so reads
-  // while blocks run accept the state of either cycle.
-  int unsigned dec_done_previous;
-  int unsigned enc_done_previous;
-  int unsigned dec_level_previous;
-  int unsigned enc_level_previous;
-  logic [IRQ_W-1:0] irq_set_previous;
-  logic [IRQ_W-1:0] irq_status_late;
+  // Registers take a sent block one edge after its last beat, and
+  // QUEUE_LEVEL takes a push two edges after its transfer.
+  int unsigned dec_done_register;
+  int unsigned enc_done_register;
+  int unsigned dec_level_register;
+  int unsigned enc_level_register;
+  logic [IRQ_W-2:0] block_done_previous;
+  logic framing_previous;
+  logic [1:0] dec_push_pipe;
+  logic [1:0] enc_push_pipe;
+  logic [31:0] push_cycle;
 
-  // tb state in the cycle in which the last APB access completed
+  // register view in the cycle in which the last APB access completed
   int unsigned read_dec_done;
-  int unsigned read_dec_done_previous;
-  int unsigned read_enc_done_previous;
-  int unsigned read_dec_level_previous;
-  int unsigned read_enc_level_previous;
-  logic [IRQ_W-1:0] read_irq_status_late;
   int unsigned read_enc_done;
   int unsigned read_dec_level;
   int unsigned read_enc_level;
@@ -468,7 +464,6 @@ module tb_tpc;
     irq_enable_model = '0;
     error_model = '0;
     expected_refusal = '0;
-    irq_expected_previous = 1'b0;
     irq_cleared = 1'b0;
     races_done = 0;
     race_armed = 1'b0;
@@ -508,17 +503,15 @@ module tb_tpc;
     read_enc_level = 0;
     read_irq_status = '0;
     read_error = '0;
-    read_dec_done_previous = 0;
-    read_enc_done_previous = 0;
-    read_dec_level_previous = 0;
-    read_enc_level_previous = 0;
-    read_irq_status_late = '0;
-    dec_done_previous = 0;
-    enc_done_previous = 0;
-    dec_level_previous = 0;
-    enc_level_previous = 0;
-    irq_set_previous = '0;
-    irq_status_late = '0;
+    dec_done_register = 0;
+    enc_done_register = 0;
+    dec_level_register = 0;
+    enc_level_register = 0;
+    block_done_previous = '0;
+    framing_previous = 1'b0;
+    dec_push_pipe = '0;
+    enc_push_pipe = '0;
+    push_cycle = NONE;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -721,6 +714,14 @@ module tb_tpc;
                             output logic [31:0] read_data, output logic error);
     int unsigned waited;
     logic taken_at_start;
+
+    // A read of QUEUE_LEVEL right behind a push waits a cycle, so that it
+    // lands after the edge at which the level takes the push.
+    if (!write && address == ADDR_QUEUE_LEVEL && cycle == push_cycle) begin
+      psel <= 1'b0;
+      @(posedge clk);
+    end
+
     taken_at_start = reset_taken;
     apb_aborted = 1'b0;
     read_data = '0;
@@ -752,19 +753,15 @@ module tb_tpc;
     if (!pready) fail_now($sformatf("pready missing for address %h", address));
 
     // values before this edge's updates, which the register read must match
-    read_dec_done = dec_blocks_done;
-    read_enc_done = enc_blocks_done;
-    read_dec_level = dec_queue_model;
-    read_enc_level = enc_queue_model;
+    read_dec_done = dec_done_register;
+    read_enc_done = enc_done_register;
+    read_dec_level = dec_level_register;
+    read_enc_level = enc_level_register;
     read_irq_status = irq_status_model;
     read_error = error_model;
-    read_dec_done_previous = dec_done_previous;
-    read_enc_done_previous = enc_done_previous;
-    read_dec_level_previous = dec_level_previous;
-    read_enc_level_previous = enc_level_previous;
-    read_irq_status_late = irq_status_late;
     read_data = prdata;
     error = pslverr;
+    if (write && (address == ADDR_DEC_PUSH || address == ADDR_ENC_PUSH)) push_cycle = cycle;
 
     // psel drops only when the bus goes idle, because a second nonblocking
     // write of psel in the same time step is lost in one of the simulators
@@ -826,16 +823,8 @@ module tb_tpc;
     push_encoder_words(enc_desc[block]);
   endtask
 
-  // word w of the last status record after count blocks
-  function automatic logic [31:0] record_word(int unsigned count, int unsigned w);
-    logic [63:0] beat;
-    if (count == 0) return '0;
-    beat = dec_out[status_start((reset_taken?first_after_reset : 0)+count-1)+w/2][63:0];
-    return beat[32*(w%2)+:32];
-  endfunction
-
-  // last status record against the status beats of the block that was last
-  // sent when LAST_STATUS0 was read, or zero before the first block
+  // last status record against the status beats of the last block that the
+  // registers held when LAST_STATUS0 was read, or zero before the first block
   task automatic check_record(input string what, output int unsigned done);
     logic [31:0] data;
     logic [63:0] beat;
@@ -846,10 +835,7 @@ module tb_tpc;
       apb_read(ADDR_LAST_STATUS + 12'(4 * w), data);
       if (apb_aborted) return;
       if (w == 0) begin
-        done = read_dec_done;
-        if (done != read_dec_done_previous && data === record_word(read_dec_done_previous, 0)) begin
-          done = read_dec_done_previous;
-        end
+        done  = read_dec_done;
         block = (reset_taken ? first_after_reset : 0) + done - 1;
       end
       if (w == 5 && race_armed) race_release <= 1'b1;
@@ -869,14 +855,31 @@ module tb_tpc;
     if (!apb_aborted) status_checked = done;
   endtask
 
-  // the last status beat of the next block waits until LAST_STATUS0 has been
-  // read, then transfers in the cycle of that read or during the later reads
+  // The last status beat of the next block is held. In the first race it
+  // transfers at the edge before that of the LAST_STATUS0 read, so that the
+  // record is replaced at the transfer edge of the read, and in the second
+  // during the later reads.
   task automatic shadow_race();
     int unsigned done;
     int unsigned waited;
     done = dec_blocks_done;
-    @(posedge clk);
-    if (races_done == 0) race_release <= 1'b1;
+    if (races_done == 0) begin
+      race_release <= 1'b1;
+      psel <= 1'b0;
+
+      // the read starts at the falling edge, where tready for the next edge is known
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!(m_dec_tvalid && m_dec_tready) && waited < 100);
+      if (!(m_dec_tvalid && m_dec_tready)) begin
+        $display("error: shadow race: the held beat was not taken");
+        apb_errors++;
+      end
+    end else begin
+      @(posedge clk);
+    end
     check_record("shadow race: ", done);
     waited = 0;
     while (dec_blocks_done == done && waited < 100) begin
@@ -906,7 +909,7 @@ module tb_tpc;
     if (data[ERROR_DEC_FULL]) dec_full_refusals++;
     if (data[ERROR_ENC_FULL]) enc_full_refusals++;
     if (data[ERROR_DEC_INVALID] || data[ERROR_ENC_INVALID]) invalid_refusals++;
-    apb_check(ADDR_IRQ_STATUS, {28'd0, irq_status_model}, {"IRQ_STATUS after ", what});
+    check_now(ADDR_IRQ_STATUS, {"IRQ_STATUS after ", what});
     apb_write(ADDR_ERROR, 32'h1f);
     apb_write(ADDR_IRQ_STATUS, 32'(1 << IRQ_ERROR));
     apb_check(ADDR_ERROR, '0, {"ERROR cleared after ", what});
@@ -1248,11 +1251,11 @@ module tb_tpc;
   assign enc_framing_event = tb_rst_n && s_enc_tvalid && s_enc_tready && enc_beat[ENC_EVENT];
   assign refused_push = apb_write_done && expected_refusal != '0 &&
       (paddr[11:2] == ADDR_DEC_PUSH[11:2] || paddr[11:2] == ADDR_ENC_PUSH[11:2]);
+
+  // stream events are set one edge after their beat, a refused push at its own edge
   assign error_set = (refused_push ? expected_refusal : '0) |
-      (enc_framing_event ? 5'(1 << ERROR_ENC_FRAMING) : '0);
-  assign irq_set = {
-    refused_push || enc_framing_event, enc_done_event, dec_fail_event, dec_done_event
-  };
+      (framing_previous ? 5'(1 << ERROR_ENC_FRAMING) : '0);
+  assign irq_set = {refused_push || framing_previous, block_done_previous};
   assign irq_clear = (apb_write_done && paddr[11:2] == ADDR_IRQ_STATUS[11:2]) ?
       pwdata[IRQ_W-1:0] : '0;
   assign irq_expected = |(irq_status_model & irq_enable_model);
@@ -1260,14 +1263,14 @@ module tb_tpc;
   always @(posedge clk) begin
     if (!tb_rst_n) begin
       irq_status_model <= '0;
-      irq_set_previous <= '0;
-      irq_status_late <= '0;
+      block_done_previous <= '0;
+      framing_previous <= 1'b0;
       irq_enable_model <= '0;
       error_model <= '0;
     end else begin
       irq_status_model <= (irq_status_model & ~irq_clear) | irq_set;
-      irq_set_previous <= irq_set;
-      irq_status_late  <= (irq_status_late & ~irq_clear) | irq_set_previous;
+      block_done_previous <= {enc_done_event, dec_fail_event, dec_done_event};
+      framing_previous <= enc_framing_event;
       if (irq_clear != '0) irq_cleared <= 1'b1;
       if (apb_write_done && paddr[11:2] == ADDR_IRQ_ENABLE[11:2]) begin
         irq_enable_model <= pwdata[IRQ_W-1:0];
@@ -1327,10 +1330,23 @@ module tb_tpc;
       enc_queue_model  <= enc_queue_model + 32'(enc_push_done) - 32'(enc_first_taken);
       enc_stall_cycles <= s_enc_tvalid && !s_enc_tready ? enc_stall_cycles + 1 : 0;
     end
-    dec_done_previous  <= dec_blocks_done;
-    enc_done_previous  <= enc_blocks_done;
-    dec_level_previous <= dec_queue_model;
-    enc_level_previous <= enc_queue_model;
+  end
+
+  // block counters and queue levels as the registers hold them
+  always @(posedge clk) begin
+    if (!tb_rst_n) begin
+      dec_push_pipe <= '0;
+      enc_push_pipe <= '0;
+      dec_level_register <= 0;
+      enc_level_register <= 0;
+    end else begin
+      dec_push_pipe <= {dec_push_pipe[0], dec_push_done};
+      enc_push_pipe <= {enc_push_pipe[0], enc_push_done};
+      dec_level_register <= dec_level_register + 32'(dec_push_pipe[1]) - 32'(llr_first_taken);
+      enc_level_register <= enc_level_register + 32'(enc_push_pipe[1]) - 32'(enc_first_taken);
+    end
+    dec_done_register <= dec_blocks_done;
+    enc_done_register <= enc_blocks_done;
   end
 
   // ready rules of the input ports, checked where a test asks for them
@@ -1353,12 +1369,11 @@ module tb_tpc;
     end
   end
 
-  // irq pin, compared once the expectation has held for a cycle
+  // irq pin against IRQ_STATUS and IRQ_ENABLE of the same cycle
   always @(posedge clk) begin
-    irq_expected_previous <= irq_expected;
-    if (tb_rst_n && !ports_closed && irq_expected == irq_expected_previous) begin
+    if (tb_rst_n && !ports_closed) begin
       irq_checks <= irq_checks + 1;
-      if (irq !== irq_expected && irq !== |(irq_status_late & irq_enable_model)) begin
+      if (irq !== irq_expected) begin
         $display("error: cycle %0d irq %b with IRQ_STATUS %b and IRQ_ENABLE %b", cycle, irq,
                  irq_status_model, irq_enable_model);
         irq_errors <= irq_errors + 1;
@@ -1373,7 +1388,7 @@ module tb_tpc;
     apb_check(ADDR_ERROR, {27'd0, error_model}, {"ERROR after ", what});
     apb_check(ADDR_ENC_FRAMING_TAG, {16'd0, framing_tag_seen[framing_checked]}, {
               "ENC_FRAMING_TAG after ", what});
-    apb_check(ADDR_IRQ_STATUS, {28'd0, irq_status_model}, {"IRQ_STATUS after ", what});
+    check_now(ADDR_IRQ_STATUS, {"IRQ_STATUS after ", what});
     apb_write(ADDR_ERROR, 32'(1 << ERROR_ENC_FRAMING));
     apb_write(ADDR_IRQ_STATUS, 32'(1 << IRQ_ERROR));
     apb_check(ADDR_ERROR, {27'd0, error_model}, {"ERROR cleared after ", what});
@@ -1447,59 +1462,31 @@ module tb_tpc;
     return sum;
   endfunction
 
-  task automatic check_range(input logic [11:0] address, input longint unsigned lower,
-                             input longint unsigned upper, input string what);
-    logic [31:0] data;
-    apb_read(address, data);
-    if (apb_aborted) return;
-    apb_checks++;
-    if (longint'(data) < lower || longint'(data) > upper) begin
-      $display("error: %s read %0d, expected %0d to %0d", what, data, lower, upper);
-      apb_errors++;
-    end
-  endtask
-
-  // register value after count decoded blocks and encoder count_enc blocks
-  function automatic logic [31:0] register_value(logic [11:0] address, int unsigned count,
-                                                 int unsigned count_enc, int unsigned dec_level,
-                                                 int unsigned enc_level, logic [IRQ_W-1:0] status);
+  // register value in the access cycle of the last read
+  function automatic logic [31:0] register_value(logic [11:0] address);
     case (address)
-      ADDR_QUEUE_LEVEL: return {21'd0, 3'(enc_level), 5'd0, 3'(dec_level)};
+      ADDR_QUEUE_LEVEL: return {21'd0, 3'(read_enc_level), 5'd0, 3'(read_dec_level)};
       ADDR_ERROR: return {27'd0, read_error};
-      ADDR_IRQ_STATUS: return {28'd0, status};
-      ADDR_STAT: return count;
-      ADDR_STAT + 12'h4: return 32'(count) - 32'(model_sum(count, 20, 1));
-      default: return count_enc;
+      ADDR_IRQ_STATUS: return {28'd0, read_irq_status};
+      ADDR_STAT: return read_dec_done;
+      ADDR_STAT + 12'h4: return 32'(read_dec_done) - 32'(model_sum(read_dec_done, 20, 1));
+      ADDR_STAT + 12'h8: return read_enc_done;
+      ADDR_STAT + 12'hc: return 32'(model_sum(read_dec_done, 16, 4));
+      ADDR_STAT + 12'h10: return 32'(model_sum(read_dec_done, 32, 17));
+      ADDR_STAT + 12'h14: return 32'(model_sum(read_dec_done, 22, 1));
+      default: return 'x;
     endcase
   endfunction
 
-  // checks a register against the testbench state of the cycle of its read,
-  // or of the cycle before where the completion of a block is concerned
+  // a register against the testbench's view of it at the read
   task automatic check_now(input logic [11:0] address, input string what);
     logic [31:0] data;
     logic [31:0] expected;
-    logic [31:0] late;
-    logic ok;
     apb_read(address, data);
     if (apb_aborted) return;
-    expected = register_value(address, read_dec_done, read_enc_done, read_dec_level, read_enc_level,
-                              read_irq_status);
-    late = register_value(
-        address,
-        read_dec_done_previous,
-        read_enc_done_previous,
-        read_dec_level_previous,
-        read_enc_level_previous,
-        read_irq_status_late
-    );
-    ok = data === expected || data === late;
-    if (address == ADDR_QUEUE_LEVEL) begin
-      ok = (data[2:0] === expected[2:0] || data[2:0] === late[2:0]) &&
-          (data[10:8] === expected[10:8] || data[10:8] === late[10:8]) &&
-          data[31:11] === '0 && data[7:3] === '0;
-    end
+    expected = register_value(address);
     apb_checks++;
-    if (!ok) begin
+    if (data !== expected) begin
       $display("error: cycle %0d %s read %h, expected %h", cycle, what, data, expected);
       apb_errors++;
     end
@@ -1508,12 +1495,7 @@ module tb_tpc;
   // one random register access while blocks run
   task automatic random_access();
     int unsigned done;
-    int unsigned started;
     logic [31:0] clear;
-    done = dec_blocks_done;
-
-    // a block can start during the read
-    started = llr_blocks_started + 1;
     case ($urandom_range(
         6
     ))
@@ -1524,12 +1506,9 @@ module tb_tpc;
         check_now(ADDR_STAT + 12'h8, "STAT_ENC_BLOCKS");
       end
       2: begin
-        check_range(ADDR_STAT + 12'hc, model_sum(done, 16, 4), model_sum(started, 16, 4),
-                    "STAT_HALF_ITERS while decoding");
-        check_range(ADDR_STAT + 12'h10, model_sum(done, 32, 17), model_sum(started, 32, 17),
-                    "STAT_CORRECTED while decoding");
-        check_range(ADDR_STAT + 12'h14, model_sum(done, 22, 1), model_sum(started, 22, 1),
-                    "STAT_DEC_FRAMING while decoding");
+        check_now(ADDR_STAT + 12'hc, "STAT_HALF_ITERS while decoding");
+        check_now(ADDR_STAT + 12'h10, "STAT_CORRECTED while decoding");
+        check_now(ADDR_STAT + 12'h14, "STAT_DEC_FRAMING while decoding");
       end
       3: enable_pair_read();
       4: begin
@@ -1760,10 +1739,7 @@ module tb_tpc;
         race_armed = 1'b1;
       end else if (dec_pushed < dec_limit || enc_pushed < enc_limit_blocks) begin
         apb_read(ADDR_QUEUE_LEVEL, level);
-        if (!apb_aborted && queue_checks &&
-            !((level[2:0] === 3'(read_dec_level) || level[2:0] === 3'(read_dec_level_previous)) &&
-              (level[10:8] === 3'(read_enc_level) || level[10:8] === 3'(read_enc_level_previous)) &&
-              level[31:11] === '0 && level[7:3] === '0)) begin
+        if (!apb_aborted && queue_checks && level !== register_value(ADDR_QUEUE_LEVEL)) begin
           $display("error: cycle %0d QUEUE_LEVEL read %h, expected decoder %0d encoder %0d", cycle,
                    level, read_dec_level, read_enc_level);
           apb_errors++;
