@@ -112,7 +112,6 @@ short of what they could show.
 |---|---|
 | completion proof | bounded. The completion proofs run to 90 cycles with early termination free and 140 with it off, which takes a block of limit 0 to its end and checks the first half-iteration of every limit. Two unbounded attempts (PDR on the whole harness and on the per-phase bounds) did not close. Blocks of limits 1 to 8 run to their end only in simulation |
 | `top_power` under coverage | left out of the coverage run, because its 400 blocks take about 23 minutes in the coverage build (`dv/coverage_skipped_tests.txt`). It runs in `make test` |
-| register updates at block completion | the interface fixes the edge after the last beat's transfer, but the top-level testbench accepts the register reads and `irq` at that edge or one edge earlier |
 | random tests | they have no framing errors on the LLR input and no resets, which the directed tests cover |
 | unknown values in Verilator | the testbench's checks that no vector word is unknown cannot fire in Verilator, which simulates in two states. They run in the simulator of `make test` |
 | engine storage | about 33 kbit of RAM and 15,000 flops per engine, about three times the architecture's estimate, so the design holds about 280,000 flops |
