@@ -320,7 +320,8 @@ descriptor is queued and a transposition buffer is free, also for beats that
 will be dropped.
 
 Each of the first three cases sets ERROR.ENC_FRAMING and stores the block's
-tag in ENC_FRAMING_TAG. The block is still encoded and sent.
+tag in ENC_FRAMING_TAG at the clock edge after the one at which the beat
+that decides the case transfers. The block is still encoded and sent.
 
 Encoder output
 --------------
@@ -578,7 +579,8 @@ a field is invalid:
 
 A refused push sets ERROR.DEC_FULL or ERROR.ENC_FULL when the queue was
 full, and ERROR.DEC_INVALID or ERROR.ENC_INVALID when a field was invalid.
-Both bits are set when both hold.
+Both bits are set when both hold. They are set at the transfer edge of the
+write to DEC_PUSH or ENC_PUSH.
 
 .. list-table:: ERROR bits
    :header-rows: 1
@@ -628,7 +630,9 @@ Interrupts
 write of 1 clears a status bit. A bit that is set and cleared in the same
 cycle stays set. DEC_DONE, DEC_FAIL and ENC_DONE are set at the clock edge
 after the one at which the last beat of the block transfers, so a clear that
-completes at the transfer edge itself does not remove them.
+completes at the transfer edge itself does not remove them. IRQ_STATUS.ERROR
+is set at the edge at which a bit of ERROR is set. `irq` follows IRQ_STATUS
+and IRQ_ENABLE in the same cycle.
 
 Last status record
 ~~~~~~~~~~~~~~~~~~
