@@ -467,15 +467,15 @@ and reads as 0.
      - RO
      - last status record
 
-The statistics counters are 32 bits and stop at their maximum. STAT_DEC_BLOCKS,
-STAT_DEC_FAILED, STAT_HALF_ITERS, STAT_CORRECTED and STAT_DEC_FRAMING take a
-decoded block at the clock edge after the one at which its
-last status beat transfers, and STAT_ENC_BLOCKS takes an encoded block at
-the edge at which ENC_DONE is set. The enable
-counter is 64 bits and adds, in every cycle, the number of engine stage
-clock enables that are on. A read of STAT_ENABLE_LO also copies bits 63:32
-into a holding register, which a later read of STAT_ENABLE_HI returns, so
-the two reads form one value.
+The statistics counters are 32 bits and stop at their maximum.
+STAT_DEC_BLOCKS, STAT_DEC_FAILED, STAT_HALF_ITERS, STAT_CORRECTED and
+STAT_DEC_FRAMING take a decoded block at the clock edge after the one at
+which its last status beat transfers, and STAT_ENC_BLOCKS takes an encoded
+block at the edge at which ENC_DONE is set. The enable counter is 64 bits
+and adds, in every cycle, the number of engine stage clock enables that are
+on. A read of STAT_ENABLE_LO also copies bits 63:32 into a holding register,
+which a later read of STAT_ENABLE_HI returns, so the two reads form one
+value.
 
 Decoder descriptor
 ~~~~~~~~~~~~~~~~~~
