@@ -495,17 +495,43 @@ Engine
 A line enters as n/8 consecutive beats starting with line_start, and
 line_cfg is sampled with line_start. Lane k of beat b, on the input and on
 the output, is position 8b + k of the line. With line_cfg.first_half set
-the extrinsic inputs are ignored and taken as zero. Line starts come at least S cycles
-apart. A line whose S differs from the previous line's starts only after
-that line's report. The first output beat of a line comes exactly
-engine_latency(S) = 3(S + 16) + 4 cycles after its line start, followed by
-the other n/8 - 1 beats on consecutive cycles, and report_valid pulses in
-the cycle after the last output beat. Stage X of a line starts (S + 16)
-times the stage number after the line start and is enabled for the W_X
-cycles given in the engine enable count of the decoding chapter.
-stage_enable shows the union of these windows over the lines that use the
-stage, with bit 0 for stage A and bit 3 for stage D. Stage B and C windows
-are left out for a skipped line.
+the extrinsic inputs are ignored and taken as zero. Line starts come at
+least S cycles apart. A line whose S differs from the previous line's may
+start in the cycle of that line's report at the earliest.
+
+Every input port feeds an intake register on the free-running clock, and
+the engine works from these copies, one cycle behind the ports. Every
+output is driven straight from a flop. The table gives the timing at the
+ports, counted from the cycle in which line_start is high, for a line of
+length n and S = slot_cycles(code, p).
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycles after line_start
+   * - first output beat
+     - engine_latency(S) = 3(S + 16) + 5
+   * - other output beats
+     - engine_latency(S) + 1 to engine_latency(S) + n/8 - 1
+   * - report_valid
+     - engine_latency(S) + n/8
+   * - stage X window (X = 0 for A to 3 for D)
+     - X(S + 16) + 1 to X(S + 16) + W_X
+
+W_X is the window length given in the engine enable count of the decoding
+chapter, whose line start is the registered one inside the engine. The
+window lengths and the enable counts are therefore the same as they would
+be without the intake register. stage_enable shows the union of the windows
+over the lines that use the stage, with bit 0 for stage A and bit 3 for
+stage D, and each bit is the enable of that stage's clock gate. Stage B and
+C windows are left out for a skipped line. The last cycle of a stage D
+window is the cycle of the line's report.
+
+Besides its intake flop, line_start reaches the stage A bit of the
+stage_enable register through one OR gate. The stage A clock must run in
+the first cycle of the window, when the intake register already holds the
+line start, so the enable is formed a cycle ahead from the port.
 
 Each line in flight carries a small tag under which its settings, its line
 buffers and the results of each stage are kept, and each stage starts from
