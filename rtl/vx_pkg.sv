@@ -283,9 +283,10 @@ package vx_pkg;
     return (beats > patterns) ? beats : patterns;
   endfunction
 
-  // first output beat of a line, counted from its first intake beat
+  // first output beat of a line, counted from its line start at the engine
+  // port, of which the first cycle is the engine's intake register
   function automatic int unsigned engine_latency(int unsigned slot);
-    return 3 * (slot + ENGINE_STAGE_TAIL) + ENGINE_OUT_DELAY;
+    return 1 + 3 * (slot + ENGINE_STAGE_TAIL) + ENGINE_OUT_DELAY;
   endfunction
 
   // field polynomial without the leading term

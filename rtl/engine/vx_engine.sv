@@ -21,6 +21,28 @@ module vx_engine
     $error("vx_engine: line buffers are sized for lines of %0d positions", MAX_N);
   end
 
+  // intake register
+  logic line_start_q;
+  half_cfg_t line_cfg_q;
+  logic in_valid_q;
+  engine_in_t in_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_start_q <= 1'b0;
+      line_cfg_q   <= '0;
+      in_valid_q   <= 1'b0;
+    end else begin
+      line_start_q <= line_start;
+      line_cfg_q   <= line_cfg;
+      in_valid_q   <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_beat_q <= in_beat;
+  end
+
   // line control and stage windows
   line_info_t info_a;
   line_info_t info_b;
@@ -33,20 +55,21 @@ module vx_engine
   intake_result_t skip_result;
 
   vx_engine_control u_control (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .line_start  (line_start),
-      .line_cfg    (line_cfg),
-      .info_a      (info_a),
-      .skip_tag    (skip_tag),
-      .skip_result (skip_result),
-      .start_b     (start_b),
-      .info_b      (info_b),
-      .start_c     (start_c),
-      .info_c      (info_c),
-      .start_d     (start_d),
-      .info_d      (info_d),
-      .stage_enable(stage_enable)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .line_start_next(line_start),
+      .line_start     (line_start_q),
+      .line_cfg       (line_cfg_q),
+      .info_a         (info_a),
+      .skip_tag       (skip_tag),
+      .skip_result    (skip_result),
+      .start_b        (start_b),
+      .info_b         (info_b),
+      .start_c        (start_c),
+      .info_c         (info_c),
+      .start_d        (start_d),
+      .info_d         (info_d),
+      .stage_enable   (stage_enable)
   );
 
   // stage clocks
@@ -120,10 +143,10 @@ module vx_engine
   vx_engine_intake u_intake (
       .clk          (clk_a),
       .rst_n        (rst_n),
-      .line_start   (line_start),
+      .line_start   (line_start_q),
       .info         (info_a),
-      .in_valid     (in_valid),
-      .in_beat      (in_beat),
+      .in_valid     (in_valid_q),
+      .in_beat      (in_beat_q),
       .feed_valid   (feed_valid),
       .feed_first   (feed_first),
       .feed_last    (feed_last),
@@ -292,7 +315,7 @@ module vx_engine
       beats_due <= beats_due + (line_start ? (COUNT_W + 4)'(code_n(
           line_cfg.code
       ) / LANES) : '0) - (COUNT_W + 4)'(out_valid);
-      reports_due <= reports_due + (LINE_TAG_W + 1)'(line_start) - (LINE_TAG_W + 1)'(report_valid);
+      reports_due <= reports_due + (LINE_TAG_W + 1)'(line_start_q) - (LINE_TAG_W + 1)'(report_valid);
     end
   end
 
@@ -300,21 +323,22 @@ module vx_engine
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> beats_due != '0)
   else $error("vx_engine: output beat of no line");
 
-  // a line of another slot length starts only after the report of the line before
+  // a line of another slot length starts inside the engine only after the
+  // report of the line before, which allows its port start in the report cycle
   logic [SLOT_W:0] last_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_slot <= '0;
-    end else if (line_start) begin
-      last_slot <= (SLOT_W + 1)'(slot_cycles(line_cfg.code, line_cfg.p));
+    end else if (line_start_q) begin
+      last_slot <= (SLOT_W + 1)'(slot_cycles(line_cfg_q.code, line_cfg_q.p));
     end
   end
 
   a_slot_change_after_report :
   assert property (@(posedge clk) disable iff (!rst_n)
-      line_start && last_slot != '0 && last_slot != (SLOT_W + 1)'(slot_cycles(
-      line_cfg.code, line_cfg.p
+      line_start_q && last_slot != '0 && last_slot != (SLOT_W + 1)'(slot_cycles(
+      line_cfg_q.code, line_cfg_q.p
   )) |-> reports_due == '0)
   else $error("vx_engine: line of another slot length before the previous report");
 
@@ -380,12 +404,12 @@ module vx_engine
   window_t [NUM_STAGES-1:0][HISTORY-1:0] length_history;
   logic [NUM_STAGES-1:0] in_window;
 
-  assign window_start = {start_d, start_c, start_b, line_start};
+  assign window_start = {start_d, start_c, start_b, line_start_q};
   assign window_length = {
     stage_window(STAGE_D, info_d.cfg.code, info_d.cfg.p),
     stage_window(STAGE_C, info_c.cfg.code, info_c.cfg.p),
     stage_window(STAGE_B, info_b.cfg.code, info_b.cfg.p),
-    stage_window(STAGE_A, line_cfg.code, line_cfg.p)
+    stage_window(STAGE_A, line_cfg_q.code, line_cfg_q.p)
   };
 
   always_ff @(posedge clk or negedge rst_n) begin

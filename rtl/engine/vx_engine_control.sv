@@ -4,6 +4,7 @@ module vx_engine_control
 (
     input  logic                 clk,
     input  logic                 rst_n,
+    input  logic                 line_start_next,
     input  logic                 line_start,
     input  half_cfg_t            line_cfg,
     output line_info_t           info_a,
@@ -87,6 +88,7 @@ module vx_engine_control
   // line to start there.
   line_tag_t [NUM_STAGES-1:1] pointer;
   logic [NUM_STAGES-1:1] due;
+  logic [NUM_STAGES-1:1] start_next;
   logic [NUM_STAGES-1:1] start_q;
   line_tag_t [NUM_STAGES-1:1] start_tag_q;
   logic skip_eligible;
@@ -110,10 +112,12 @@ module vx_engine_control
     logic [TIME_W-1:0] target;
     window_t period;
 
-    assign period  = period_table[pointer[x]];
+    assign period = period_table[pointer[x]];
     assign elapsed = now - time_table[pointer[x]];
-    assign target  = TIME_W'(x) * TIME_W'(period) - 1'b1;
-    assign due[x]  = pointer[x] != next_tag && elapsed == target;
+    assign target = TIME_W'(x) * TIME_W'(period) - 1'b1;
+    assign due[x] = pointer[x] != next_tag && elapsed == target;
+    assign start_next[x] = due[x]
+        && ((x == STAGE_D) || !((x == STAGE_B) ? skip_now : skipped_table[pointer[x]]));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -121,11 +125,10 @@ module vx_engine_control
         start_q[x] <= 1'b0;
         start_tag_q[x] <= '0;
       end else begin
-        start_q[x] <= 1'b0;
+        start_q[x] <= start_next[x];
         if (due[x]) begin
           pointer[x] <= pointer[x] + 1'b1;
           start_tag_q[x] <= pointer[x];
-          start_q[x] <= (x == STAGE_D) || !((x == STAGE_B) ? skip_now : skipped_table[pointer[x]]);
         end
       end
     end
@@ -164,10 +167,13 @@ module vx_engine_control
 
   // stage windows
   window_t [NUM_STAGES-1:0] remaining;
+  window_t [NUM_STAGES-1:0] remaining_next;
   logic [NUM_STAGES-1:0] window_start;
+  logic [NUM_STAGES-1:0] window_start_next;
   window_t [NUM_STAGES-1:0] window_length;
 
   assign window_start = {start_q, line_start};
+  assign window_start_next = {start_next, line_start_next};
   assign window_length = {
     stage_window(STAGE_D, info_d.cfg.code, info_d.cfg.p),
     stage_window(STAGE_C, info_c.cfg.code, info_c.cfg.p),
@@ -182,20 +188,22 @@ module vx_engine_control
     window_t left;
     window_t opened;
 
-    assign left   = (remaining[x] != '0) ? remaining[x] - 1'b1 : '0;
+    assign left = (remaining[x] != '0) ? remaining[x] - 1'b1 : '0;
     assign opened = window_length[x] - 1'b1;
+    assign remaining_next[x] = (window_start[x] && opened > left) ? opened : left;
 
+    // stage_enable drives a port, so it is registered from the starts and
+    // counts of the next cycle. Stage A takes its start from the port, one
+    // cycle ahead of the intake register.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        remaining[x] <= '0;
-      end else if (window_start[x]) begin
-        remaining[x] <= (opened > left) ? opened : left;
+        remaining[x]    <= '0;
+        stage_enable[x] <= 1'b0;
       end else begin
-        remaining[x] <= left;
+        remaining[x]    <= remaining_next[x];
+        stage_enable[x] <= window_start_next[x] || remaining_next[x] != '0;
       end
     end
-
-    assign stage_enable[x] = window_start[x] || remaining[x] != '0;
   end
 
 `ifndef SYNTHESIS
@@ -226,6 +234,13 @@ module vx_engine_control
   assert property (@(posedge clk) disable iff (!rst_n)
       line_start |-> line_cfg.code != CODE_RESERVED && line_cfg.p >= P_W'(MIN_P)
       && line_cfg.p <= P_W'(MAX_LRP));
+
+  for (genvar x = 0; x < NUM_STAGES; x++) begin : g_window_check
+    a_enable_from_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_enable[x] == (window_start[x] || remaining[x] != '0))
+    else $error("vx_engine: stage %0d enable differs from its window count", x);
+  end
 
   a_lines_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
