@@ -44,23 +44,45 @@ module vx_convergence_ctrl
     return {MAX_N{1'b1}} >> (MAX_N - code_n(code));
   endfunction
 
-  control_state_e                          control_state;
+  control_state_e             control_state;
+
+  // block start register
+  // block_info is taken in the cycle after block_start, and the scheduler
+  // holds it through the block.
+  logic                       block_start_q;
+  logic           [MAX_N-1:0] load_row_mask;
+  logic           [MAX_N-1:0] load_col_mask;
+  logic           [MAX_N-1:0] overload_rows;
+  logic           [MAX_N-1:0] overload_cols;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_start_q <= 1'b0;
+    end else begin
+      block_start_q <= block_start;
+    end
+  end
+
+  assign load_row_mask = line_mask(block_info.desc.col_code);
+  assign load_col_mask = line_mask(block_info.desc.row_code);
+  assign overload_rows = block_info.erasure_overload ? block_info.dead_rows : '0;
+  assign overload_cols = block_info.erasure_overload ? block_info.dead_cols : '0;
 
   // block settings
-  tag_t                                    block_tag;
-  logic           [       HALF_ITER_W-1:0] max_half_iters;
-  logic                                    early_term_en;
-  logic                                    reduce_en;
-  logic           [REDUCE_THRESHOLD_W-1:0] reduce_threshold;
-  code_e                                   row_code;
-  code_e                                   col_code;
-  logic                                    framing_error;
-  logic                                    erasure_overload;
-  logic           [     BLOCK_COUNT_W-1:0] erasure_count;
-  logic           [             MAX_N-1:0] dead_rows;
-  logic           [             MAX_N-1:0] dead_cols;
-  logic           [             MAX_N-1:0] row_mask;
-  logic           [             MAX_N-1:0] col_mask;
+  tag_t                           block_tag;
+  logic  [       HALF_ITER_W-1:0] max_half_iters;
+  logic                           early_term_en;
+  logic                           reduce_en;
+  logic  [REDUCE_THRESHOLD_W-1:0] reduce_threshold;
+  code_e                          row_code;
+  code_e                          col_code;
+  logic                           framing_error;
+  logic                           erasure_overload;
+  logic  [     BLOCK_COUNT_W-1:0] erasure_count;
+  logic  [             MAX_N-1:0] dead_rows;
+  logic  [             MAX_N-1:0] dead_cols;
+  logic  [             MAX_N-1:0] row_mask;
+  logic  [             MAX_N-1:0] col_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,7 +100,7 @@ module vx_convergence_ctrl
       dead_cols        <= '0;
       row_mask         <= '0;
       col_mask         <= '0;
-    end else if (block_start) begin
+    end else if (block_start_q) begin
       block_tag        <= block_info.desc.tag;
       max_half_iters   <= block_info.desc.max_half_iters;
       early_term_en    <= block_info.desc.early_term_en;
@@ -89,10 +111,10 @@ module vx_convergence_ctrl
       framing_error    <= block_info.framing_error;
       erasure_overload <= block_info.erasure_overload;
       erasure_count    <= block_info.erasure_count;
-      dead_rows        <= block_info.dead_rows & line_mask(block_info.desc.col_code);
-      dead_cols        <= block_info.dead_cols & line_mask(block_info.desc.row_code);
-      row_mask         <= line_mask(block_info.desc.col_code);
-      col_mask         <= line_mask(block_info.desc.row_code);
+      dead_rows        <= block_info.dead_rows & load_row_mask;
+      dead_cols        <= block_info.dead_cols & load_col_mask;
+      row_mask         <= load_row_mask;
+      col_mask         <= load_col_mask;
     end
   end
 
@@ -160,7 +182,7 @@ module vx_convergence_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corrected_sum <= '0;
-    end else if (block_start || half_start) begin
+    end else if (block_start_q || half_start) begin
       corrected_sum <= '0;
     end else if (report_sum_valid) begin
       corrected_sum <= corrected_sum + BLOCK_COUNT_W'(report_sum);
@@ -198,7 +220,7 @@ module vx_convergence_ctrl
       row_valid    <= '0;
       col_valid    <= '0;
       report_group <= '0;
-    end else if (block_start) begin
+    end else if (block_start_q) begin
       row_valid    <= block_info.row_valid;
       col_valid    <= block_info.col_valid;
       report_group <= '0;
@@ -235,12 +257,20 @@ module vx_convergence_ctrl
   logic [   MAP_COUNT_W-1:0] fail_row_count;
   logic [   MAP_COUNT_W-1:0] fail_col_count;
 
+  // At a block start the maps are formed from block_info directly, in the
+  // cycle in which row_valid and col_valid load, so that the first decision
+  // keeps its cycle after block_start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       invalid_rows <= '0;
       invalid_cols <= '0;
       fail_rows    <= '0;
       fail_cols    <= '0;
+    end else if (block_start_q) begin
+      invalid_rows <= ~block_info.row_valid & load_row_mask;
+      invalid_cols <= ~block_info.col_valid & load_col_mask;
+      fail_rows    <= (~block_info.row_valid | overload_rows) & load_row_mask;
+      fail_cols    <= (~block_info.col_valid | overload_cols) & load_col_mask;
     end else begin
       invalid_rows <= ~row_valid & row_mask;
       invalid_cols <= ~col_valid & col_mask;
@@ -307,7 +337,7 @@ module vx_convergence_ctrl
   vx_convergence_enable_counter u_enable_counter (
       .clk         (clk),
       .rst_n       (rst_n),
-      .block_clear (block_start),
+      .block_clear (block_start_q),
       .stage_enable(stage_enable),
       .enable_count(enable_count),
       .block_count (block_enable_count),
@@ -332,10 +362,10 @@ module vx_convergence_ctrl
       evaluate_step  <= {evaluate_step[EVALUATE_STEPS-2:0], 1'b0};
       unique case (control_state)
         CONTROL_IDLE: begin
-          if (block_start) begin
+          if (block_start_q) begin
             halves_run    <= '0;
             reduced       <= 1'b0;
-            evaluate_step <= 1;
+            evaluate_step <= 2;
             control_state <= CONTROL_EVALUATE;
           end
         end
@@ -397,6 +427,10 @@ module vx_convergence_ctrl
       block_start |-> control_state == CONTROL_IDLE)
   else $error("vx_convergence_ctrl: block_start while a block is decoded");
 
+  a_block_info_held :
+  assert property (@(posedge clk) disable iff (!rst_n) block_start_q |-> $stable(block_info))
+  else $error("vx_convergence_ctrl: block_info changed in the cycle after block_start");
+
   a_half_start_after_go :
   assert property (@(posedge clk) disable iff (!rst_n)
       half_start |-> control_state == CONTROL_RUN && half_index == halves_run)
@@ -410,6 +444,10 @@ module vx_convergence_ctrl
   a_decision_after_block_start :
   assert property (@(posedge clk) disable iff (!rst_n) block_start |-> ##[1:8] decision_valid)
   else $error("vx_convergence_ctrl: no decision within 8 cycles of block_start");
+
+  a_first_decision_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) block_start |-> ##5 decision_valid)
+  else $error("vx_convergence_ctrl: first decision not five cycles after block_start");
 
   a_decision_after_half_end :
   assert property (@(posedge clk) disable iff (!rst_n) half_end |-> ##[1:16] decision_valid)

@@ -14,14 +14,17 @@ module vx_convergence_enable_counter
   localparam int unsigned STAGE_COUNT_W = $clog2(NUM_STAGES + 1);
   localparam int unsigned HALF_W = ENABLE_COUNT_W / 2;
 
-  // registered popcount of the stage enables
+  // input register and registered popcount of the stage enables
+  logic [NUM_ENGINES-1:0][3:0] stage_enable_q;
   logic [STAGE_COUNT_W-1:0] stage_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_count <= '0;
+      stage_enable_q <= '0;
+      stage_count    <= '0;
     end else begin
-      stage_count <= STAGE_COUNT_W'($countones(stage_enable));
+      stage_enable_q <= stage_enable;
+      stage_count    <= STAGE_COUNT_W'($countones(stage_enable_q));
     end
   end
 
@@ -59,7 +62,9 @@ module vx_convergence_enable_counter
     end
   end
 
-  assign idle = stage_enable == '0 && stage_count == '0;
+  // The engines raise no enable between a stop decision and the next block
+  // start, so the registered enables are enough to find the count settled.
+  assign idle = stage_enable_q == '0 && stage_count == '0;
 
 `ifndef SYNTHESIS
   a_clear_when_idle :

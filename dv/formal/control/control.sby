@@ -14,7 +14,7 @@ completion: depth 90
 completion_run: mode bmc
 completion_run: depth 140
 enable: mode prove
-enable: depth 4
+enable: depth 5
 
 [engines]
 ring: abc pdr

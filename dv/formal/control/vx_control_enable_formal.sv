@@ -41,9 +41,10 @@ module vx_control_enable_formal (
       .idle        (idle)
   );
 
-  // reference count, shown three cycles after the enables
+  // reference count, shown four cycles after the enables
   logic [ENABLE_COUNT_W-1:0] total = '0;
   logic [ENABLE_COUNT_W-1:0] total_delayed = '0;
+  logic [ENABLE_COUNT_W-1:0] total_shown = '0;
   logic [ENABLE_COUNT_W-1:0] expected = '0;
 
   always_ff @(posedge clk) begin
@@ -51,7 +52,8 @@ module vx_control_enable_formal (
       total <= total + ENABLE_COUNT_W'($countones(stage_enable));
     end
     total_delayed <= total;
-    expected      <= total_delayed;
+    total_shown   <= total_delayed;
+    expected      <= total_shown;
   end
 
   always_ff @(posedge clk) begin

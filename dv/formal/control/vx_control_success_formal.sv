@@ -72,6 +72,37 @@ module vx_control_success_formal (
   logic         [               2:0]      report_count = '0;
   logic                                   writes_done;
 
+  // The controller takes block_info in the cycle after block_start, so the
+  // harness holds it through the block as the scheduler does.
+  logic                                   start_taken = 1'b0;
+  logic         [   HALF_ITER_W-1:0]      held_limit = '0;
+  logic                                   held_early = 1'b0;
+  logic                                   held_overload = 1'b0;
+  logic         [              63:0]      held_rows = '0;
+  logic         [              63:0]      held_cols = '0;
+  logic         [   HALF_ITER_W-1:0]      info_limit;
+  logic                                   info_early;
+  logic                                   info_overload;
+  logic         [              63:0]      info_rows;
+  logic         [              63:0]      info_cols;
+
+  assign info_limit = block_start ? max_half_iters : held_limit;
+  assign info_early = block_start ? early_term_en : held_early;
+  assign info_overload = block_start ? erasure_overload : held_overload;
+  assign info_rows = block_start ? load_rows : held_rows;
+  assign info_cols = block_start ? load_cols : held_cols;
+
+  always_ff @(posedge clk) begin
+    start_taken <= block_start;
+    if (block_start) begin
+      held_limit    <= max_half_iters;
+      held_early    <= early_term_en;
+      held_overload <= erasure_overload;
+      held_rows     <= load_rows;
+      held_cols     <= load_cols;
+    end
+  end
+
   assign writes_done = write_group == 3'(GROUPS);
   assign block_start = rst_n && idle && start_request;
   assign half_start = rst_n && go && half_start_request;
@@ -84,13 +115,13 @@ module vx_control_success_formal (
     block_info = '0;
     block_info.desc.row_code = CODE;
     block_info.desc.col_code = CODE;
-    block_info.desc.max_half_iters = max_half_iters;
-    block_info.desc.early_term_en = early_term_en;
+    block_info.desc.max_half_iters = info_limit;
+    block_info.desc.early_term_en = info_early;
     block_info.desc.p = 3'd3;
     block_info.desc.reduced_p = 3'd3;
-    block_info.erasure_overload = erasure_overload;
-    block_info.row_valid = MAX_N'(load_rows);
-    block_info.col_valid = MAX_N'(load_cols);
+    block_info.erasure_overload = info_overload;
+    block_info.row_valid = MAX_N'(info_rows);
+    block_info.col_valid = MAX_N'(info_cols);
     for (int e = 0; e < NUM_ENGINES; e++) begin
       stage_enable[e] = running ? stage_request[e] : 4'h0;
       report[e] = '0;
@@ -103,8 +134,10 @@ module vx_control_success_formal (
   always_ff @(posedge clk) begin
     if (block_start) begin
       idle       <= 1'b0;
-      started    <= 1'b1;
       half_index <= '0;
+    end
+    if (start_taken) begin
+      started <= 1'b1;
     end
     if (block_done) begin
       idle <= 1'b1;
@@ -250,10 +283,10 @@ module vx_control_success_formal (
   assign commit = commit_due && !sum_valid && !term_valid;
 
   always_ff @(posedge clk) begin
-    if (block_start) begin
-      row_ok   <= load_rows;
-      col_ok   <= load_cols;
-      overload <= erasure_overload;
+    if (start_taken) begin
+      row_ok   <= held_rows;
+      col_ok   <= held_cols;
+      overload <= held_overload;
     end
     if (half_start) begin
       row_before <= row_ok;
@@ -364,7 +397,9 @@ module vx_control_success_formal (
       // invariants for the induction
       assert (!(control_state == CONTROL_DRAIN || control_state == CONTROL_IDLE)
           || !u_convergence.block_status.success || (row_ok == '1 && col_ok == '1 && !overload));
-      assert ((control_state == CONTROL_IDLE) == (idle || block_done));
+      assert ((control_state == CONTROL_IDLE) == (idle || block_done || start_taken));
+      assert (u_convergence.block_start_q == start_taken);
+      assert (!start_taken || (!idle && !block_done));
       assert (!go || (control_state == CONTROL_RUN && !running));
       assert (!decision_valid || ((control_state == CONTROL_RUN || control_state == CONTROL_DRAIN)
           && !go && !running));
