@@ -240,9 +240,23 @@ syndromes and parity of each line of the other dimension from the written
 decisions, eight accumulators per cycle. After block_start and after every
 half_end it gives one decision: stop, or run the next half-iteration with p
 or the reduced p. When it stops, it gives the status record of the block.
-It also counts the engine stage enables: the popcount of the 64 enables is
-registered and then added to the block count and to the 64-bit global
-counter.
+
+block_start is registered at the controller's input, and block_info is
+taken one cycle after block_start. block_info must therefore hold its value
+in that cycle, and the scheduler holds it through the DECODE role. In the
+cycle in which the row and column maps of a new block are loaded, the
+failing maps are formed from block_info directly, so the first decision of
+a block comes five cycles after block_start.
+
+The controller also counts the engine stage enables. The 64 enables are
+registered at the input, their popcount is registered, and the count is
+added to the block count and to the 64-bit global counter. An enable that
+the engines show in cycle t is in the block count from cycle t + 3 and in
+enable_count from cycle t + 4, because the low half of the global counter
+is delayed by one cycle to line up with its high half. A stopped block is
+done once no enable is left in the input register or the popcount, which
+is enough because the engines raise no enable between a stop decision and
+the next block.
 
 Product encoder
 ---------------
