@@ -240,9 +240,23 @@ syndromes and parity of each line of the other dimension from the written
 decisions, eight accumulators per cycle. After block_start and after every
 half_end it gives one decision: stop, or run the next half-iteration with p
 or the reduced p. When it stops, it gives the status record of the block.
-It also counts the engine stage enables: the popcount of the 64 enables is
-registered and then added to the block count and to the 64-bit global
-counter.
+
+block_start is registered at the controller's input, and block_info is
+taken one cycle after block_start. block_info must therefore hold its value
+in that cycle, and the scheduler holds it through the DECODE role. In the
+cycle in which the row and column maps of a new block are loaded, the
+failing maps are formed from block_info directly, so the first decision of
+a block comes five cycles after block_start.
+
+The controller also counts the engine stage enables. The 64 enables are
+registered at the input, their popcount is registered, and the count is
+added to the block count and to the 64-bit global counter. An enable that
+the engines show in cycle t is in the block count from cycle t + 3 and in
+enable_count from cycle t + 4, because the low half of the global counter
+is delayed by one cycle to line up with its high half. A stopped block is
+done once no enable is left in the input register or the popcount, which
+is enough because the engines raise no enable between a stop decision and
+the next block.
 
 Product encoder
 ---------------
@@ -569,17 +583,43 @@ Engine
 A line enters as n/8 consecutive beats starting with line_start, and
 line_cfg is sampled with line_start. Lane k of beat b, on the input and on
 the output, is position 8b + k of the line. With line_cfg.first_half set
-the extrinsic inputs are ignored and taken as zero. Line starts come at least S cycles
-apart. A line whose S differs from the previous line's starts only after
-that line's report. The first output beat of a line comes exactly
-engine_latency(S) = 3(S + 16) + 4 cycles after its line start, followed by
-the other n/8 - 1 beats on consecutive cycles, and report_valid pulses in
-the cycle after the last output beat. Stage X of a line starts (S + 16)
-times the stage number after the line start and is enabled for the W_X
-cycles given in the engine enable count of the decoding chapter.
-stage_enable shows the union of these windows over the lines that use the
-stage, with bit 0 for stage A and bit 3 for stage D. Stage B and C windows
-are left out for a skipped line.
+the extrinsic inputs are ignored and taken as zero. Line starts come at
+least S cycles apart. A line whose S differs from the previous line's may
+start in the cycle of that line's report at the earliest.
+
+Every input port feeds an intake register on the free-running clock, and
+the engine works from these copies, one cycle behind the ports. Every
+output is driven straight from a flop. The table gives the timing at the
+ports, counted from the cycle in which line_start is high, for a line of
+length n and S = slot_cycles(code, p).
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - cycles after line_start
+   * - first output beat
+     - engine_latency(S) = 3(S + 16) + 5
+   * - other output beats
+     - engine_latency(S) + 1 to engine_latency(S) + n/8 - 1
+   * - report_valid
+     - engine_latency(S) + n/8
+   * - stage X window (X = 0 for A to 3 for D)
+     - X(S + 16) + 1 to X(S + 16) + W_X
+
+W_X is the window length given in the engine enable count of the decoding
+chapter, whose line start is the registered one inside the engine. The
+window lengths and the enable counts are therefore the same as they would
+be without the intake register. stage_enable shows the union of the windows
+over the lines that use the stage, with bit 0 for stage A and bit 3 for
+stage D, and each bit is the enable of that stage's clock gate. Stage B and
+C windows are left out for a skipped line. The last cycle of a stage D
+window is the cycle of the line's report.
+
+Besides its intake flop, line_start reaches the stage A bit of the
+stage_enable register through one OR gate. The stage A clock must run in
+the first cycle of the window, when the intake register already holds the
+line start, so the enable is formed a cycle ahead from the port.
 
 Each line in flight carries a small tag under which its settings, its line
 buffers and the results of each stage are kept, and each stage starts from
