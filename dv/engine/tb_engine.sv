@@ -15,6 +15,12 @@ module tb_engine;
   localparam int unsigned MAX_REPORTED = 32;
   localparam int unsigned HALF_PERIOD = 5;
 
+  // engine timing from line_start at the port
+  localparam int unsigned BEAT_LANES = 8;
+  localparam int unsigned STAGE_TAIL = 16;
+  localparam int unsigned STAGE_DELAY = 1;
+  localparam int unsigned OUTPUT_DELAY = 5;
+
   localparam logic [7:0] KIND_LINE = 8'h01;
   localparam logic [7:0] KIND_IN = 8'h02;
   localparam logic [7:0] KIND_OUT = 8'h03;
@@ -77,6 +83,7 @@ module tb_engine;
 
   // progress and results
   int unsigned cycle;
+  int unsigned checked_cycle;
   int unsigned drive_line;
   int unsigned scan_first;
   int unsigned errors;
@@ -86,6 +93,12 @@ module tb_engine;
   int unsigned reports_expected;
   int unsigned enable_cycles_checked;
   int unsigned seen_enables[NUM_STAGES];
+  int unsigned timed_line;
+  int unsigned timed_beats;
+  int unsigned first_beats_checked;
+  int unsigned first_beats_expected;
+  int unsigned latency_errors;
+  int unsigned window_errors;
   bit finished;
 
   initial begin
@@ -102,6 +115,7 @@ module tb_engine;
     reset_length = 0;
     count_from = 0;
     cycle = 0;
+    checked_cycle = 0;
     drive_line = 0;
     scan_first = 0;
     errors = 0;
@@ -110,6 +124,12 @@ module tb_engine;
     reports_checked = 0;
     reports_expected = 0;
     enable_cycles_checked = 0;
+    timed_line = 0;
+    timed_beats = 0;
+    first_beats_checked = 0;
+    first_beats_expected = 0;
+    latency_errors = 0;
+    window_errors = 0;
     finished = 1'b0;
     for (int x = 0; x < NUM_STAGES; x++) begin
       expected_enables[x] = 0;
@@ -129,13 +149,40 @@ module tb_engine;
   function automatic void mismatch(string message);
     errors++;
     if (errors <= MAX_REPORTED) begin
-      $display("MISMATCH cycle %0d: %s", cycle, message);
+      $display("MISMATCH cycle %0d: %s", checked_cycle, message);
     end
   endfunction
 
-  // stage periods and windows W_A to W_D of the engine enable count rule
+  function automatic int unsigned code_length(vx_pkg::half_cfg_t cfg);
+    case (int'(cfg.code))
+      0: return 64;
+      1: return 128;
+      2: return 256;
+      default: fail($sformatf("code field %0d has no length", int'(cfg.code)));
+    endcase
+    return 0;
+  endfunction
+
+  function automatic int unsigned slot_length(vx_pkg::half_cfg_t cfg);
+    int unsigned beats;
+    int unsigned patterns;
+    beats = code_length(cfg) / BEAT_LANES;
+    patterns = 1 << cfg.p;
+    return (beats > patterns) ? beats : patterns;
+  endfunction
+
+  // first output beat after line_start
+  function automatic int unsigned expected_latency(int unsigned slot);
+    return 3 * (slot + STAGE_TAIL) + OUTPUT_DELAY;
+  endfunction
+
+  // stage windows W_A to W_D of the engine enable count rule
   function automatic int unsigned stage_period(int unsigned l);
-    return slot_list[l] + vx_pkg::ENGINE_STAGE_TAIL;
+    return slot_list[l] + STAGE_TAIL;
+  endfunction
+
+  function automatic int unsigned window_start(int unsigned l, int unsigned x);
+    return start_list[l] + x * stage_period(l) + STAGE_DELAY;
   endfunction
 
   function automatic int unsigned stage_window(int unsigned l, int unsigned x);
@@ -149,12 +196,13 @@ module tb_engine;
     endcase
   endfunction
 
+  // cycle after the report and the last window of line l
   function automatic int unsigned line_end(int unsigned l);
     int unsigned last;
-    last = 0;
+    last = start_list[l] + latency_list[l] + beats_list[l] + 1;
     for (int unsigned x = 0; x < NUM_STAGES; x++) begin
-      if (start_list[l] + x * stage_period(l) + stage_window(l, x) > last) begin
-        last = start_list[l] + x * stage_period(l) + stage_window(l, x);
+      if (window_start(l, x) + stage_window(l, x) > last) begin
+        last = window_start(l, x) + stage_window(l, x);
       end
     end
     return last;
@@ -177,7 +225,6 @@ module tb_engine;
     int unsigned beats;
     logic [7:0] kind;
     logic [PAYLOAD_W-1:0] payload;
-    vx_pkg::code_e code;
 
     if (!$value$plusargs("test=%s", test_name)) begin
       fail("no +test plusarg");
@@ -207,12 +254,11 @@ module tb_engine;
             fail("too many lines");
           end
           cfg_list[num_lines] = payload[DELTA_W+:CFG_W];
-          code = cfg_list[num_lines].code;
-          beats = vx_pkg::code_n(code) / vx_pkg::LANES;
+          beats = code_length(cfg_list[num_lines]) / BEAT_LANES;
           start_list[num_lines] = previous_start + int'(payload[DELTA_W-1:0]);
-          slot_list[num_lines] = vx_pkg::slot_cycles(code, cfg_list[num_lines].p);
+          slot_list[num_lines] = slot_length(cfg_list[num_lines]);
           beats_list[num_lines] = beats;
-          latency_list[num_lines] = vx_pkg::engine_latency(slot_list[num_lines]);
+          latency_list[num_lines] = expected_latency(slot_list[num_lines]);
           base = index + 1;
           for (int b = 0; b < beats; b++) begin
             if (words[base+b][WORD_W-1:PAYLOAD_W] != KIND_IN) begin
@@ -258,6 +304,9 @@ module tb_engine;
 
     // the schedule must keep the engine's contract
     for (int unsigned l = 0; l < num_lines; l++) begin
+      if (!cancelled(l, start_list[l] + latency_list[l])) begin
+        first_beats_expected++;
+      end
       if (!cancelled(l, start_list[l] + latency_list[l] + beats_list[l])) begin
         reports_expected++;
       end
@@ -271,8 +320,23 @@ module tb_engine;
         fail($sformatf("line %0d starts too early", l));
       end
       if (slot_list[l] != slot_list[l-1]
-          && start_list[l] <= start_list[l-1] + latency_list[l-1] + beats_list[l-1]) begin
+          && start_list[l] < start_list[l-1] + latency_list[l-1] + beats_list[l-1]) begin
         fail($sformatf("line %0d changes the slot before the last report", l));
+      end
+    end
+    // the scheduler times its region writes with the package function
+    for (int unsigned l = 0; l < num_lines; l++) begin
+      if (vx_pkg::engine_latency(slot_list[l]) != latency_list[l]) begin
+        latency_errors++;
+        mismatch($sformatf(
+                 "vx_pkg::engine_latency(%0d) is %0d, expected %0d",
+                 slot_list[l],
+                 vx_pkg::engine_latency(
+                     slot_list[l]
+                 ),
+                 latency_list[l]
+                 ));
+        break;
       end
     end
     if (has_reset && reset_cycle + reset_length > end_cycle) begin
@@ -336,16 +400,26 @@ module tb_engine;
     int unsigned report_line;
     int unsigned stage_start;
     int unsigned stage_end;
+    int unsigned distance;
+    int unsigned nearest_distance[NUM_STAGES];
+    int unsigned nearest_line[NUM_STAGES];
     int unsigned out_start;
+    string stage_names;
     vx_pkg::engine_out_t expected_beat;
     vx_pkg::line_report_t expected_report;
 
+    checked_cycle = c;
     expect_out = 1'b0;
     expect_report = 1'b0;
     expect_stage = '0;
     out_line = 0;
     out_index = 0;
     report_line = 0;
+    stage_names = "ABCD";
+    for (int x = 0; x < NUM_STAGES; x++) begin
+      nearest_distance[x] = '1;
+      nearest_line[x] = 0;
+    end
 
     for (int unsigned l = scan_first; l < num_lines && start_list[l] <= c; l++) begin
       if (cancelled(l, c)) begin
@@ -362,11 +436,20 @@ module tb_engine;
         report_line   = l;
       end
       for (int unsigned x = 0; x < NUM_STAGES; x++) begin
-        stage_start = start_list[l] + x * stage_period(l);
+        if (x != 0 && x != STAGE_D && report_list[l].skipped) begin
+          continue;
+        end
+        stage_start = window_start(l, x);
         stage_end   = stage_start + stage_window(l, x);
-        if ((x == 0 || x == STAGE_D || !report_list[l].skipped)
-            && c >= stage_start && c < stage_end) begin
+        if (c >= stage_start && c < stage_end) begin
           expect_stage[x] = 1'b1;
+          distance = 0;
+        end else begin
+          distance = (c < stage_start) ? stage_start - c : c - stage_end + 1;
+        end
+        if (distance < nearest_distance[x]) begin
+          nearest_distance[x] = distance;
+          nearest_line[x] = l;
         end
       end
     end
@@ -381,6 +464,35 @@ module tb_engine;
       expect_stage = '0;
     end
 
+    // first beat of every line against the latency
+    if (!in_reset(c)) begin
+      while (timed_line < num_lines && cancelled(
+          timed_line, c
+      )) begin
+        timed_line++;
+        timed_beats = 0;
+      end
+      if (out_valid === 1'b1 && timed_line < num_lines) begin
+        if (timed_beats == 0) begin
+          first_beats_checked++;
+          if (c != start_list[timed_line] + latency_list[timed_line]) begin
+            latency_errors++;
+            mismatch($sformatf(
+                     "line %0d: first beat %0d cycles after line_start, expected %0d",
+                     timed_line,
+                     int'(c) - int'(start_list[timed_line]),
+                     latency_list[timed_line]
+                     ));
+          end
+        end
+        timed_beats++;
+        if (timed_beats == beats_list[timed_line]) begin
+          timed_line++;
+          timed_beats = 0;
+        end
+      end
+    end
+
     if (out_valid !== expect_out) begin
       mismatch($sformatf(
                "out_valid %b, expected %b (line %0d beat %0d)",
@@ -392,13 +504,13 @@ module tb_engine;
     end else if (expect_out) begin
       expected_beat = words[out_base[out_line]+out_index][OUT_W-1:0];
       beats_checked++;
-      for (int k = 0; k < vx_pkg::LANES; k++) begin
+      for (int k = 0; k < BEAT_LANES; k++) begin
         if (out_beat.decision[k] !== expected_beat.decision[k]
             || out_beat.ext[k] !== expected_beat.ext[k]) begin
           mismatch($sformatf(
                    "line %0d position %0d: decision %b ext %0d, expected decision %b ext %0d",
                    out_line,
-                   vx_pkg::LANES * out_index + k,
+                   BEAT_LANES * out_index + k,
                    out_beat.decision[k],
                    $signed(
                        out_beat.ext[k]
@@ -435,8 +547,39 @@ module tb_engine;
       end
     end
 
-    if (stage_enable !== expect_stage) begin
-      mismatch($sformatf("stage_enable %b, expected %b", stage_enable, expect_stage));
+    for (int x = 0; x < NUM_STAGES; x++) begin
+      if (stage_enable[x] === expect_stage[x]) begin
+        continue;
+      end
+      window_errors++;
+      if (nearest_distance[x] == '1) begin
+        mismatch($sformatf(
+                 "stage %s enable %b, expected %b with no line in flight",
+                 stage_names.substr(
+                     x, x
+                 ),
+                 stage_enable[x],
+                 expect_stage[x]
+                 ));
+      end else begin
+        mismatch($sformatf(
+                 "stage %s enable %b, expected %b (window of line %0d in cycles %0d to %0d)",
+                 stage_names.substr(
+                     x, x
+                 ),
+                 stage_enable[x],
+                 expect_stage[x],
+                 nearest_line[x],
+                 window_start(
+                     nearest_line[x], x
+                 ),
+                 window_start(
+                     nearest_line[x], x
+                 ) + stage_window(
+                     nearest_line[x], x
+                 ) - 1
+                 ));
+      end
     end
     enable_cycles_checked++;
     if (c >= count_from) begin
@@ -463,11 +606,18 @@ module tb_engine;
     end
     $display("case %s: %0d lines, %0d reports and %0d beats checked, %0d cycles of stage enables",
              test_name, num_lines, reports_checked, beats_checked, enable_cycles_checked);
+    $display("%0d first beats timed, %0d latency and %0d stage enable mismatches",
+             first_beats_checked, latency_errors, window_errors);
     $display("enable count A %0d B %0d C %0d D %0d, expected %0d %0d %0d %0d", seen_enables[0],
              seen_enables[1], seen_enables[2], seen_enables[3], expected_enables[0],
              expected_enables[1], expected_enables[2], expected_enables[3]);
     if (reports_checked != reports_expected) begin
       mismatch($sformatf("%0d reports checked, expected %0d", reports_checked, reports_expected));
+    end
+    if (first_beats_checked != first_beats_expected) begin
+      latency_errors++;
+      mismatch($sformatf(
+               "%0d first beats timed, expected %0d", first_beats_checked, first_beats_expected));
     end
     if (errors != 0 || assertion_errors != 0) begin
       fail($sformatf("%0d mismatches, %0d assertion failures", errors, assertion_errors));
