@@ -21,7 +21,7 @@ KIND_END = 0xFF
 
 LLR_BITS = 6
 COUNT_BITS = 24
-ENGINE_OUT_DELAY = 4
+ENGINE_OUT_DELAY = 5
 LLR_MAX = model.LLR_MAX
 TAIL = model.ENGINE_STAGE_TAIL
 LANES = model.LANES
@@ -531,7 +531,7 @@ def build(entries, rng):
             delta = slot
         else:
             report = engine_latency(previous["slot"]) + previous["beats"]
-            delta = report + 1 + int(rng.integers(0, 4))
+            delta = report + int(rng.integers(0, 4))
         if previous is not None and delta != slot:
             enables = add_segment(enables, segment)
             segment = []
