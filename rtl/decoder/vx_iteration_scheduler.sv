@@ -80,6 +80,7 @@ module vx_iteration_scheduler
 
   // the pointers never reach 3, which reads as the last buffer
   buffer_state_e                load_state;
+  buffer_state_e                load_next_state;
   buffer_state_e                decode_pointer_state;
   buffer_state_e                unload_state;
   load_info_t                   decode_info;
@@ -88,9 +89,18 @@ module vx_iteration_scheduler
 
   always_comb begin
     unique case (load_pointer)
-      2'd0: load_state = buffer_state[0];
-      2'd1: load_state = buffer_state[1];
-      default: load_state = buffer_state[2];
+      2'd0: begin
+        load_state      = buffer_state[0];
+        load_next_state = buffer_state[1];
+      end
+      2'd1: begin
+        load_state      = buffer_state[1];
+        load_next_state = buffer_state[2];
+      end
+      default: begin
+        load_state      = buffer_state[2];
+        load_next_state = buffer_state[0];
+      end
     endcase
     unique case (decode_pointer)
       2'd0: begin
@@ -125,7 +135,11 @@ module vx_iteration_scheduler
     endcase
   end
 
-  assign load_ready = load_state == BUFFER_FREE;
+  // While a block loads, load_ready looks ahead to the buffer after it. The
+  // input unit registers load_ready and starts only after load_done, when the
+  // pointer has moved on, so the next block can follow without a lost cycle.
+  assign load_ready = load_state == BUFFER_FREE
+      || (load_state == BUFFER_LOADING && load_next_state == BUFFER_FREE);
   assign load_buffer = load_pointer;
   assign unload_ready = unload_state == BUFFER_DECODED || unload_state == BUFFER_UNLOADING;
   assign unload_buffer = unload_pointer;
@@ -476,7 +490,7 @@ module vx_iteration_scheduler
 
   // ring handshakes
   a_load_start_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> load_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> load_state == BUFFER_FREE)
   else $error("vx_iteration_scheduler: load_start without a free buffer");
 
   a_load_done_when_loading :
