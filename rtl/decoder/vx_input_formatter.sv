@@ -72,10 +72,11 @@ module vx_input_formatter #(
   logic held_last_q;
 
   // intake decisions
-  logic can_start;
-  logic beat_valid;
+  logic port_start_q;
+  logic held_start_q;
+  logic can_start_next;
+  logic held_valid_next;
   logic [AXIS_IN_W-1:0] beat_data;
-  logic beat_user;
   logic beat_last;
   logic start_beat;
   logic block_beat;
@@ -83,36 +84,34 @@ module vx_input_formatter #(
   logic fill_beat;
   logic advance;
 
-  assign can_start = desc_valid && load_ready;
-  assign beat_valid = held_valid_q || s_llr_tvalid;
   assign beat_data = held_valid_q ? held_data_q : s_llr_tdata;
-  assign beat_user = held_valid_q || s_llr_tuser;
   assign beat_last = held_valid_q ? held_last_q : s_llr_tlast;
-  assign start_beat = state_q == INTAKE_WAIT_START && beat_valid && beat_user && can_start;
+  assign start_beat = held_start_q || (port_start_q && s_llr_tvalid && s_llr_tuser);
   assign block_beat = state_q == INTAKE_BLOCK && s_llr_tvalid && !s_llr_tuser;
   assign marker_cut = state_q == INTAKE_BLOCK && s_llr_tvalid && s_llr_tuser;
   assign fill_beat = state_q == INTAKE_FILL;
   assign advance = start_beat || block_beat || fill_beat;
+  assign held_valid_next = marker_cut || (held_valid_q && !start_beat);
 
-  // tready is left combinational because desc_valid and load_ready come
-  // straight from flops, and it never looks at tvalid or tuser
-  always_comb begin
-    case (state_q)
-      INTAKE_WAIT_START: s_llr_tready = can_start && !held_valid_q;
-      INTAKE_BLOCK: s_llr_tready = 1'b1;
-      default: s_llr_tready = 1'b0;
-    endcase
-  end
+  // The start is armed a cycle ahead from desc_valid and load_ready, so that
+  // no path runs from the queue or the scheduler to desc_pop. Both update at
+  // the start edge, so nothing is armed in the cycle after a start.
+  assign can_start_next = state_next == INTAKE_WAIT_START && desc_valid && load_ready
+      && !start_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      port_start_q <= 1'b0;
+      held_start_q <= 1'b0;
       held_valid_q <= 1'b0;
-    end else if (marker_cut) begin
-      held_valid_q <= 1'b1;
-    end else if (start_beat) begin
-      held_valid_q <= 1'b0;
+    end else begin
+      port_start_q <= can_start_next && !held_valid_next;
+      held_start_q <= can_start_next && held_valid_next;
+      held_valid_q <= held_valid_next;
     end
   end
+
+  assign s_llr_tready = port_start_q || state_q == INTAKE_BLOCK;
 
   always_ff @(posedge clk) begin
     if (marker_cut) begin
@@ -121,8 +120,26 @@ module vx_input_formatter #(
     end
   end
 
-  assign desc_pop   = start_beat;
-  assign load_start = start_beat;
+  // desc_pop is formed again from copies of the arming flops, so that its
+  // gate drives the port alone. load_start comes with the first array write.
+  (* keep *)logic pop_port_q;
+  (* keep *)logic pop_held_q;
+  logic load_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_port_q   <= 1'b0;
+      pop_held_q   <= 1'b0;
+      load_start_q <= 1'b0;
+    end else begin
+      pop_port_q   <= can_start_next && !held_valid_next;
+      pop_held_q   <= can_start_next && held_valid_next;
+      load_start_q <= start_beat;
+    end
+  end
+
+  assign desc_pop   = pop_held_q || (pop_port_q && s_llr_tvalid && s_llr_tuser);
+  assign load_start = load_start_q;
 
   // position of the beat
   code_e current_row_code;
@@ -238,6 +255,8 @@ module vx_input_formatter #(
   logic write_valid_q;
   logic [BEAT_W-1:0] write_beat_q;
   pos_t write_row_q;
+  // the array port has a row register of its own, away from the load checks
+  (* keep *) pos_t array_row_q;
   llr_t [LANES_IN-1:0] write_llr_q;
   logic [LANES_IN-1:0] write_hard_q;
   logic [LANES_IN-1:0] write_erased_q;
@@ -259,6 +278,7 @@ module vx_input_formatter #(
     if (advance) begin
       write_beat_q <= current_beat;
       write_row_q <= current_row;
+      array_row_q <= current_row;
       write_llr_q <= beat_llr;
       write_hard_q <= beat_hard;
       write_erased_q <= beat_erased;
@@ -273,7 +293,7 @@ module vx_input_formatter #(
   assign array_load_valid = write_valid_q;
   assign array_load_buffer = buffer_q;
   assign array_load_row_code = block_desc_q.row_code;
-  assign array_load_row = write_row_q;
+  assign array_load_row = array_row_q;
   assign array_load_beat = write_beat_q;
   assign array_load_llr = write_llr_q;
   assign array_load_hard = write_hard_q;
@@ -345,6 +365,15 @@ module vx_input_formatter #(
   assert property (@(posedge clk) disable iff (!rst_n)
       held_valid_q |-> state_q != INTAKE_BLOCK && state_q != INTAKE_RESET);
 
+  a_start_armed_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_start_q || held_start_q |-> state_q == INTAKE_WAIT_START && !(port_start_q && held_start_q)
+      && held_start_q == held_valid_q);
+
+  a_pop_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_port_q == port_start_q && pop_held_q == held_start_q);
+
   a_ready_within_block :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == INTAKE_BLOCK |-> s_llr_tready);
 
@@ -365,8 +394,12 @@ module vx_input_formatter #(
       desc_pop |-> desc.stride[0] && desc.row_code != CODE_RESERVED
       && desc.col_code != CODE_RESERVED);
 
+  a_start_with_first_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_start == (array_load_valid && write_block_first_q));
+
   a_write_only_when_loading :
-  assert property (@(posedge clk) disable iff (!rst_n) array_load_valid |-> loading_q);
+  assert property (@(posedge clk) disable iff (!rst_n) array_load_valid |-> loading_q || load_start);
 
   a_row_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
