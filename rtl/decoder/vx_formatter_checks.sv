@@ -208,23 +208,29 @@ module vx_formatter_checks (
     end
   end
 
-  logic row_code_t2;
-  logic col_code_t2;
-  logic [COUNT_W-1:0] row_distance;
-  logic [HEAVY_W-1:0] col_distance;
-  logic [MAX_N-1:0] row_mask;
-  logic [MAX_N-1:0] column_mask;
+  // The settings of the codes are registered, so that the wide logic behind
+  // them does not start at the descriptor. They are first read at the end of
+  // the first line, at least four cycles after the codes change.
+  logic row_code_t2_q;
+  logic col_code_t2_q;
+  logic [COUNT_W-1:0] row_distance_q;
+  logic [HEAVY_W-1:0] col_distance_q;
+  logic [MAX_N-1:0] row_mask_q;
+  logic [MAX_N-1:0] column_mask_q;
   logic line_heavy;
   logic line_codeword;
 
-  assign row_code_t2 = row_code == CODE_N256;
-  assign col_code_t2 = col_code == CODE_N256;
-  assign row_distance = COUNT_W'(code_d(row_code));
-  assign col_distance = HEAVY_W'(code_d(col_code));
-  assign row_mask = line_mask(col_code);
-  assign column_mask = line_mask(row_code);
-  assign line_heavy = line_erasures_q >= row_distance;
-  assign line_codeword = row_s1_q == '0 && (!row_code_t2 || row_s3_q == '0) && !row_parity_q;
+  always_ff @(posedge clk) begin
+    row_code_t2_q <= row_code == CODE_N256;
+    col_code_t2_q <= col_code == CODE_N256;
+    row_distance_q <= COUNT_W'(code_d(row_code));
+    col_distance_q <= HEAVY_W'(code_d(col_code));
+    row_mask_q <= line_mask(col_code);
+    column_mask_q <= line_mask(row_code);
+  end
+
+  assign line_heavy = line_erasures_q >= row_distance_q;
+  assign line_codeword = row_s1_q == '0 && (!row_code_t2_q || row_s3_q == '0) && !row_parity_q;
 
   logic [MAX_N-1:0] row_valid_q;
   logic [MAX_N-1:0] heavy_rows_q;
@@ -248,7 +254,7 @@ module vx_formatter_checks (
     logic add;
 
     assign base = line_end_first_q ? '0 : heavy_count_q[c];
-    assign add  = line_heavy && line_bitmap_q[c] && column_mask[c];
+    assign add  = line_heavy && line_bitmap_q[c] && column_mask_q[c];
 
     always_ff @(posedge clk) begin
       if (line_end_q) begin
@@ -291,12 +297,12 @@ module vx_formatter_checks (
   always_ff @(posedge clk) begin
     if (final_q) begin
       for (int c = 0; c < MAX_N; c++) begin
-        stuck_q[c] <= column_mask[c] && heavy_count_q[c] >= col_distance;
-        col_valid_q[c] <= column_mask[c] && col_s1_q[c] == '0
-            && (!col_code_t2 || col_s3_q[c] == '0) && !col_parity_q[c];
+        stuck_q[c] <= column_mask_q[c] && heavy_count_q[c] >= col_distance_q;
+        col_valid_q[c] <= column_mask_q[c] && col_s1_q[c] == '0
+            && (!col_code_t2_q || col_s3_q[c] == '0) && !col_parity_q[c];
       end
-      row_valid_out_q <= row_valid_q & row_mask;
-      heavy_out_q <= heavy_rows_q & row_mask;
+      row_valid_out_q <= row_valid_q & row_mask_q;
+      heavy_out_q <= heavy_rows_q & row_mask_q;
       erasure_count_q <= block_erasures_q;
     end
   end
@@ -333,7 +339,7 @@ module vx_formatter_checks (
   assign group_count = count_groups(stuck_q);
   assign stuck_total = sum_groups(group_count_q);
 
-  assign pass_needed = stuck_total >= row_distance;
+  assign pass_needed = stuck_total >= row_distance_q;
 
   always_ff @(posedge clk) begin
     if (count_q) begin
@@ -450,7 +456,7 @@ module vx_formatter_checks (
     end
   end
 
-  assign row_dead = sum_heavy_q && dead_total >= row_distance;
+  assign row_dead = sum_heavy_q && dead_total >= row_distance_q;
 
   // e(c) takes the mask of every dead row one stage after the decision and
   // saturates above every distance
@@ -476,7 +482,7 @@ module vx_formatter_checks (
 
   always_comb begin
     for (int c = 0; c < MAX_N; c++) begin
-      column_dead[c] = column_mask[c] && dead_count_q[c] >= col_distance;
+      column_dead[c] = column_mask_q[c] && dead_count_q[c] >= col_distance_q;
     end
   end
 
@@ -497,7 +503,7 @@ module vx_formatter_checks (
     if (final_q) begin
       overload_q <= 1'b0;
     end else if (column_sum_q) begin
-      overload_q <= column_total >= row_distance;
+      overload_q <= column_total >= row_distance_q;
     end
   end
 
@@ -526,6 +532,18 @@ module vx_formatter_checks (
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid |-> beat_index <= last_beat_index
       && beat_line_last == (beat_index == last_beat_index));
+
+  a_code_settings_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_end_q || final_q |-> row_distance_q == COUNT_W'(code_d(
+      row_code
+  )) && col_distance_q == HEAVY_W'(code_d(
+      col_code
+  )) && row_mask_q == line_mask(
+      col_code
+  ) && column_mask_q == line_mask(
+      row_code
+  ) && row_code_t2_q == (row_code == CODE_N256) && col_code_t2_q == (col_code == CODE_N256));
 
   a_no_beat_while_finishing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -568,15 +586,15 @@ module vx_formatter_checks (
   assert property (@(posedge clk) disable iff (!rst_n)
       checks_done && erasure_overload |-> $countones(
       dead_q
-  ) >= 32'(col_distance) && $countones(
+  ) >= 32'(col_distance_q) && $countones(
       dead_cols_q
-  ) >= 32'(row_distance));
+  ) >= 32'(row_distance_q));
 
   a_overload_from_dead_cols :
   assert property (@(posedge clk) disable iff (!rst_n)
       checks_done |-> erasure_overload == ($countones(
       dead_cols_q
-  ) >= 32'(row_distance)));
+  ) >= 32'(row_distance_q)));
 `endif
 
 endmodule
