@@ -74,6 +74,10 @@ module vx_iteration_scheduler
   logic          [BUFFER_W-1:0] decode_pointer;
   logic          [BUFFER_W-1:0] unload_pointer;
 
+  // decode_buffer has a copy of the pointer of its own, because
+  // decode_pointer selects the wide load information
+  (* keep *)logic          [BUFFER_W-1:0] decode_buffer_q;
+
   decode_state_e                decode_state;
   logic                         block_complete;
   logic                         block_begin;
@@ -141,12 +145,36 @@ module vx_iteration_scheduler
   assign load_ready = load_state == BUFFER_FREE
       || (load_state == BUFFER_LOADING && load_next_state == BUFFER_FREE);
   assign load_buffer = load_pointer;
-  assign unload_ready = unload_state == BUFFER_DECODED || unload_state == BUFFER_UNLOADING;
   assign unload_buffer = unload_pointer;
-  assign unload_desc = unload_descriptor;
-  assign unload_status = unload_record;
-  assign decode_buffer = decode_pointer;
-  assign block_info = decode_info;
+  assign decode_buffer = decode_buffer_q;
+
+  // The unload outputs are registered. unload_ready rises a cycle after the
+  // buffer is decoded and falls in the cycle after unload_done, so that the
+  // registered record is that of the buffer named by unload_buffer.
+  logic unload_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unload_ready_q <= 1'b0;
+    end else begin
+      unload_ready_q <= (unload_state == BUFFER_DECODED || unload_state == BUFFER_UNLOADING)
+          && !unload_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unload_desc   <= unload_descriptor;
+    unload_status <= unload_record;
+  end
+
+  assign unload_ready = unload_ready_q;
+
+  // block_start follows block_begin by a cycle, so the registered record is
+  // already that of the new block when the controller takes it
+  always_ff @(posedge clk) begin
+    block_info <= decode_info;
+  end
+
   assign decode_row_code = block_info.desc.row_code;
 
   assign block_begin = decode_state == DECODE_IDLE && decode_pointer_state == BUFFER_LOADED;
@@ -157,9 +185,7 @@ module vx_iteration_scheduler
   for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_buffer
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        buffer_state[b]  <= BUFFER_FREE;
-        buffer_info[b]   <= '0;
-        buffer_status[b] <= '0;
+        buffer_state[b] <= BUFFER_FREE;
       end else begin
         unique case (buffer_state[b])
           BUFFER_FREE: begin
@@ -170,7 +196,6 @@ module vx_iteration_scheduler
           BUFFER_LOADING: begin
             if (load_done && load_pointer == BUFFER_W'(b)) begin
               buffer_state[b] <= BUFFER_LOADED;
-              buffer_info[b]  <= load_info;
             end
           end
           BUFFER_LOADED: begin
@@ -180,8 +205,7 @@ module vx_iteration_scheduler
           end
           BUFFER_DECODING: begin
             if (block_complete && decode_pointer == BUFFER_W'(b)) begin
-              buffer_state[b]  <= BUFFER_DECODED;
-              buffer_status[b] <= block_status;
+              buffer_state[b] <= BUFFER_DECODED;
             end
           end
           BUFFER_DECODED: begin
@@ -202,19 +226,39 @@ module vx_iteration_scheduler
         endcase
       end
     end
+
+    // A buffer follows load_info while it loads and block_status while it
+    // decodes, and keeps the values of the cycle in which it leaves that
+    // state. The wide enables then come from the buffer state, and no input
+    // port drives them.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buffer_info[b]   <= '0;
+        buffer_status[b] <= '0;
+      end else begin
+        if (buffer_state[b] == BUFFER_LOADING) begin
+          buffer_info[b] <= load_info;
+        end
+        if (buffer_state[b] == BUFFER_DECODING) begin
+          buffer_status[b] <= block_status;
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_pointer   <= '0;
-      decode_pointer <= '0;
-      unload_pointer <= '0;
+      load_pointer    <= '0;
+      decode_pointer  <= '0;
+      decode_buffer_q <= '0;
+      unload_pointer  <= '0;
     end else begin
       if (load_done) begin
         load_pointer <= ring_next(load_pointer);
       end
       if (block_complete) begin
-        decode_pointer <= ring_next(decode_pointer);
+        decode_pointer  <= ring_next(decode_pointer);
+        decode_buffer_q <= ring_next(decode_buffer_q);
       end
       if (unload_done) begin
         unload_pointer <= ring_next(unload_pointer);
@@ -501,6 +545,11 @@ module vx_iteration_scheduler
   assert property (@(posedge clk) disable iff (!rst_n) unload_done |-> unload_ready)
   else $error("vx_iteration_scheduler: unload_done without a decoded buffer");
 
+  a_unload_record_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unload_ready |-> unload_status == unload_record && unload_desc == unload_descriptor)
+  else $error("vx_iteration_scheduler: unload record behind the unload buffer");
+
   a_unload_record_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       unload_ready && !unload_done |=> unload_ready && $stable(
@@ -511,6 +560,9 @@ module vx_iteration_scheduler
   else $error("vx_iteration_scheduler: unload record changed before unload_done");
 
   // ring invariants
+  a_decode_buffer_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_buffer_q == decode_pointer);
+
   a_one_loading :
   assert property (@(posedge clk) disable iff (!rst_n)
       load_state inside {BUFFER_FREE, BUFFER_LOADING}
