@@ -55,10 +55,12 @@ were loaded.
      - meaning
    * - load_ready, load_buffer
      - scheduler
-     - the next buffer in ring order is free
+     - the next buffer in ring order is free. While a block loads,
+       load_ready tells whether the buffer after load_buffer is free
    * - load_start
      - input unit
-     - a block starts loading into load_buffer
+     - a block has started loading into load_buffer, asserted with its first
+       array write
    * - load_done, load_info
      - input unit
      - the block is loaded, with its descriptor and load results
@@ -70,6 +72,28 @@ were loaded.
    * - unload_done
      - output unit
      - the last status beat has been sent and the buffer is free
+
+Every signal of the ring is driven by a flop or by logic on flops, and no
+unit passes a ring input combinationally to a ring output. A buffer records
+load_info in every cycle in which it is loading and block_status in every
+cycle in which it is decoding, and keeps the values of the cycle in which it
+leaves that state, which is the cycle of load_done or block_done.
+
+The input unit registers load_ready, so load_ready looks ahead while a
+block loads. The input unit starts the next block only after load_done, when
+load_buffer has moved on to the buffer that load_ready described, so it can
+start that block in the cycle after load_done. A buffer released by
+unload_done raises load_ready at the next edge, and the input unit sees it
+one cycle later.
+
+unload_desc and unload_status are registered in the scheduler.
+unload_ready is registered as well. It rises one cycle after the buffer at
+unload_buffer becomes decoded and falls in the cycle after unload_done, so
+the descriptor and the status record are those of unload_buffer in every
+cycle in which unload_ready is high, and they hold until unload_done. The
+output unit can therefore start a block one cycle after the block is decoded
+at the earliest, and in the second cycle after the unload_done of the block
+before it.
 
 Input unit
 ----------
@@ -139,6 +163,18 @@ only with erasure_overload. load_done follows the last array write by 5
 cycles, or by n_c + 10 cycles when the pass runs. The unit takes the next
 block only after load_done. The time that s_llr_tready stays low after a
 block is given in the interface description, section LLR input.
+
+The start of a block is armed one edge ahead. The unit is armed in a cycle
+when, in the cycle before, it was about to wait for a block, desc_valid and
+load_ready were high and no block started. s_llr_tready is high while the
+unit is armed and holds no beat, or while a block is in progress. A block
+starts at the next beat with s_llr_tuser set, or at once from a beat held
+after a cut block. desc_pop is asserted in the cycle of the start beat and
+depends only on flops, s_llr_tvalid and s_llr_tuser. load_start follows one
+cycle later, with the first array write. s_llr_tready therefore rises one
+cycle after desc_valid and load_ready are both high. After load_done,
+load_ready has already looked ahead, so the hold after a block is the one
+given in the interface description.
 
 Soft array
 ----------
@@ -229,6 +265,9 @@ an assertion checks that every region write coincides with an engine output
 beat. After the last write and the last report of the half-iteration the
 scheduler signals half_end and waits for the convergence controller's
 decision before it starts the next half-iteration or releases the buffer.
+The load information of the decoding buffer reaches the controller through
+a register (block_info), which holds it from block_start until the block is
+complete.
 
 Convergence controller
 ----------------------
