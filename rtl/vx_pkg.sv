@@ -40,8 +40,8 @@ package vx_pkg;
   // every engine stage stays enabled this many cycles past its slot for each line
   localparam int unsigned ENGINE_STAGE_TAIL = 16;
   localparam int unsigned ENGINE_OUT_DELAY = 4;
-  localparam int unsigned ARRAY_READ_LATENCY = 4;
-  localparam int unsigned ARRAY_UNLOAD_LATENCY = 3;
+  localparam int unsigned ARRAY_READ_LATENCY = 5;
+  localparam int unsigned ARRAY_UNLOAD_LATENCY = 4;
 
   // descriptors, status and queues
   localparam int unsigned TAG_W = 16;

@@ -42,6 +42,86 @@ module vx_soft_array #(
   typedef logic [NUM_ENGINES-1:0][LANES-1:0] engine_bits_t;
   typedef bank_addr_t [NUM_BANKS-1:0] bank_addrs_t;
 
+  // Every input is registered at the port, without an enable, so that a port
+  // drives only the D pin of its own register and the sending unit keeps its
+  // whole budget. All requests are delayed by the same cycle and keep their
+  // order.
+  logic                    load_valid_q;
+  logic        [ 1:0]      load_buffer_q;
+  code_e                   load_row_code_q;
+  pos_t                    load_row_q;
+  logic        [ 3:0]      load_beat_q;
+  logic        [15:0][5:0] load_llr_q;
+  logic        [15:0]      load_hard_q;
+  logic        [ 1:0]      decode_buffer_q;
+  code_e                   decode_row_code_q;
+  logic                    read_valid_q;
+  region_t                 read_region_q;
+  logic                    read_ext_enable_q;
+  logic                    read_ext_copy_q;
+  logic                    write_valid_q;
+  region_t                 write_region_q;
+  logic                    write_ext_enable_q;
+  logic                    write_ext_copy_q;
+  engine_out_t [15:0]      write_data_q;
+  logic                    unload_valid_q;
+  logic        [ 1:0]      unload_buffer_q;
+  code_e                   unload_row_code_q;
+  pos_t                    unload_row_q;
+  logic        [ 3:0]      unload_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid_q       <= 1'b0;
+      load_buffer_q      <= '0;
+      load_row_code_q    <= CODE_N64;
+      load_row_q         <= '0;
+      load_beat_q        <= '0;
+      decode_buffer_q    <= '0;
+      decode_row_code_q  <= CODE_N64;
+      read_valid_q       <= 1'b0;
+      read_region_q      <= '0;
+      read_ext_enable_q  <= 1'b0;
+      read_ext_copy_q    <= 1'b0;
+      write_valid_q      <= 1'b0;
+      write_region_q     <= '0;
+      write_ext_enable_q <= 1'b0;
+      write_ext_copy_q   <= 1'b0;
+      unload_valid_q     <= 1'b0;
+      unload_buffer_q    <= '0;
+      unload_row_code_q  <= CODE_N64;
+      unload_row_q       <= '0;
+      unload_beat_q      <= '0;
+    end else begin
+      load_valid_q       <= load_valid;
+      load_buffer_q      <= load_buffer;
+      load_row_code_q    <= load_row_code;
+      load_row_q         <= load_row;
+      load_beat_q        <= load_beat;
+      decode_buffer_q    <= decode_buffer;
+      decode_row_code_q  <= decode_row_code;
+      read_valid_q       <= read_valid;
+      read_region_q      <= read_region;
+      read_ext_enable_q  <= read_ext_enable;
+      read_ext_copy_q    <= read_ext_copy;
+      write_valid_q      <= write_valid;
+      write_region_q     <= write_region;
+      write_ext_enable_q <= write_ext_enable;
+      write_ext_copy_q   <= write_ext_copy;
+      unload_valid_q     <= unload_valid;
+      unload_buffer_q    <= unload_buffer;
+      unload_row_code_q  <= unload_row_code;
+      unload_row_q       <= unload_row;
+      unload_beat_q      <= unload_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_llr_q   <= load_llr;
+    load_hard_q  <= load_hard;
+    write_data_q <= write_data;
+  end
+
   // port addressing
   bank_mask_t  load_enable;
   bank_mask_t  load_odd;
@@ -52,32 +132,32 @@ module vx_soft_array #(
   bank_addrs_t write_addr;
 
   vx_array_beat_map load_map (
-      .valid(load_valid),
-      .row(load_row),
-      .beat(load_beat),
-      .row_code(load_row_code),
+      .valid(load_valid_q),
+      .row(load_row_q),
+      .beat(load_beat_q),
+      .row_code(load_row_code_q),
       .bank_enable(load_enable),
       .bank_addr(load_addr)
   );
 
   vx_array_beat_map unload_map (
-      .valid(unload_valid),
-      .row(unload_row),
-      .beat(unload_beat),
-      .row_code(unload_row_code),
+      .valid(unload_valid_q),
+      .row(unload_row_q),
+      .beat(unload_beat_q),
+      .row_code(unload_row_code_q),
       .bank_enable(unload_enable),
       .bank_addr(unload_addr)
   );
 
   vx_array_region_map read_map (
-      .region(read_region),
-      .row_code(decode_row_code),
+      .region(read_region_q),
+      .row_code(decode_row_code_q),
       .bank_addr(read_addr)
   );
 
   vx_array_region_map write_map (
-      .region(write_region),
-      .row_code(decode_row_code),
+      .region(write_region_q),
+      .row_code(decode_row_code_q),
       .bank_addr(write_addr)
   );
 
@@ -90,21 +170,21 @@ module vx_soft_array #(
   bit_words_t   write_decision_words;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_load_word
-    assign load_odd[b] = (b >= HALF) ^ load_row[3];
-    assign load_llr_words[b] = load_odd[b] ? load_llr[LANES+:LANES] : load_llr[0+:LANES];
-    assign load_hard_words[b] = load_odd[b] ? load_hard[LANES+:LANES] : load_hard[0+:LANES];
+    assign load_odd[b] = (b >= HALF) ^ load_row_q[3];
+    assign load_llr_words[b] = load_odd[b] ? load_llr_q[LANES+:LANES] : load_llr_q[0+:LANES];
+    assign load_hard_words[b] = load_odd[b] ? load_hard_q[LANES+:LANES] : load_hard_q[0+:LANES];
   end
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_write_lane
-    assign write_ext_lanes[e] = write_data[e].ext;
-    assign write_decision_lanes[e] = write_data[e].decision;
+    assign write_ext_lanes[e] = write_data_q[e].ext;
+    assign write_decision_lanes[e] = write_data_q[e].decision;
   end
 
   vx_array_scatter #(
       .LANE_W(LLR_W)
   ) ext_scatter (
-      .column(write_region.column),
-      .swap(write_region.step[0]),
+      .column(write_region_q.column),
+      .swap(write_region_q.step[0]),
       .engine_word(write_ext_lanes),
       .bank_word(write_ext_words)
   );
@@ -112,8 +192,8 @@ module vx_soft_array #(
   vx_array_scatter #(
       .LANE_W(1)
   ) decision_scatter (
-      .column(write_region.column),
-      .swap(write_region.step[0]),
+      .column(write_region_q.column),
+      .swap(write_region_q.step[0]),
       .engine_word(write_decision_lanes),
       .bank_word(write_decision_words)
   );
@@ -127,15 +207,15 @@ module vx_soft_array #(
   logic [NUM_EXT_COPIES-1:0] ext_write_hit;
 
   for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer_hit
-    assign load_hit[k]   = load_valid && (load_buffer == 2'(k));
-    assign read_hit[k]   = read_valid && (decode_buffer == 2'(k));
-    assign write_hit[k]  = write_valid && (decode_buffer == 2'(k));
-    assign unload_hit[k] = unload_valid && (unload_buffer == 2'(k));
+    assign load_hit[k]   = load_valid_q && (load_buffer_q == 2'(k));
+    assign read_hit[k]   = read_valid_q && (decode_buffer_q == 2'(k));
+    assign write_hit[k]  = write_valid_q && (decode_buffer_q == 2'(k));
+    assign unload_hit[k] = unload_valid_q && (unload_buffer_q == 2'(k));
   end
 
   for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_copy_hit
-    assign ext_read_hit[c]  = read_valid && read_ext_enable && (read_ext_copy == 1'(c));
-    assign ext_write_hit[c] = write_valid && write_ext_enable && (write_ext_copy == 1'(c));
+    assign ext_read_hit[c]  = read_valid_q && read_ext_enable_q && (read_ext_copy_q == 1'(c));
+    assign ext_write_hit[c] = write_valid_q && write_ext_enable_q && (write_ext_copy_q == 1'(c));
   end
 
   // stores
@@ -237,13 +317,13 @@ module vx_soft_array #(
   logic           unload_return_valid;
 
   assign read_select = '{
-          column: read_region.column,
-          swap: read_region.step[0],
-          ext_enable: read_ext_enable,
-          ext_copy: read_ext_copy,
-          buffer: decode_buffer
+          column: read_region_q.column,
+          swap: read_region_q.step[0],
+          ext_enable: read_ext_enable_q,
+          ext_copy: read_ext_copy_q,
+          buffer: decode_buffer_q
       };
-  assign unload_select = '{buffer: unload_buffer, bank: unload_row[3:0]};
+  assign unload_select = '{buffer: unload_buffer_q, bank: unload_row_q[3:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,17 +336,17 @@ module vx_soft_array #(
       unload_access_select <= '0;
       unload_return_select <= '0;
     end else begin
-      read_access_valid   <= read_valid;
+      read_access_valid   <= read_valid_q;
       read_return_valid   <= read_access_valid;
-      unload_access_valid <= unload_valid;
+      unload_access_valid <= unload_valid_q;
       unload_return_valid <= unload_access_valid;
-      if (read_valid) begin
+      if (read_valid_q) begin
         read_access_select <= read_select;
       end
       if (read_access_valid) begin
         read_return_select <= read_access_select;
       end
-      if (unload_valid) begin
+      if (unload_valid_q) begin
         unload_access_select <= unload_select;
       end
       if (unload_access_valid) begin
@@ -341,7 +421,7 @@ module vx_soft_array #(
   end
 
   // the scheduler and the output unit time their beats by these
-  if (ARRAY_READ_LATENCY != 4 || ARRAY_UNLOAD_LATENCY != 3) begin : g_latency_check
+  if (ARRAY_READ_LATENCY != 5 || ARRAY_UNLOAD_LATENCY != 4) begin : g_latency_check
     $error("vx_soft_array: read latencies differ from ARRAY_READ_LATENCY and ARRAY_UNLOAD_LATENCY");
   end
 
@@ -431,13 +511,13 @@ module vx_soft_array #(
   always_comb begin
     load_banks   = '0;
     unload_banks = '0;
-    if (load_valid) begin
-      load_banks[word_bank(32'(load_row), 2*32'(load_beat))]   = 1'b1;
-      load_banks[word_bank(32'(load_row), 2*32'(load_beat)+1)] = 1'b1;
+    if (load_valid_q) begin
+      load_banks[word_bank(32'(load_row_q), 2*32'(load_beat_q))]   = 1'b1;
+      load_banks[word_bank(32'(load_row_q), 2*32'(load_beat_q)+1)] = 1'b1;
     end
-    if (unload_valid) begin
-      unload_banks[word_bank(32'(unload_row), 2*32'(unload_beat))]   = 1'b1;
-      unload_banks[word_bank(32'(unload_row), 2*32'(unload_beat)+1)] = 1'b1;
+    if (unload_valid_q) begin
+      unload_banks[word_bank(32'(unload_row_q), 2*32'(unload_beat_q))]   = 1'b1;
+      unload_banks[word_bank(32'(unload_row_q), 2*32'(unload_beat_q)+1)] = 1'b1;
     end
   end
 
@@ -448,10 +528,10 @@ module vx_soft_array #(
     logic write_here;
     logic unload_here;
 
-    assign load_here   = load_valid && load_buffer == 2'(k);
-    assign read_here   = read_valid && decode_buffer == 2'(k);
-    assign write_here  = write_valid && decode_buffer == 2'(k);
-    assign unload_here = unload_valid && unload_buffer == 2'(k);
+    assign load_here   = load_valid_q && load_buffer_q == 2'(k);
+    assign read_here   = read_valid_q && decode_buffer_q == 2'(k);
+    assign write_here  = write_valid_q && decode_buffer_q == 2'(k);
+    assign unload_here = unload_valid_q && unload_buffer_q == 2'(k);
 
     a_llr_banks_requested :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -471,8 +551,8 @@ module vx_soft_array #(
     logic read_here;
     logic write_here;
 
-    assign read_here  = read_valid && read_ext_enable && read_ext_copy == 1'(c);
-    assign write_here = write_valid && write_ext_enable && write_ext_copy == 1'(c);
+    assign read_here  = read_valid_q && read_ext_enable_q && read_ext_copy_q == 1'(c);
+    assign write_here = write_valid_q && write_ext_enable_q && write_ext_copy_q == 1'(c);
 
     a_ext_banks_requested :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -484,18 +564,18 @@ module vx_soft_array #(
   vx_array_region_check read_check (
       .clk(clk),
       .rst_n(rst_n),
-      .valid(read_valid),
-      .region(read_region),
-      .row_code(decode_row_code),
+      .valid(read_valid_q),
+      .region(read_region_q),
+      .row_code(decode_row_code_q),
       .bank_addr(read_addr)
   );
 
   vx_array_region_check write_check (
       .clk(clk),
       .rst_n(rst_n),
-      .valid(write_valid),
-      .region(write_region),
-      .row_code(decode_row_code),
+      .valid(write_valid_q),
+      .region(write_region_q),
+      .row_code(decode_row_code_q),
       .bank_addr(write_addr)
   );
 `endif
