@@ -155,12 +155,20 @@ assertion:
   of group g and step s is rows 16g to 16g+15, word s, and engine e takes
   row 16g+e. A column region (column = 1) is rows 8s to 8s+7, words 2g and
   2g+1, and engine e takes the eight values of column 16g+e. Read data
-  appears ARRAY_READ_LATENCY (4) cycles after the request. The extrinsic
+  appears ARRAY_READ_LATENCY (5) cycles after the request. The extrinsic
   read is disabled in half-iteration 0, where the array returns zero without
   reading the RAM, and the extrinsic write is disabled in the last
   half-iteration that the descriptor allows.
 * The unload port reads sixteen decisions of one row per cycle, which appear
-  ARRAY_UNLOAD_LATENCY (3) cycles after the request.
+  ARRAY_UNLOAD_LATENCY (4) cycles after the request.
+
+Every input of the array, write data included, is registered at the port
+without an enable, and the array works only from these port registers. A
+path from another unit therefore ends at the first register of the array.
+Because every request is delayed by the same cycle, loads, region reads,
+region writes and unload reads reach the banks in the order in which they
+were issued, and the ordering rules that the buffer ring and the schedule
+keep at the ports hold at the banks as well.
 
 The read pipeline has the following stages. The unload data leaves from the
 first output register, so it has one stage less than the decode read.
@@ -171,12 +179,14 @@ first output register, so it has one stage less than the decode read.
    * - cycle after the request
      - stage
    * - 1
-     - bank registers, which drive the RAM
+     - port registers
    * - 2
-     - RAM read data
+     - bank registers, which drive the RAM
    * - 3
-     - first output register, after the lane gather (unload data)
+     - RAM read data
    * - 4
+     - first output register, after the lane gather (unload data)
+   * - 5
      - second output register (decode read data)
 
 The second output register has no enable and repeats the first one cycle
@@ -184,10 +194,12 @@ later, so layout can place it between the array and each engine without a
 select net that spans the engines.
 
 Every bank takes its enable, address and write data from registers placed
-beside it, loaded with the decoded request, so each access reaches the RAM
-one cycle after the request and no port drives a wide fan-out. A bank is
-requested only when a port addresses it, so banks that are not addressed
-are not clocked. The requests of each store are the following.
+beside it, loaded with the request decoded from the port registers, so each
+access, read or write, reaches the RAM two cycles after the port request
+and no request net drives a wide fan-out. A bank is requested only when a
+port addresses it, so banks that are not addressed are not clocked. The
+requests of each store are the following, each formed in the cycle in which
+the port request is held in the port registers.
 
 .. list-table::
    :header-rows: 1
