@@ -7,7 +7,7 @@ module tb_tpc;
   localparam int unsigned MAX_BLOCKS = 416;
   localparam int unsigned MAX_ENC = 16384;
   localparam int unsigned MAX_NOISE = 131072;
-  localparam int unsigned PLAN_WORDS = 39;
+  localparam int unsigned PLAN_WORDS = 35;
   localparam int unsigned ENGINE_W = NUM_ENGINES * $bits(engine_out_t);
   localparam int unsigned DETAIL_ERRORS = 4;
   localparam logic [31:0] NONE = 32'hffff_ffff;
@@ -22,32 +22,28 @@ module tb_tpc;
   localparam int unsigned PLAN_NUM_ENC_IN = 5;
   localparam int unsigned PLAN_NUM_ENC_OUT = 6;
   localparam int unsigned PLAN_LOOP = 7;
-  localparam int unsigned PLAN_RESET_BEAT = 8;
-  localparam int unsigned PLAN_FIRST_AFTER_RESET = 9;
-  localparam int unsigned PLAN_MEASURE_FIRST = 10;
-  localparam int unsigned PLAN_MEASURE_COUNT = 11;
-  localparam int unsigned PLAN_WATCHDOG = 12;
-  localparam int unsigned PLAN_LLR_VALID = 13;
-  localparam int unsigned PLAN_DEC_READY = 14;
-  localparam int unsigned PLAN_ENC_VALID = 15;
-  localparam int unsigned PLAN_ENC_READY = 16;
-  localparam int unsigned PLAN_BLOCK_BUDGET = 17;
-  localparam int unsigned PLAN_STATS = 18;
-  localparam int unsigned PLAN_NUM_NOISE = 26;
-  localparam int unsigned PLAN_IRQ_STATUS = 27;
-  localparam int unsigned PLAN_RESET_STREAM = 28;
-  localparam int unsigned PLAN_ENC_FIRST_AFTER_RESET = 29;
-  localparam int unsigned PLAN_IRQ_ENABLE = 30;
-  localparam int unsigned PLAN_REGISTER_CHECKS = 31;
-  localparam int unsigned PLAN_SHADOW_RACES = 32;
-  localparam int unsigned PLAN_POWER_BLOCKS = 33;
-  localparam int unsigned PLAN_POWER_ENABLE = 34;
-  localparam int unsigned PLAN_BASELINE_ENABLE = 35;
-  localparam int unsigned PLAN_RESET_TAIL = 36;
-  localparam int unsigned PLAN_ENC_FRAMING_TAG = 37;
-  localparam int unsigned PLAN_ENABLE_READS = 38;
+  localparam int unsigned PLAN_NUM_RESETS = 8;
+  localparam int unsigned PLAN_MEASURE_FIRST = 9;
+  localparam int unsigned PLAN_MEASURE_COUNT = 10;
+  localparam int unsigned PLAN_WATCHDOG = 11;
+  localparam int unsigned PLAN_LLR_VALID = 12;
+  localparam int unsigned PLAN_DEC_READY = 13;
+  localparam int unsigned PLAN_ENC_VALID = 14;
+  localparam int unsigned PLAN_ENC_READY = 15;
+  localparam int unsigned PLAN_BLOCK_BUDGET = 16;
+  localparam int unsigned PLAN_STATS = 17;
+  localparam int unsigned PLAN_NUM_NOISE = 25;
+  localparam int unsigned PLAN_IRQ_STATUS = 26;
+  localparam int unsigned PLAN_IRQ_ENABLE = 27;
+  localparam int unsigned PLAN_REGISTER_CHECKS = 28;
+  localparam int unsigned PLAN_SHADOW_RACES = 29;
+  localparam int unsigned PLAN_POWER_BLOCKS = 30;
+  localparam int unsigned PLAN_POWER_ENABLE = 31;
+  localparam int unsigned PLAN_BASELINE_ENABLE = 32;
+  localparam int unsigned PLAN_ENC_FRAMING_TAG = 33;
+  localparam int unsigned PLAN_ENABLE_READS = 34;
 
-  // streams that can trigger the reset
+  // streams that can trigger a reset
   localparam int unsigned STREAM_LLR = 0;
   localparam int unsigned STREAM_DEC_OUT = 1;
   localparam int unsigned STREAM_ENC_IN = 2;
@@ -75,10 +71,20 @@ module tb_tpc;
   localparam int unsigned ENC_EVENT = 66;
   localparam int unsigned ENC_EVENT_TAG = 68;
 
-  // llr beat kinds
+  // llr beat kinds, KIND_END marking the beat at which the input unit ends a block
   localparam int unsigned KIND_USER = 0;
   localparam int unsigned KIND_LAST = 1;
+  localparam int unsigned KIND_END = 2;
   localparam logic [7:0] KIND_RESET = 8'h10;
+
+  // reset table rows
+  localparam int unsigned MAX_RESETS = 16;
+  localparam int unsigned RESET_STREAM = 32;
+  localparam int unsigned RESET_TAIL = 40;
+  localparam int unsigned RESET_APB = 41;
+  localparam int unsigned RESET_DEC_FIRST = 64;
+  localparam int unsigned RESET_ENC_FIRST = 96;
+  localparam int unsigned RESET_APB_WAIT = 200;
 
   // register map
   localparam logic [11:0] ADDR_ID = 12'h000;
@@ -201,6 +207,7 @@ module tb_tpc;
   logic [ENC_BEAT_W-1:0] enc_in[MAX_ENC];
   logic [67:0] enc_out[MAX_ENC];
   logic [7:0] noise[MAX_NOISE];
+  logic [127:0] reset_table[MAX_RESETS];
 
   string test_name;
   string vector_folder;
@@ -214,9 +221,17 @@ module tb_tpc;
   int unsigned num_enc_in;
   int unsigned num_enc_out;
   logic loop_mode;
+
+  // the pending reset, and the first blocks and beats after the last one taken
+  int unsigned num_resets;
+  int unsigned reset_index;
   int unsigned reset_stream;
   int unsigned reset_beat;
+  logic reset_apb;
   logic reset_tail;
+  int unsigned reset_markers[MAX_RESETS];
+  int unsigned dec_section_end;
+  int unsigned enc_section_end;
   int unsigned first_after_reset;
   int unsigned enc_first_after_reset;
   int unsigned enc_post_in;
@@ -278,8 +293,10 @@ module tb_tpc;
   int unsigned irq_checks;
   int unsigned assert_errors;
   logic reset_request;
+  logic reset_late;
   logic reset_taken;
-  logic reset_handled;
+  int unsigned resets_done;
+  int unsigned resets_handled;
   logic apb_aborted;
   int unsigned release_edges;
   logic ports_closed;
@@ -287,6 +304,8 @@ module tb_tpc;
   int unsigned llr_pointer;
   int unsigned llr_available;
   logic llr_drop_tail;
+  logic llr_reset_seen;
+  logic llr_block_cut;
   logic llr_enabled;
   int unsigned reset_marker;
   int unsigned llr_valid_percent;
@@ -306,6 +325,7 @@ module tb_tpc;
   int unsigned enc_out_pointer;
   int unsigned enc_blocks_done;
   logic enc_drop_tail;
+  logic enc_reset_seen;
   logic enc_enabled;
   logic enc_jumped;
   int unsigned noise_pointer;
@@ -376,6 +396,7 @@ module tb_tpc;
   int unsigned percent_period;
   int unsigned full_pushes;
   int unsigned full_pushes_done;
+  int unsigned section_rounds;
   int unsigned read_period;
   int unsigned next_random_read;
   int unsigned random_reads_done;
@@ -432,13 +453,22 @@ module tb_tpc;
     irq_checks = 0;
     assert_errors = 0;
     reset_request = 1'b0;
+    reset_late = 1'b0;
     reset_taken = 1'b0;
-    reset_handled = 1'b0;
+    resets_done = 0;
+    resets_handled = 0;
+    reset_index = 0;
+    first_after_reset = 0;
+    enc_first_after_reset = 0;
+    enc_post_in = 0;
+    enc_post_out = 0;
     apb_aborted = 1'b0;
     release_edges = 0;
     llr_pointer = 0;
     llr_available = 0;
     llr_drop_tail = 1'b0;
+    llr_reset_seen = 1'b0;
+    llr_block_cut = 1'b0;
     llr_enabled = 1'b0;
     reset_marker = 0;
     out_pointer = 0;
@@ -451,6 +481,7 @@ module tb_tpc;
     enc_out_pointer = 0;
     enc_blocks_done = 0;
     enc_drop_tail = 1'b0;
+    enc_reset_seen = 1'b0;
     enc_enabled = 1'b0;
     enc_jumped = 1'b0;
     noise_pointer = 0;
@@ -494,6 +525,7 @@ module tb_tpc;
     enable_previous = 0;
     for (int unsigned b = 0; b < MAX_BLOCKS; b++) first_beat_cycle[b] = 0;
     full_pushes_done = 0;
+    section_rounds = 0;
     next_random_read = 0;
     random_reads_done = 0;
     source_hold = 1'b0;
@@ -558,6 +590,73 @@ module tb_tpc;
     queue_checks = stress[STRESS_QUEUE_CHECKS][0];
   endtask
 
+  // the llr marker that ends each section, one per reset
+  task automatic find_reset_markers();
+    int unsigned found;
+    found = 0;
+    for (int unsigned i = 0; i < num_llr; i++) begin
+      if (llr_in[i][135:128] == KIND_RESET) begin
+        if (found < MAX_RESETS) reset_markers[found] = i;
+        found++;
+      end
+    end
+    if (found != num_resets) begin
+      fail_now($sformatf("%0d reset markers in the llr vectors for %0d resets", found, num_resets));
+    end
+  endtask
+
+  // trigger of the next reset, and the blocks that may be pushed before it
+  function automatic void pending_reset();
+    if (reset_index < num_resets) begin
+      reset_beat = reset_table[reset_index][31:0];
+      reset_stream = 32'(reset_table[reset_index][RESET_STREAM+:8]);
+      reset_apb = reset_table[reset_index][RESET_APB];
+      dec_section_end = reset_table[reset_index][RESET_DEC_FIRST+:32];
+      enc_section_end = reset_table[reset_index][RESET_ENC_FIRST+:32];
+    end else begin
+      reset_beat = NONE;
+      reset_stream = STREAM_LLR;
+      reset_apb = 1'b0;
+      dec_section_end = num_dec_blocks;
+      enc_section_end = num_enc_blocks;
+    end
+  endfunction
+
+  function automatic string stream_name(int unsigned stream);
+    case (stream)
+      STREAM_LLR: return "llr input";
+      STREAM_DEC_OUT: return "decoded output";
+      STREAM_ENC_IN: return "encoder input";
+      default: return "encoder output";
+    endcase
+  endfunction
+
+  // resets and llr framing cases that the vectors hold
+  task automatic show_events();
+    int unsigned framing;
+    string what;
+    for (int unsigned r = 0; r < num_resets; r++) begin
+      $display("%s: reset %0d after %s beat %0d, then decoder block %0d and encoder block %0d%s%s",
+               test_name, r + 1, stream_name(32'(reset_table[r][RESET_STREAM+:8])),
+               reset_table[r][31:0], reset_table[r][RESET_DEC_FIRST+:32],
+               reset_table[r][RESET_ENC_FIRST+:32],
+               reset_table[r][RESET_TAIL] ? ", cut blocks offered on" : "",
+               reset_table[r][RESET_APB] ? ", during an apb access" : "");
+    end
+    framing = 0;
+    for (int unsigned b = 0; b < num_dec_blocks; b++) begin
+      if (!dec_out[status_start(b)][22]) continue;
+      if (dec_flags[b][FLAG_EARLY_TLAST]) what = "early tlast";
+      else if (dec_flags[b][FLAG_CUT_BY_TUSER]) what = "start marker inside the block";
+      else if (dec_flags[b][FLAG_LONG]) what = "tlast late or missing, surplus beats";
+      else what = "tlast missing";
+      $display("%s: framing error in decoder block %0d (tag %h), %s", test_name, b,
+               dec_desc[b][63:48], what);
+      framing++;
+    end
+    $display("%s: %0d resets and %0d llr framing errors drawn", test_name, num_resets, framing);
+  endtask
+
   // vector files
   initial begin
     if (!$value$plusargs("case=%s", test_name)) test_name = "top_smoke";
@@ -576,11 +675,7 @@ module tb_tpc;
     num_enc_in = plan[PLAN_NUM_ENC_IN];
     num_enc_out = plan[PLAN_NUM_ENC_OUT];
     loop_mode = plan[PLAN_LOOP][0];
-    reset_stream = plan[PLAN_RESET_STREAM];
-    reset_beat = plan[PLAN_RESET_BEAT];
-    reset_tail = plan[PLAN_RESET_TAIL][0];
-    first_after_reset = plan[PLAN_FIRST_AFTER_RESET];
-    enc_first_after_reset = plan[PLAN_ENC_FIRST_AFTER_RESET];
+    num_resets = plan[PLAN_NUM_RESETS];
     watchdog_cycles = plan[PLAN_WATCHDOG];
     llr_valid_percent = plan[PLAN_LLR_VALID];
     dec_ready_percent = plan[PLAN_DEC_READY];
@@ -592,7 +687,7 @@ module tb_tpc;
     enable_reads = plan[PLAN_ENABLE_READS];
     if (num_llr > MAX_LLR || num_dec_blocks > MAX_BLOCKS || num_out > MAX_OUT ||
         num_engine > MAX_ENGINE || num_enc_blocks > MAX_BLOCKS || num_enc_in > MAX_ENC ||
-        num_enc_out > MAX_ENC || plan[PLAN_NUM_NOISE] > MAX_NOISE) begin
+        num_enc_out > MAX_ENC || plan[PLAN_NUM_NOISE] > MAX_NOISE || num_resets > MAX_RESETS) begin
       fail_now("vectors exceed the testbench arrays");
     end
     if (num_dec_blocks == 0 && num_enc_blocks == 0) fail_now("vectors hold no block");
@@ -607,6 +702,8 @@ module tb_tpc;
     $readmemh({case_folder, "/enc_in.hex"}, enc_in);
     $readmemh({case_folder, "/enc_out.hex"}, enc_out);
     $readmemh({case_folder, "/noise.hex"}, noise);
+    for (int unsigned r = 0; r < MAX_RESETS; r++) reset_table[r] = 'x;
+    $readmemh({case_folder, "/reset.hex"}, reset_table);
     read_stress();
     if (num_dec_blocks != 0 && $isunknown(dec_block[num_dec_blocks-1])) begin
       fail_now("decoder block table incomplete");
@@ -623,22 +720,16 @@ module tb_tpc;
       fail_now("engine vectors incomplete");
     if (num_enc_out != 0 && $isunknown(enc_out[num_enc_out-1]))
       fail_now("encoder vectors incomplete");
-    reset_marker = num_llr;
-    for (int unsigned i = 0; i < num_llr; i++) begin
-      if (llr_in[i][135:128] == KIND_RESET) begin
-        reset_marker = i;
-        break;
-      end
-    end
-    enc_post_in = enc_first_after_reset < num_enc_blocks ? enc_in_start(enc_first_after_reset) :
-        num_enc_in;
-    enc_post_out = enc_first_after_reset < num_enc_blocks ? enc_out_start(enc_first_after_reset) :
-        num_enc_out;
+    if (num_resets != 0 && $isunknown(reset_table[num_resets-1]))
+      fail_now("reset table incomplete");
     llr_available = loop_mode ? 0 : num_llr;
-    llr_enabled = !plan[PLAN_REGISTER_CHECKS][0];
-    enc_enabled = !plan[PLAN_REGISTER_CHECKS][0];
+    llr_enabled   = !plan[PLAN_REGISTER_CHECKS][0];
+    enc_enabled   = !plan[PLAN_REGISTER_CHECKS][0];
     $display("%s: %0d decoder blocks, %0d output beats, %0d engine beats, %0d encoder blocks",
              test_name, num_dec_blocks, num_out, num_engine, num_enc_blocks);
+    find_reset_markers();
+    pending_reset();
+    show_events();
   end
 
   initial clk = 1'b0;
@@ -654,27 +745,35 @@ module tb_tpc;
   assign ports_closed = !tb_rst_n || release_edges < 2;
   assign tb_rst_n = rst_n && started;
 
-  // reset trigger at a beat of the stream named by the plan
+  // reset trigger at a beat of the stream named by the reset table
+  logic reset_reached;
   logic reset_trigger;
 
   always_comb begin
-    reset_trigger = 1'b0;
+    reset_reached = 1'b0;
     if (tb_rst_n && reset_beat != NONE && !reset_request) begin
       case (reset_stream)
-        STREAM_LLR: reset_trigger = s_llr_tvalid && s_llr_tready && llr_pointer == reset_beat;
-        STREAM_DEC_OUT: reset_trigger = m_dec_tvalid && m_dec_tready && out_pointer == reset_beat;
-        STREAM_ENC_IN: reset_trigger = s_enc_tvalid && s_enc_tready && enc_in_pointer == reset_beat;
-        default: reset_trigger = m_enc_tvalid && m_enc_tready && enc_out_pointer == reset_beat;
+        STREAM_LLR: reset_reached = s_llr_tvalid && s_llr_tready && llr_pointer >= reset_beat;
+        STREAM_DEC_OUT: reset_reached = m_dec_tvalid && m_dec_tready && out_pointer >= reset_beat;
+        STREAM_ENC_IN: reset_reached = s_enc_tvalid && s_enc_tready && enc_in_pointer >= reset_beat;
+        default: reset_reached = m_enc_tvalid && m_enc_tready && enc_out_pointer >= reset_beat;
       endcase
     end
   end
 
+  // a trigger beat that transfers while a round of refused pushes holds the
+  // sources is kept, and the reset follows once the round has ended
+  assign reset_trigger = tb_rst_n && reset_beat != NONE && !reset_request &&
+      (reset_reached || reset_late) && !source_hold;
+
   always @(posedge clk) begin
     if (reset_trigger) reset_request <= 1'b1;
+    else if (reset_reached) reset_late <= 1'b1;
   end
 
-  // reset with a falling edge after time zero, then once more where the plan asks
+  // reset with a falling edge after time zero, then once for every row of the reset table
   initial begin
+    int unsigned waited;
     rst_n   = 1'b1;
     started = 1'b0;
     #1 rst_n = 1'b0;
@@ -685,27 +784,66 @@ module tb_tpc;
     started <= 1'b1;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
-    wait (reset_request);
+    while (reset_index < num_resets) begin
+      wait (reset_request);
 
-    // asserted between edges, as an asynchronous reset can be
-    #2;
-    reset_mid = {enc_out_in_block, enc_in_in_block, dec_out_in_block, llr_in_block};
-    rst_n = 1'b0;
-    reset_taken = 1'b1;
-    repeat (6) @(posedge clk);
-    rst_n <= 1'b1;
+      // asserted between edges, as an asynchronous reset can be, at the middle
+      // of a cycle with an apb access where the table asks for one
+      if (reset_apb) begin
+        waited = 0;
+        do begin
+          @(negedge clk);
+          waited++;
+        end while (!psel && waited < RESET_APB_WAIT);
+      end else begin
+        #2;
+      end
+      reset_mid = {enc_out_in_block, enc_in_in_block, dec_out_in_block, llr_in_block};
+      $display("%s: reset %0d of %0d at cycle %0d, %s beat %0d%s", test_name, reset_index + 1,
+               num_resets, cycle, stream_name(reset_stream), reset_beat,
+               psel ? ", apb access cut" : "");
+
+      // blocks and beats after the reset, then the next trigger
+      first_after_reset = reset_table[reset_index][RESET_DEC_FIRST+:32];
+      enc_first_after_reset = reset_table[reset_index][RESET_ENC_FIRST+:32];
+      reset_tail = reset_table[reset_index][RESET_TAIL];
+      reset_marker = reset_markers[reset_index];
+      enc_post_in = enc_first_after_reset < num_enc_blocks ? enc_in_start(enc_first_after_reset) :
+          num_enc_in;
+      enc_post_out = enc_first_after_reset < num_enc_blocks ? enc_out_start(enc_first_after_reset) :
+          num_enc_out;
+      reset_index++;
+      pending_reset();
+
+      rst_n = 1'b0;
+      reset_taken = 1'b1;
+      resets_done++;
+      reset_request = 1'b0;
+      reset_late = 1'b0;
+      reset_sampled = 1'b0;
+      dec_jumped = 1'b0;
+      engine_jumped = 1'b0;
+      enc_jumped = 1'b0;
+      llr_reset_seen = 1'b0;
+      enc_reset_seen = 1'b0;
+      repeat (6) @(posedge clk);
+      rst_n <= 1'b1;
+    end
   end
 
   // block positions of every stream
   always @(posedge clk) begin
     if (!tb_rst_n) begin
       llr_in_block <= 1'b0;
+      llr_block_cut <= 1'b0;
       dec_out_in_block <= 1'b0;
       enc_in_in_block <= 1'b0;
       enc_out_in_block <= 1'b0;
     end else begin
       if (s_llr_tvalid && s_llr_tready) begin
-        llr_in_block <= !s_llr_tlast && (s_llr_tuser || llr_in_block);
+        llr_in_block <= !s_llr_tlast && !llr_in[llr_pointer][128+KIND_END] &&
+            (s_llr_tuser || llr_in_block);
+        if (s_llr_tuser) llr_block_cut <= llr_in_block;
       end
       if (m_dec_tvalid && m_dec_tready) dec_out_in_block <= !m_dec_tlast;
       if (s_enc_tvalid && s_enc_tready) begin
@@ -720,11 +858,19 @@ module tb_tpc;
   task automatic apb_access(input logic write, input logic [11:0] address, input logic [31:0] data,
                             output logic [31:0] read_data, output logic error);
     int unsigned waited;
-    logic taken_at_start;
-    taken_at_start = reset_taken;
+    int unsigned taken_at_start;
+    taken_at_start = resets_done;
     apb_aborted = 1'b0;
     read_data = '0;
     error = 1'b0;
+
+    // no access starts while rst_n is low, so a sequence cut by a reset ends there
+    if (rst_n !== 1'b1) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+      apb_aborted = 1'b1;
+      return;
+    end
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -734,7 +880,7 @@ module tb_tpc;
     penable <= 1'b1;
     waited = 0;
     do begin
-      if (reset_taken != taken_at_start) begin
+      if (resets_done != taken_at_start) begin
         psel <= 1'b0;
         penable <= 1'b0;
         apb_aborted = 1'b1;
@@ -743,7 +889,7 @@ module tb_tpc;
       @(posedge clk);
       waited++;
     end while (!pready && waited < 1000);
-    if (reset_taken != taken_at_start) begin
+    if (resets_done != taken_at_start) begin
       psel <= 1'b0;
       penable <= 1'b0;
       apb_aborted = 1'b1;
@@ -1018,25 +1164,29 @@ module tb_tpc;
       s_llr_tvalid <= started && llr_enabled && llr_pointer < llr_available &&
           llr_beat[135:128] != KIND_RESET;
     end else if (!tb_rst_n) begin
-      if (!llr_drop_tail) begin
-        llr_drop_tail <= 1'b1;
+      if (!llr_reset_seen) begin
+        llr_reset_seen <= 1'b1;
 
         // the tail of a cut block stays on offer through the reset
         if (reset_tail && llr_pointer < reset_marker && !llr_beat[128+KIND_USER]) begin
-          s_llr_tvalid <= 1'b1;
+          llr_drop_tail <= 1'b1;
+          s_llr_tvalid  <= 1'b1;
         end else begin
-          llr_pointer  <= reset_marker + 1;
-          s_llr_tvalid <= reset_marker + 1 < llr_available;
+          llr_drop_tail <= 1'b0;
+          llr_pointer <= reset_marker + 1;
+          s_llr_tvalid  <= reset_marker + 1 < llr_available &&
+              llr_in[reset_marker+1][135:128] != KIND_RESET;
         end
       end
     end else begin
       if (!(s_llr_tvalid && !s_llr_tready)) begin
         int unsigned next;
         next = (s_llr_tvalid && s_llr_tready) ? llr_pointer + 1 : llr_pointer;
-        if (llr_drop_tail && next < reset_marker && llr_in[next][128+KIND_USER]) begin
+        if (llr_drop_tail &&
+            (llr_in[next][135:128] == KIND_RESET || llr_in[next][128+KIND_USER])) begin
           next = reset_marker + 1;
+          llr_drop_tail <= 1'b0;
         end
-        if (llr_drop_tail && next == reset_marker) next = reset_marker + 1;
         llr_pointer <= next;
         if (llr_enabled && next < llr_available && llr_in[next][135:128] != KIND_RESET &&
             !(source_hold && llr_in[next][128+KIND_USER])) begin
@@ -1068,7 +1218,7 @@ module tb_tpc;
       logic hold;
       next = (m_dec_tvalid && m_dec_tready) ? out_pointer + 1 : out_pointer;
       hold = race_armed && !race_release && next < num_out && dec_out[next][66];
-      m_dec_tready <= !(reset_request && !reset_taken) && !hold && ($urandom_range(
+      m_dec_tready <= !reset_request && !reset_trigger && !hold && ($urandom_range(
           99
       ) < dec_ready_percent);
       if (m_dec_tvalid && m_dec_tready) begin
@@ -1140,30 +1290,35 @@ module tb_tpc;
     end
   end
 
-  // encoder source, which stops before the blocks meant for after the reset
+  // encoder source, which stops before the blocks meant for after the next reset
   logic [ENC_BEAT_W-1:0] enc_beat;
   int unsigned enc_limit;
   assign enc_beat = enc_in[enc_in_pointer];
   assign s_enc_tdata = enc_beat[63:0];
   assign s_enc_tuser = enc_beat[ENC_USER];
   assign s_enc_tlast = enc_beat[ENC_LAST];
-  assign enc_limit = (reset_beat != NONE && !reset_taken) ? enc_post_in : num_enc_in;
+  assign enc_limit = enc_section_end < num_enc_blocks ? enc_in_start(enc_section_end) : num_enc_in;
 
   always @(posedge clk) begin
     if (!tb_rst_n && reset_taken) begin
-      if (!enc_drop_tail) begin
-        enc_drop_tail <= 1'b1;
+      if (!enc_reset_seen) begin
+        enc_reset_seen <= 1'b1;
         if (enc_in_pointer < enc_post_in && !enc_beat[ENC_USER]) begin
-          s_enc_tvalid <= 1'b1;
+          enc_drop_tail <= 1'b1;
+          s_enc_tvalid  <= 1'b1;
         end else begin
+          enc_drop_tail  <= 1'b0;
           enc_in_pointer <= enc_post_in;
-          s_enc_tvalid   <= enc_post_in < num_enc_in;
+          s_enc_tvalid   <= enc_post_in < enc_limit;
         end
       end
     end else if (tb_rst_n && !(s_enc_tvalid && !s_enc_tready)) begin
       int unsigned next;
       next = (s_enc_tvalid && s_enc_tready) ? enc_in_pointer + 1 : enc_in_pointer;
-      if (enc_drop_tail && next < enc_post_in && enc_in[next][ENC_USER]) next = enc_post_in;
+      if (enc_drop_tail && (next >= enc_post_in || enc_in[next][ENC_USER])) begin
+        next = enc_post_in;
+        enc_drop_tail <= 1'b0;
+      end
       enc_in_pointer <= next;
       s_enc_tvalid <= enc_enabled && next < enc_limit && !(source_hold && enc_in[next][ENC_USER]) &&
           (reset_trigger || $urandom_range(
@@ -1190,7 +1345,7 @@ module tb_tpc;
         enc_blocks_done <= 0;
       end
     end else begin
-      m_enc_tready <= !(reset_request && !reset_taken) && ($urandom_range(99) < enc_ready_percent);
+      m_enc_tready <= !reset_request && !reset_trigger && ($urandom_range(99) < enc_ready_percent);
       if (m_enc_tvalid && m_enc_tready) begin
         enc_checks <= enc_checks + 1;
         if (enc_out_pointer >= num_enc_out) begin
@@ -1289,9 +1444,9 @@ module tb_tpc;
       framing_settle <= framing_settle - 1;
     end
     if (tb_rst_n && u_dut.engine_out_valid != '0) last_engine_cycle <= cycle;
-    if (tb_rst_n && s_llr_tvalid && s_llr_tready && s_llr_tuser) begin
+    if (!tb_rst_n) llr_blocks_started <= 0;
+    else if (s_llr_tvalid && s_llr_tready && s_llr_tuser)
       llr_blocks_started <= llr_blocks_started + 1;
-    end
   end
 
   // stream rates drawn again at the start of every period
@@ -1341,7 +1496,7 @@ module tb_tpc;
                  cycle);
         queue_errors <= queue_errors + 1;
       end
-      if (llr_in_block && !s_llr_tready) begin
+      if (llr_in_block && !llr_block_cut && !s_llr_tready && !(s_llr_tvalid && s_llr_tuser)) begin
         $display("error: cycle %0d s_llr_tready low within a block", cycle);
         queue_errors <= queue_errors + 1;
       end
@@ -1400,10 +1555,17 @@ module tb_tpc;
   endfunction
 
   // model enable counts of decoded blocks 0 to count-1, from their status beats
+  // first decoder block since the last reset, where the counters start again
+  function automatic int unsigned section_start();
+    return reset_taken ? first_after_reset : 0;
+  endfunction
+
   function automatic longint unsigned model_enable(int unsigned count);
     longint unsigned sum;
-    sum = 0;
-    for (int unsigned b = 0; b < count && b < num_dec_blocks; b++) begin
+    int unsigned first;
+    sum   = 0;
+    first = section_start();
+    for (int unsigned b = first; b < first + count && b < num_dec_blocks; b++) begin
       sum += longint'(dec_out[status_start(b)+2][31:0]);
     end
     return sum;
@@ -1418,8 +1580,10 @@ module tb_tpc;
     longint unsigned value;
     lower = model_enable(dec_blocks_done);
     apb_read(ADDR_STAT + 12'(4 * STAT_ENABLE_LO), low);
+    if (apb_aborted) return;
     upper = model_enable(llr_blocks_started);
     apb_read(ADDR_STAT + 12'(4 * STAT_ENABLE_HI), high);
+    if (apb_aborted) return;
     apb_checks++;
     value = {high, low};
     $display("enable counter read %0d while decoding, model bounds %0d to %0d", value, lower,
@@ -1440,8 +1604,10 @@ module tb_tpc;
   function automatic longint unsigned model_sum(int unsigned count, int unsigned low,
                                                 int unsigned width);
     longint unsigned sum;
-    sum = 0;
-    for (int unsigned b = 0; b < count && b < num_dec_blocks; b++) begin
+    int unsigned first;
+    sum   = 0;
+    first = section_start();
+    for (int unsigned b = first; b < first + count && b < num_dec_blocks; b++) begin
       sum += longint'((dec_out[status_start(b)][63:0] >> low) & ((64'd1 << width) - 1));
     end
     return sum;
@@ -1562,27 +1728,42 @@ module tb_tpc;
     check_now(ADDR_ERROR, {"ERROR cleared after ", what});
   endtask
 
+  function automatic logic encoder_gated();
+    return enc_queue_model == 0 && enc_pushed < enc_section_end &&
+        enc_push_delay[enc_pushed][31:30] == 2'b01 && !encoder_push_due(enc_pushed);
+  endfunction
+
   // Pushes to full queues, with both sources held before their next first
   // beat so that no descriptor leaves a queue meanwhile. An invalid push to
   // each queue comes first, and the push to a full queue has an invalid
   // field in about half of the cases.
   task automatic full_push();
+    logic [ 31:0] resets_at_start;
     logic [ 31:0] level;
     logic [  4:0] refused;
     logic [  4:0] bits;
     logic [159:0] words;
     logic [ 63:0] encoder_words;
+    resets_at_start = resets_done;
     source_hold = 1'b1;
     psel <= 1'b0;
     @(posedge clk);
 
-    // a first beat already on offer is let through, with its descriptor if the queue is empty
-    while ((s_llr_tvalid && s_llr_tuser) || (s_enc_tvalid && s_enc_tuser)) begin
-      if (s_llr_tvalid && s_llr_tuser && dec_queue_model == 0 && dec_pushed < num_dec_blocks) begin
+    // The hold keeps every later reset back until the round ends, but one
+    // triggered at the edge at which it began still comes, so the round gives way.
+    if (reset_request || resets_done != resets_at_start) begin
+      source_hold = 1'b0;
+      return;
+    end
+
+    // A first beat already on offer is let through, with its descriptor if the
+    // queue is empty, except an encoder block that waits for the llr source.
+    while ((s_llr_tvalid && s_llr_tuser) || (s_enc_tvalid && s_enc_tuser && !encoder_gated())) begin
+      if (s_llr_tvalid && s_llr_tuser && dec_queue_model == 0 && dec_pushed < dec_section_end) begin
         push_decoder(dec_pushed);
         dec_pushed++;
-      end else if (s_enc_tvalid && s_enc_tuser && enc_queue_model == 0 &&
-                   enc_pushed < num_enc_blocks) begin
+      end else if (s_enc_tvalid && s_enc_tuser && !encoder_gated() && enc_queue_model == 0 &&
+                   enc_pushed < enc_section_end) begin
         push_encoder(enc_pushed);
         enc_pushed++;
       end
@@ -1616,12 +1797,12 @@ module tb_tpc;
     end
 
     // fill both queues
-    while (level[2:0] < 3'(QUEUE_DEPTH) && dec_pushed < num_dec_blocks) begin
+    while (level[2:0] < 3'(QUEUE_DEPTH) && dec_pushed < dec_section_end) begin
       push_decoder(dec_pushed);
       dec_pushed++;
       level[2:0]++;
     end
-    while (level[10:8] < 3'(QUEUE_DEPTH) && enc_pushed < num_enc_blocks &&
+    while (level[10:8] < 3'(QUEUE_DEPTH) && enc_pushed < enc_section_end &&
            enc_push_delay[enc_pushed] == NONE) begin
       push_encoder(enc_pushed);
       enc_pushed++;
@@ -1659,6 +1840,7 @@ module tb_tpc;
     if (refused != '0) begin
       refusal_check(refused, "pushes to a full queue");
       full_pushes_done++;
+      section_rounds++;
     end
     source_hold = 1'b0;
   endtask
@@ -1666,9 +1848,13 @@ module tb_tpc;
   // An encoder descriptor with a delay waits until the block's first beat has
   // stalled for that many cycles. With bit 31 set it waits only until the
   // source is within bits 15:0 beats of that first beat, so that the push
-  // lands near the end of the block before.
+  // lands near the end of the block before, and with bit 30 set until the llr
+  // source has reached beat bits 29:0. The tail of a block cut by a reset is
+  // dropped only once a descriptor is queued, so the other delays end there.
   function automatic logic encoder_push_due(int unsigned block);
     if (enc_push_delay[block] == NONE) return 1'b1;
+    if (enc_push_delay[block][31:30] == 2'b01) return llr_pointer >= enc_push_delay[block][29:0];
+    if (enc_drop_tail) return 1'b1;
     if (enc_push_delay[block][31]) begin
       return enc_in_pointer + enc_push_delay[block][15:0] >= enc_in_start(block);
     end
@@ -1727,15 +1913,16 @@ module tb_tpc;
     apb_check(ADDR_CONFIG, CONFIG_VALUE, "CONFIG");
     if (plan[PLAN_REGISTER_CHECKS][0]) register_checks();
     forever begin
-      dec_limit = (reset_beat != NONE && !reset_taken) ? first_after_reset : num_dec_blocks;
-      enc_limit_blocks = (reset_beat != NONE && !reset_taken) ? enc_first_after_reset :
-          num_enc_blocks;
-      if (reset_taken && !reset_handled) begin
+      dec_limit = dec_section_end;
+      enc_limit_blocks = enc_section_end;
+      if (resets_handled != resets_done) begin
         wait (rst_n === 1'b1);
-        reset_handled = 1'b1;
+        resets_handled = resets_done;
         dec_pushed = first_after_reset;
         enc_pushed = enc_first_after_reset;
         status_checked = 0;
+        enable_previous = 0;
+        section_rounds = 0;
         after_release();
       end else if (status_checked < dec_blocks_done) begin
         check_last_status();
@@ -1746,11 +1933,10 @@ module tb_tpc;
         enable_pair_read();
         enable_reads_done++;
         next_enable_read = cycle + 600;
-      end else if (full_pushes_done < full_pushes && dec_blocks_done >= 3 * full_pushes_done &&
-                   (dec_pushed < num_dec_blocks || enc_pushed < num_enc_blocks)) begin
+      end else if (full_pushes_done < full_pushes && dec_blocks_done >= 3 * section_rounds &&
+                   dec_pushed + QUEUE_DEPTH < dec_limit && !reset_request) begin
         full_push();
-      end else if (read_period != 0 && cycle >= next_random_read && !reset_taken &&
-                   out_pointer < num_out) begin
+      end else if (read_period != 0 && cycle >= next_random_read && out_pointer < num_out) begin
         random_access();
       end else if (race_armed && !race_release && m_dec_tvalid && !m_dec_tready &&
                    out_pointer < num_out && dec_out[out_pointer][66]) begin
@@ -1782,6 +1968,8 @@ module tb_tpc;
             $display("encoder block %0d pushed %0d beats before its first beat", enc_pushed,
                      enc_in_start(enc_pushed) - enc_in_pointer);
             delayed_pushes++;
+          end else if (enc_push_delay[enc_pushed] != NONE && enc_push_delay[enc_pushed][30]) begin
+            $display("encoder block %0d pushed at llr beat %0d", enc_pushed, llr_pointer);
           end else if (enc_push_delay[enc_pushed] != NONE) begin
             $display("encoder block %0d pushed after its first beat stalled for %0d cycles",
                      enc_pushed, enc_stall_cycles);
@@ -2160,8 +2348,8 @@ module tb_tpc;
           all_errors++;
         end
       end
-      if (reset_beat != NONE && !reset_taken) begin
-        $display("error: the reset beat was never reached");
+      if (reset_index != num_resets) begin
+        $display("error: %0d of %0d resets taken", reset_index, num_resets);
         all_errors++;
       end
       if (races_done != shadow_races) begin

@@ -19,6 +19,7 @@ ENGINE_BITS = model.NUM_ENGINES * (model.LANES + model.LANES * 6)
 
 KIND_USER = 0x01
 KIND_LAST = 0x02
+KIND_END = 0x04
 KIND_RESET = 0x10
 
 # streams on which a reset can be triggered
@@ -67,8 +68,7 @@ PLAN_WORDS = (
     "num_enc_in",
     "num_enc_out",
     "loop",
-    "reset_beat",
-    "first_after_reset",
+    "num_resets",
     "measure_first",
     "measure_count",
     "watchdog",
@@ -87,15 +87,12 @@ PLAN_WORDS = (
     "stat_enable_hi",
     "num_noise",
     "irq_status",
-    "reset_stream",
-    "enc_first_after_reset",
     "irq_enable",
     "register_checks",
     "shadow_races",
     "power_blocks",
     "power_enable",
     "baseline_enable",
-    "reset_tail",
     "enc_framing_tag",
     "enable_reads",
 )
@@ -254,8 +251,7 @@ class Case:
         self.noise = []
         self.loop_blocks = []
         self.loop = 0
-        self.reset_at = None
-        self.reset_tail = 1
+        self.resets = []
         self.first_after_reset = 0
         self.enc_first_after_reset = 0
         self.block_llr_start = []
@@ -282,30 +278,53 @@ class Case:
         self.dec_descs.append(desc)
         return beats
 
-    def mark_reset(self):
+    def mark_reset(self, at, tail=1, apb=0):
+        """Reset just after beat offset of block on stream (at), ahead of the blocks that follow.
+
+        With tail set the sources offer the rest of a cut block after the reset, and with apb
+        set the reset waits for an APB access in flight.
+        """
         self.llr.append((KIND_RESET, 0))
         self.first_after_reset = len(self.dec_descs)
         self.enc_first_after_reset = len(self.enc_descs)
+        self.resets.append(
+            {"at": at, "tail": tail, "apb": apb, "dec_first": self.first_after_reset,
+             "enc_first": self.enc_first_after_reset, "marker": len(self.llr) - 1}
+        )
 
     def decode_stream(self):
         """Model view of every decoder block, split at the start markers of each section."""
         sections = [[]]
-        for kind, data in self.llr:
+        positions = [[]]
+        for position, (kind, data) in enumerate(self.llr):
             if kind == KIND_RESET:
                 sections.append([])
+                positions.append([])
             else:
                 sections[-1].append({"tdata": data, "tuser": kind & KIND_USER, "tlast": (kind >> 1) & 1})
+                positions[-1].append(position)
         blocks = []
         self.block_framing = []
-        for section in sections:
+        for section, section_positions in zip(sections, positions):
             section_blocks = model.split_blocks(section)
             stray = len(section) - sum(len(beats) for beats in section_blocks)
+            start = stray
             for index, beats in enumerate(section_blocks):
                 desc = self.dec_descs[len(blocks) + index]
                 flags = framing_flags(beats, desc)
                 if index == 0 and stray:
                     flags |= FLAG_STRAY_BEFORE
                 self.block_framing.append(flags)
+
+                # the beat at which the input unit ends the block, none for a block cut by a start marker
+                expected = code_length(desc["row_code"]) * code_length(desc["col_code"]) // model.IN_LANES
+                ends = [i for i, beat in enumerate(beats[:expected]) if beat["tlast"]]
+                taken = ends[0] + 1 if ends else min(len(beats), expected)
+                if ends or taken == expected:
+                    position = section_positions[start + taken - 1]
+                    kind, data = self.llr[position]
+                    self.llr[position] = (kind | KIND_END, data)
+                start += len(beats)
             blocks.extend(section_blocks)
         assert len(blocks) == len(self.dec_descs), (self.name, len(blocks), len(self.dec_descs))
         jobs = []
@@ -402,18 +421,31 @@ class Case:
         assert out_start == len(self.enc_out)
         assert sum(count for _, count in self.enc_in_blocks) <= len(self.enc_in)
 
-        reset_beat = NONE
-        reset_stream = STREAM_DEC_OUT
-        if self.reset_at is not None:
-            reset_stream, block, offset = self.reset_at
-            if reset_stream == STREAM_LLR:
-                reset_beat = self.block_llr_start[block] + offset
-            elif reset_stream == STREAM_DEC_OUT:
-                reset_beat = (table[block] & NONE) + offset
-            elif reset_stream == STREAM_ENC_IN:
-                reset_beat = (enc_table[block] & NONE) + offset
+        # one row per reset, whose trigger beat must lie in the traffic before it
+        reset_rows = []
+        dec_first = enc_first = 0
+        for reset in self.resets:
+            stream, block, offset = reset["at"]
+            if stream == STREAM_LLR:
+                beat = self.block_llr_start[block] + offset
+                assert beat < reset["marker"], (self.name, reset)
+            elif stream == STREAM_DEC_OUT:
+                beat = (table[block] & NONE) + offset
+                assert offset < table[block] >> 32 & NONE, (self.name, reset)
+            elif stream == STREAM_ENC_IN:
+                beat = (enc_table[block] & NONE) + offset
+                assert offset < enc_table[block] >> 32 & NONE, (self.name, reset)
             else:
-                reset_beat = ((enc_table[block] >> 64) & NONE) + offset
+                beat = (enc_table[block] >> 64 & NONE) + offset
+                assert offset < enc_table[block] >> 96, (self.name, reset)
+            if stream in (STREAM_LLR, STREAM_DEC_OUT):
+                assert dec_first <= block < reset["dec_first"], (self.name, reset)
+            else:
+                assert enc_first <= block < reset["enc_first"], (self.name, reset)
+            dec_first, enc_first = reset["dec_first"], reset["enc_first"]
+            reset_rows.append(
+                beat | stream << 32 | reset["tail"] << 40 | reset["apb"] << 41 | dec_first << 64 | enc_first << 96
+            )
 
         flags = []
         for result, desc, framing in zip(self.dec_results, self.dec_descs, self.block_framing or [0] * len(self.dec_descs)):
@@ -450,8 +482,7 @@ class Case:
             "num_enc_in": len(self.enc_in),
             "num_enc_out": len(self.enc_out),
             "loop": self.loop,
-            "reset_beat": reset_beat,
-            "first_after_reset": self.first_after_reset,
+            "num_resets": len(self.resets),
             "measure_first": self.measure[0],
             "measure_count": self.measure[1],
             "watchdog": self.watchdog,
@@ -461,15 +492,12 @@ class Case:
             "enc_ready_percent": self.percents[3],
             "block_budget": BLOCK_BUDGET,
             "num_noise": len(self.noise),
-            "reset_stream": reset_stream,
-            "enc_first_after_reset": self.enc_first_after_reset,
             "irq_enable": self.irq_enable,
             "register_checks": self.register_checks,
             "shadow_races": self.shadow_races,
             "power_blocks": self.power_blocks,
             "power_enable": power_enable,
             "baseline_enable": baseline_enable,
-            "reset_tail": self.reset_tail,
             "enc_framing_tag": self.enc_framing_tag,
             "enable_reads": self.enable_reads,
             **stats,
@@ -483,6 +511,7 @@ class Case:
             registers = dec_registers(desc)
             dec_descs.append(sum(value << (32 * i) for i, value in enumerate(registers)))
         model.write_memh(os.path.join(folder, "dec_desc.hex"), dec_descs, 160, header)
+        model.write_memh(os.path.join(folder, "reset.hex"), reset_rows or [0], 128, header)
         model.write_memh(os.path.join(folder, "dec_block.hex"), table, 128, header)
         model.write_memh(os.path.join(folder, "dec_flags.hex"), flags, 32, header)
         model.write_memh(os.path.join(folder, "enc_block.hex"), enc_table or [0], 128, header)
@@ -992,7 +1021,7 @@ def reset_case(name, seed, tag_base, reset_at, tail=1, pre_encoder=2, post_encod
         row_code, col_code = encoder_modes[index]
         user, _ = random_codeword(row_code, col_code, rng)
         case.add_encoder_block(user, enc_descriptor(row_code, col_code, tag_base + 0x80 + index, 3, index))
-    case.mark_reset()
+    case.mark_reset(reset_at, tail)
     modes = [(0, 0), (1, 1), (0, 1), (1, 0), (0, 0), (1, 1), (0, 0), (1, 0), (0, 1), (0, 0)]
     for index, (row_code, col_code) in enumerate(modes):
         fields = dict(
@@ -1012,8 +1041,6 @@ def reset_case(name, seed, tag_base, reset_at, tail=1, pre_encoder=2, post_encod
         row_code, col_code = encoder_modes[-1 - index]
         user, _ = random_codeword(row_code, col_code, rng)
         case.add_encoder_block(user, enc_descriptor(row_code, col_code, tag_base + 0x90 + index, 5, 3 * index))
-    case.reset_at = reset_at
-    case.reset_tail = tail
     case.irq_enable = 0x7
     case.decode_stream()
     case.percents = (80, 50, 70, 70)
