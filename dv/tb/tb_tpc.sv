@@ -1554,12 +1554,12 @@ module tb_tpc;
     return framing_checked >= events;
   endfunction
 
-  // model enable counts of decoded blocks 0 to count-1, from their status beats
   // first decoder block since the last reset, where the counters start again
   function automatic int unsigned section_start();
     return reset_taken ? first_after_reset : 0;
   endfunction
 
+  // model enable counts of the first count decoded blocks from there, from their status beats
   function automatic longint unsigned model_enable(int unsigned count);
     longint unsigned sum;
     int unsigned first;
@@ -1600,7 +1600,7 @@ module tb_tpc;
     enable_previous = value;
   endtask
 
-  // sums of status beat 0 fields over decoded blocks 0 to count-1
+  // sums of status beat 0 fields over the first count decoded blocks since the last reset
   function automatic longint unsigned model_sum(int unsigned count, int unsigned low,
                                                 int unsigned width);
     longint unsigned sum;
@@ -1728,6 +1728,7 @@ module tb_tpc;
     check_now(ADDR_ERROR, {"ERROR cleared after ", what});
   endtask
 
+  // the next encoder block waits for the llr source
   function automatic logic encoder_gated();
     return enc_queue_model == 0 && enc_pushed < enc_section_end &&
         enc_push_delay[enc_pushed][31:30] == 2'b01 && !encoder_push_due(enc_pushed);
