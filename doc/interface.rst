@@ -195,6 +195,16 @@ takes the next decoder descriptor from the queue at that beat. It holds
 free, so a block can wait at its first beat for software to push its
 descriptor. Within a block `s_llr_tready` is high.
 
+A marked beat that cuts a block (see Framing) transfers at once and is held
+in the input unit. The block that it starts begins only once the cut block
+has been completed and its hold has passed, and while a descriptor and a
+free buffer are available. Its descriptor leaves the queue at the edge at
+the end of the cycle in which the held beat is taken, which is the last
+cycle of `s_llr_tready` low before the block's second beat can transfer,
+and QUEUE_LEVEL counts the descriptor until that edge. A held beat that
+also carries `s_llr_tlast` ends its block at once, and its descriptor
+leaves the queue in the same way.
+
 After the last beat of a block `s_llr_tready` stays low while the load
 checks finish. A block with fewer than d_r stuck columns (see the decoding
 rules, section Erasures and erasure overload) holds it low for 6 cycles. A
