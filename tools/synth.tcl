@@ -66,41 +66,40 @@ foreach line [read_lines $out_dir/estimate.rpt] {
 }
 set estimate_paths [lsort -real -index 0 $estimate_paths]
 
-# paths of the layout estimate that cross a boundary between units: in a
-# kept unit they start or end at a port that is not a port of the top, and
-# in the top they start or end at a pin of a kept unit and touch no port
-set block_port {^(clk|psel|penable|pwrite|paddr|pwdata|prdata|pready|pslverr|irq|s_llr_t|m_dec_t|s_enc_t|m_enc_t)}
-proc is_port {name} {
-  return [expr {![string match {*/*} $name]}]
-}
-proc is_unit_pin {name} {
-  return [expr {[string match {*/*} $name] && ![string match {*$*} $name]}]
-}
+# paths between units: kept units are flattened into names with a slash
+# behind the instance, the engines count as one unit, and the registers of
+# the top form a unit of their own
 set boundary_paths {}
-set module ""
-foreach line [read_lines $out_dir/estimate.rpt] {
-  if {[regexp {^Module (\S+):} $line -> module]} {
-    continue
+if {$kept_modules ne "none"} {
+  set unit_registers [dict create]
+  foreach register [all_registers] {
+    set name [get_name $register]
+    set slash [string first / $name]
+    set unit [expr {$slash < 0 ? "" : [string range $name 0 [expr {$slash - 1}]]}]
+    regsub {^g_engine\[[0-9]+\]} $unit {g_engine[*]} unit
+    dict lappend unit_registers $unit $register
   }
-  if {![regexp {^Path from (\S+) to (\S+): .* slack (-?[0-9.]+)$} $line -> startpoint endpoint slack]} {
-    continue
-  }
-  if {$module eq $top} {
-    set crosses [expr {([is_unit_pin $startpoint] || [is_unit_pin $endpoint])
-      && ![is_port $startpoint] && ![is_port $endpoint]}]
-  } else {
-    set crosses 0
-    foreach name [list $startpoint $endpoint] {
-      if {[is_port $name] && ![regexp $block_port $name]} {
-        set crosses 1
+  dict for {unit registers} $unit_registers {
+    set others {}
+    dict for {other other_registers} $unit_registers {
+      if {$other ne $unit} {
+        lappend others {*}$other_registers
+      }
+    }
+    if {[llength $others] == 0} {
+      continue
+    }
+    set report $out_dir/boundary.rpt
+    report_checks -from $registers -to $others -path_count 10 -format end > $report
+    foreach line [read_lines $report] {
+      if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> endpoint slack startpoint]} {
+        lappend boundary_paths [list $slack $startpoint $endpoint]
       }
     }
   }
-  if {$crosses} {
-    lappend boundary_paths [list $slack $module $startpoint $endpoint]
-  }
+  file delete $out_dir/boundary.rpt
+  set boundary_paths [lsort -real -index 0 $boundary_paths]
 }
-set boundary_paths [lsort -real -index 0 $boundary_paths]
 
 # logic depth of each reported path
 set paths {}
@@ -238,16 +237,15 @@ foreach path [lrange $estimate_paths 0 [expr {$summary_count - 1}]] {
   say $summary [format "  %9.1f  %s -> %s" $slack $startpoint $endpoint]
 }
 if {$kept_modules ne "none"} {
-  say $summary "worst paths across unit boundaries of the layout estimate (slack ps, module, start -> end)"
+  say $summary "worst paths between units, ideal clocks (slack ps, start -> end)"
   foreach path [lrange $boundary_paths 0 9] {
-    lassign $path slack module startpoint endpoint
-    say $summary [format "  %9.1f  %s: %s -> %s" $slack $module $startpoint $endpoint]
+    lassign $path slack startpoint endpoint
+    say $summary [format "  %9.1f  %s -> %s" $slack $startpoint $endpoint]
   }
-  say $summary [format "  %d such paths among those of the estimate" [llength $boundary_paths]]
   if {[llength $boundary_paths] == 0} {
-    say $summary "worst slack across unit boundaries: none"
+    say $summary "worst slack between units: none"
   } else {
-    say $summary [format "worst slack across unit boundaries: %.1f ps" [lindex $boundary_paths 0 0]]
+    say $summary [format "worst slack between units: %.1f ps" [lindex $boundary_paths 0 0]]
   }
 }
 close $summary
