@@ -145,7 +145,7 @@ synth:
 	  echo "synth: negative setup slack by the layout estimate, the clock is not met" >&2; exit 1; \
 	fi; \
 	if [[ "$(SYNTH_KEEP)" != none ]]; then \
-	  worst=$$(sed -n 's/^worst slack across unit boundaries: \(-\{0,1\}[0-9.]*\) ps$$/\1/p' $(SYNTH_DIR)/summary.txt); \
+	  worst=$$(sed -n 's/^worst slack between units: \(-\{0,1\}[0-9.]*\) ps$$/\1/p' $(SYNTH_DIR)/summary.txt); \
 	  if [[ -z "$$worst" ]]; then echo "synth: no paths across unit boundaries were found" >&2; exit 1; fi; \
 	  allowance=$$(sed -n 's/^set wire_allowance \([0-9]*\)$$/\1/p' syn/vx_tpc.sdc); \
 	  if [[ -z "$$allowance" ]]; then echo "synth: no wire allowance in syn/vx_tpc.sdc" >&2; exit 1; fi; \
