@@ -66,4 +66,12 @@ export SETUP_SLACK_MARGIN = 0
 export TNS_END_PERCENT = 100
 
 export NUM_CORES ?= 2
+
+# With the engine's intake register, seeds 1 and 2 left three spacing
+# violations on M4 at one pin of a soft buffer macro of the engine, and
+# seed 3 routes it clean.
+ifeq ($(DESIGN_NAME),vx_engine)
+export OR_SEED ?= 3
+else
 export OR_SEED ?= 1
+endif
