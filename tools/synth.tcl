@@ -90,7 +90,7 @@ if {$kept_modules ne "none"} {
       continue
     }
     set report $out_dir/boundary.rpt
-    report_checks -from $registers -to $others -path_count 10 -format end > $report
+    report_checks -from $registers -to $others -path_count 200 -format end > $report
     foreach line [read_lines $report] {
       if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> endpoint slack startpoint]} {
         lappend boundary_paths [list $slack $startpoint $endpoint]
@@ -237,10 +237,19 @@ foreach path [lrange $estimate_paths 0 [expr {$summary_count - 1}]] {
   say $summary [format "  %9.1f  %s -> %s" $slack $startpoint $endpoint]
 }
 if {$kept_modules ne "none"} {
-  say $summary "worst paths between units, ideal clocks (slack ps, start -> end)"
-  foreach path [lrange $boundary_paths 0 9] {
+  say $summary "worst paths between units, ideal clocks (worst slack ps, start -> end)"
+  set shown {}
+  foreach path $boundary_paths {
     lassign $path slack startpoint endpoint
-    say $summary [format "  %9.1f  %s -> %s" $slack $startpoint $endpoint]
+    set key "[signal_name $startpoint] -> [signal_name $endpoint]"
+    if {[lsearch -exact $shown $key] >= 0} {
+      continue
+    }
+    lappend shown $key
+    say $summary [format "  %9.1f  %s" $slack $key]
+    if {[llength $shown] == 10} {
+      break
+    }
   }
   if {[llength $boundary_paths] == 0} {
     say $summary "worst slack between units: none"
