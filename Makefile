@@ -150,7 +150,7 @@ synth:
 	  allowance=$$(sed -n 's/^set wire_allowance \([0-9]*\)$$/\1/p' syn/vx_tpc.sdc); \
 	  if [[ -z "$$allowance" ]]; then echo "synth: no wire allowance in syn/vx_tpc.sdc" >&2; exit 1; fi; \
 	  if awk -v slack="$$worst" -v allowance="$$allowance" 'BEGIN { exit !(slack < allowance) }'; then \
-	    echo "synth: a path between units keeps $$worst ps, less than the wire allowance of $$allowance ps" >&2; \
+	    echo "synth: a path between units keeps $$worst ps, less than the wire allowance of $$allowance ps" >&2; exit 1; \
 	  fi; \
 	fi
 
