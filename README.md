@@ -75,7 +75,7 @@ requirements are given beside the result and are never adjusted to it.
 
 | figure | target | result | make target |
 |---|---|---|---|
-| decoded user data, (256,239)-squared, 8 half-iterations, early termination off, 10% stalls on both streams | at most 7,587 cycles per block (400 MB/s at 425 MHz) | 5,408 cycles per block, 561 MB/s | `make test` (top_throughput) |
+| decoded user data, (256,239)-squared, 8 half-iterations, early termination off, 10% stalls on both streams | at most 7,587 cycles per block (400 MB/s at 425 MHz) | 5,424 cycles per block, 559 MB/s | `make test` (top_throughput) |
 | decoded user data, as above with the LLR input valid 70% and the decoded output ready 30% of cycles | at most 7,587 cycles per block | 5,829 cycles per block, 521 MB/s | `make test` (top_throughput_heavy) |
 | encoder user data, (256,239)-squared, 30% valid and 25% ready | at most 7,587 cycles per block | 5,366 cycles per block | `make test` (encoder_backpressure) |
 | engine enable count against the baseline, 200 (256,239)-squared blocks at 4.9 dB, 2.995 half-iterations on average (model) | at most 35% | 33.1% | `make model-power` |
@@ -87,9 +87,10 @@ requirements are given beside the result and are never adjusted to it.
 | cover points of the test plan | all | 42 of 42 hit | `make coverage` |
 | proofs (SymbiYosys) | pass | 16 of 16 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
 | mutants | at most two waived survivors | 30 of 30 killed, none waived | `make mutants` |
-| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met: +42 ps by the layout estimate (APB port to port), whose path list has no negative path (worst +1.2 ps, engine report register to its port, and +2.4 ps, array read data to the engine intake), +83.0 ps with ideal clocks, 1,405,066 cells, 282,566 flops, 321 macros | `make synth` |
+| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met: +122 ps by the layout estimate, +114.7 ps with ideal clocks, 1,421,923 cells, 287,493 flops, 321 macros | `make synth` |
+| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +591.1 ps (scheduler write timing to the convergence controller's validity flags) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke passes with the same checks as on the RTL, and every control output is known through and after reset | `make netlist-test`, `make netlist-x` |
-| layout of every unit (engine, soft array, input formatter, output unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all nine units: worst setup +274.1 ps (APB registers, WC), worst hold +9.1 ps (scheduler, BC), every routed netlist proved equal | `make pnr` |
+| layout of every unit (engine, soft array, input formatter, output unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all nine units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +66.2 ps (product encoder, WC), worst hold +8.5 ps (scheduler, BC), every routed netlist proved equal | `make pnr` |
 
 `syn/README.rst` has the synthesis and layout tables and
 `dv/model/results.rst` the model figures with the settings behind them.
@@ -116,6 +117,6 @@ short of what they could show.
 | unknown values in Verilator | the testbench's checks that no vector word is unknown cannot fire in Verilator, which simulates in two states. They run in the simulator of `make test` |
 | engine storage | about 33 kbit of RAM and 15,000 flops per engine, about three times the architecture's estimate, so the design holds about 280,000 flops |
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
-| structural warnings | the elaboration check reports four same-edge warnings: the reset synchronizer, whose output resets flops, and three registers that drive the engine clock-gate enables (the scheduler's line start and two in the engine control). They were read and judged harmless, because the gate latches its enable |
-| layout of the whole design | not run. Every unit is laid out alone with its ports timed from the clock at one of its registers (`syn/vx_tpc.sdc`), so the paths between units, among them the array read data to the engine intake at +2.4 ps by the synthesis estimate, are timed only by synthesis |
+| structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
+| layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
 | engine macro placement | the flow's own macro placer left the engine's five register-file macros with unreachable pins (562 router violations), so the engine keeps the project's placement script (`syn/README.rst`, Macro placement). Every other unit uses the flow's placer |
