@@ -305,7 +305,9 @@ module tb_tpc;
   int unsigned llr_available;
   logic llr_drop_tail;
   logic llr_reset_seen;
-  logic llr_block_cut;
+  logic llr_marker_held;
+  int unsigned llr_hold_cycles;
+  logic dec_late_take;
   logic llr_enabled;
   int unsigned reset_marker;
   int unsigned llr_valid_percent;
@@ -464,7 +466,8 @@ module tb_tpc;
     llr_available = 0;
     llr_drop_tail = 1'b0;
     llr_reset_seen = 1'b0;
-    llr_block_cut = 1'b0;
+    llr_marker_held = 1'b0;
+    llr_hold_cycles = 0;
     llr_enabled = 1'b0;
     reset_marker = 0;
     out_pointer = 0;
@@ -828,7 +831,6 @@ module tb_tpc;
   always @(posedge clk) begin
     if (!tb_rst_n) begin
       llr_in_block <= 1'b0;
-      llr_block_cut <= 1'b0;
       dec_out_in_block <= 1'b0;
       enc_in_in_block <= 1'b0;
       enc_out_in_block <= 1'b0;
@@ -836,7 +838,6 @@ module tb_tpc;
       if (s_llr_tvalid && s_llr_tready) begin
         llr_in_block <= !s_llr_tlast && !llr_in[llr_pointer][128+KIND_END] &&
             (s_llr_tuser || llr_in_block);
-        if (s_llr_tuser) llr_block_cut <= llr_in_block;
       end
       if (m_dec_tvalid && m_dec_tready) dec_out_in_block <= !m_dec_tlast;
       if (s_enc_tvalid && s_enc_tready) begin
@@ -901,7 +902,7 @@ module tb_tpc;
     // values before this edge's updates, which the register read must match
     read_dec_done = dec_done_register;
     read_enc_done = enc_done_register;
-    read_dec_level = dec_level_register;
+    read_dec_level = dec_level_register - 32'(dec_late_take);
     read_enc_level = enc_level_register;
     read_irq_status = irq_status_model;
     read_error = error_model;
@@ -1466,14 +1467,38 @@ module tb_tpc;
   logic dec_push_done;
   logic enc_push_done;
   logic llr_first_taken;
+  logic llr_marker_cuts;
   logic enc_first_taken;
+  int unsigned dec_taken;
 
   assign dec_push_done = apb_write_done && expected_refusal == '0 &&
       paddr[11:2] == ADDR_DEC_PUSH[11:2];
   assign enc_push_done = apb_write_done && expected_refusal == '0 &&
       paddr[11:2] == ADDR_ENC_PUSH[11:2];
   assign llr_first_taken = s_llr_tvalid && s_llr_tready && s_llr_tuser;
+  assign llr_marker_cuts = llr_first_taken && llr_in_block;
   assign enc_first_taken = s_enc_tvalid && s_enc_tready && s_enc_tuser;
+
+  // A start marker that cuts a block is held, and its descriptor leaves at
+  // the edge after which s_llr_tready rises again. The testbench sees that
+  // edge only in the following cycle, so the level of that cycle is read one
+  // lower than the copy.
+  assign dec_late_take = llr_marker_held && s_llr_tready;
+  assign dec_taken = 32'(llr_first_taken && !llr_marker_cuts) + 32'(dec_late_take);
+
+  always @(posedge clk) begin
+    if (!tb_rst_n) begin
+      llr_marker_held <= 1'b0;
+      llr_hold_cycles <= 0;
+    end else if (llr_marker_cuts) begin
+      llr_marker_held <= 1'b1;
+      llr_hold_cycles <= 0;
+    end else if (dec_late_take) begin
+      llr_marker_held <= 1'b0;
+    end else if (llr_marker_held) begin
+      llr_hold_cycles <= llr_hold_cycles + 1;
+    end
+  end
 
   always @(posedge clk) begin
     if (!tb_rst_n) begin
@@ -1481,7 +1506,7 @@ module tb_tpc;
       enc_queue_model  <= 0;
       enc_stall_cycles <= 0;
     end else begin
-      dec_queue_model  <= dec_queue_model + 32'(dec_push_done) - 32'(llr_first_taken);
+      dec_queue_model  <= dec_queue_model + 32'(dec_push_done) - dec_taken;
       enc_queue_model  <= enc_queue_model + 32'(enc_push_done) - 32'(enc_first_taken);
       enc_stall_cycles <= s_enc_tvalid && !s_enc_tready ? enc_stall_cycles + 1 : 0;
     end
@@ -1497,7 +1522,7 @@ module tb_tpc;
     end else begin
       dec_push_pipe <= {dec_push_pipe[0], dec_push_done};
       enc_push_pipe <= {enc_push_pipe[0], enc_push_done};
-      dec_level_register <= dec_level_register + 32'(dec_push_pipe[1]) - 32'(llr_first_taken);
+      dec_level_register <= dec_level_register + 32'(dec_push_pipe[1]) - dec_taken;
       enc_level_register <= enc_level_register + 32'(enc_push_pipe[1]) - 32'(enc_first_taken);
     end
     dec_done_register <= dec_blocks_done;
@@ -1512,8 +1537,23 @@ module tb_tpc;
                  cycle);
         queue_errors <= queue_errors + 1;
       end
-      if (llr_in_block && !llr_block_cut && !s_llr_tready && !(s_llr_tvalid && s_llr_tuser)) begin
+      if (llr_in_block && !llr_marker_held && !s_llr_tready) begin
         $display("error: cycle %0d s_llr_tready low within a block", cycle);
+        queue_errors <= queue_errors + 1;
+      end
+
+      // a held start marker
+      if (llr_marker_held && s_llr_tready && llr_hold_cycles == 0) begin
+        $display("error: cycle %0d s_llr_tready high right after a start marker inside a block",
+                 cycle);
+        queue_errors <= queue_errors + 1;
+      end
+      if (dec_late_take && dec_queue_model == 0) begin
+        $display("error: cycle %0d s_llr_tready rose for a held start marker, queue empty", cycle);
+        queue_errors <= queue_errors + 1;
+      end
+      if (llr_marker_cuts && s_llr_tlast) begin
+        $display("error: cycle %0d start marker with tlast inside a block, not timed", cycle);
         queue_errors <= queue_errors + 1;
       end
       if (!enc_in_in_block && enc_queue_model == 0 && s_enc_tready) begin
@@ -1714,9 +1754,9 @@ module tb_tpc;
   endfunction
 
   // Pushes to full queues, with both sources held before their next first
-  // beat so that no descriptor leaves a queue meanwhile. An invalid push to
-  // each queue comes first, and the push to a full queue has an invalid
-  // field in about half of the cases.
+  // beat and no start marker held, so that no descriptor leaves a queue
+  // meanwhile. An invalid push to each queue comes first, and the push to a
+  // full queue has an invalid field in about half of the cases.
   task automatic full_push();
     logic [ 31:0] resets_at_start;
     logic [ 31:0] level;
@@ -1736,10 +1776,13 @@ module tb_tpc;
       return;
     end
 
-    // A first beat already on offer is let through, with its descriptor if the
-    // queue is empty, except an encoder block that waits for the llr source.
-    while ((s_llr_tvalid && s_llr_tuser) || (s_enc_tvalid && s_enc_tuser && !encoder_gated())) begin
-      if (s_llr_tvalid && s_llr_tuser && dec_queue_model == 0 && dec_pushed < dec_section_end) begin
+    // A first beat already on offer or a held start marker is let through,
+    // with its descriptor if the queue is empty, except an encoder block that
+    // waits for the llr source.
+    while (llr_marker_held || (s_llr_tvalid && s_llr_tuser) ||
+           (s_enc_tvalid && s_enc_tuser && !encoder_gated())) begin
+      if ((llr_marker_held || (s_llr_tvalid && s_llr_tuser)) && dec_queue_model == 0 &&
+          dec_pushed < dec_section_end) begin
         push_decoder(dec_pushed);
         dec_pushed++;
       end else if (s_enc_tvalid && s_enc_tuser && !encoder_gated() && enc_queue_model == 0 &&
