@@ -52,11 +52,6 @@ RESET_PROBABILITY = 0.05
 SECTION_BLOCKS = 2
 STRAY_PROBABILITY = 0.15
 
-# The design takes the descriptor of a block whose start marker cuts the block before it only
-# once the cut block is completed, so QUEUE_LEVEL stays one too high meanwhile. The registered
-# seeds leave that case to the regression until this is settled.
-REGISTERED_FRAMING_CASES = FRAMING_CASES[:3]
-
 
 def estimate_cycles(desc, rates):
     """Rough simulated cycles of one decoder block, for sizing a test."""
@@ -143,7 +138,7 @@ def stray_beats(events, count):
     return [{"tdata": int.from_bytes(events.bytes(16), "little"), "tuser": 0, "tlast": 0} for _ in range(count)]
 
 
-def framed_beats(events, beats, framing, line_beats):
+def framed_beats(events, beats, framing, line_beats, held):
     """The LLR beats of a block with one framing case."""
     expected = len(beats)
     if framing in ("early tlast", "start marker"):
@@ -151,7 +146,11 @@ def framed_beats(events, beats, framing, line_beats):
             kept = int(events.choice([1, line_beats, expected - line_beats, expected - 1]))
         else:
             kept = int(events.integers(1, expected))
-        beats = beats[: max(1, min(kept, expected - 1))]
+
+        # A first beat held behind a cut block must not carry tlast, because the
+        # ports would not show when that block takes its descriptor.
+        shortest = 2 if held and framing == "early tlast" else 1
+        beats = beats[: max(shortest, min(kept, expected - 1))]
         beats[-1]["tlast"] = int(framing == "early tlast")
         return beats
     beats[-1]["tlast"] = 0
@@ -228,17 +227,21 @@ def case_random(name, seed, budget, registered=False):
     for section, (first, end) in enumerate(zip(bounds, bounds[1:])):
         if events.random() < STRAY_PROBABILITY:
             case.add_llr_beats(stray_beats(events, int(events.integers(1, 9))))
+        held = False
         for index in range(first, end):
             soft, erased, desc, kind = blocks[index]
             beats = model.llr_stream_beats(soft, erased, desc)
+            framing = None
             if events.random() < FRAMING_PROBABILITY:
                 # the last block of a section must end without the next start marker
-                choices = REGISTERED_FRAMING_CASES if registered else FRAMING_CASES
+                choices = FRAMING_CASES
                 if index + 1 == end:
                     choices = ("early tlast", "missing tlast")
                 framing = choices[int(events.integers(len(choices)))]
-                beats = framed_beats(events, beats, framing, vectors.code_length(desc["row_code"]) // model.IN_LANES)
+                line_beats = vectors.code_length(desc["row_code"]) // model.IN_LANES
+                beats = framed_beats(events, beats, framing, line_beats, held)
                 kind += "/" + framing.replace(" ", "_")
+            held = framing == "start marker"
             case.block_llr_start.append(len(case.llr))
             case.add_llr_beats(beats)
             case.dec_descs.append(desc)
@@ -289,7 +292,8 @@ def case_random(name, seed, budget, registered=False):
     if registered:
         sent = sum(1 for block in checked if results[block].framing_error)
         assert case.resets and sent, f"{name} has no reset or no framing error that is sure to be sent"
-    return case
+    markers = sum(1 for block in checked if kinds[block].endswith("/start_marker"))
+    return case, markers
 
 
 def case_encoder_stall():
@@ -345,8 +349,9 @@ def write_case(case, folder):
 
 
 def write_random(folder, name, seed, budget, registered):
-    write_case(case_random(name, seed, budget, registered), folder)
-    return name
+    case, markers = case_random(name, seed, budget, registered)
+    write_case(case, folder)
+    return markers
 
 
 def main():
@@ -367,7 +372,10 @@ def main():
         write_case(case_encoder_stall(), args.folder)
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         registered = args.seeds is None
-        list(pool.map(write_random, *zip(*[(args.folder, name, seed, budget, registered) for name, seed in jobs])))
+        work = [(args.folder, name, seed, budget, registered) for name, seed in jobs]
+        markers = list(pool.map(write_random, *zip(*work)))
+    if registered:
+        assert sum(markers), "no registered seed has a start marker inside a block that is sure to be sent"
     if args.tests:
         with open(args.tests, "w") as handle:
             for name, _ in jobs:
