@@ -112,7 +112,6 @@ short of what they could show.
 |---|---|
 | completion proof | bounded. The completion proofs run to 90 cycles with early termination free and 140 with it off, which takes a block of limit 0 to its end and checks the first half-iteration of every limit. Two unbounded attempts (PDR on the whole harness and on the per-phase bounds) did not close. Blocks of limits 1 to 8 run to their end only in simulation |
 | `top_power` under coverage | left out of the coverage run, because its 400 blocks take about 23 minutes in the coverage build (`dv/coverage_skipped_tests.txt`). It runs in `make test` |
-| start marker inside an LLR block | the input unit accepts the marked beat at once, but takes the descriptor of its block from the decoder queue only after it has completed the cut block, about 840 cycles later for a (128,120)-squared block cut after 316 of its 1,024 beats. Meanwhile QUEUE_LEVEL reads one more than the interface defines. Every decoded beat, status record and counter still equals the model. The random regression draws the case and fails on it in 26 of seeds 121 to 160 (`make regression SEEDS=40 FIRST_SEED=121`), and the four random seeds of CI leave it out |
 | unknown values in Verilator | the testbench's checks that no vector word is unknown cannot fire in Verilator, which simulates in two states. They run in the simulator of `make test` |
 | engine storage | about 33 kbit of RAM and 15,000 flops per engine, about three times the architecture's estimate, so the design holds about 280,000 flops |
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
