@@ -417,9 +417,8 @@ module tb_tpc;
   int unsigned enc_level_register;
   logic [IRQ_W-2:0] block_done_previous;
   logic framing_previous;
-  logic [1:0] dec_push_pipe;
-  logic [1:0] enc_push_pipe;
-  logic [31:0] push_cycle;
+  logic dec_push_queued;
+  logic enc_push_queued;
 
   // register view in the cycle in which the last APB access completed
   int unsigned read_dec_done;
@@ -544,9 +543,8 @@ module tb_tpc;
     enc_level_register = 0;
     block_done_previous = '0;
     framing_previous = 1'b0;
-    dec_push_pipe = '0;
-    enc_push_pipe = '0;
-    push_cycle = NONE;
+    dec_push_queued = 1'b0;
+    enc_push_queued = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -854,13 +852,6 @@ module tb_tpc;
     int unsigned waited;
     int unsigned taken_at_start;
 
-    // A read of QUEUE_LEVEL right behind a push waits a cycle, so that it
-    // lands after the edge at which the level takes the push.
-    if (!write && address == ADDR_QUEUE_LEVEL && cycle == push_cycle) begin
-      psel <= 1'b0;
-      @(posedge clk);
-    end
-
     taken_at_start = resets_done;
     apb_aborted = 1'b0;
     read_data = '0;
@@ -908,7 +899,6 @@ module tb_tpc;
     read_error = error_model;
     read_data = prdata;
     error = pslverr;
-    if (write && (address == ADDR_DEC_PUSH || address == ADDR_ENC_PUSH)) push_cycle = cycle;
 
     // psel drops only when the bus goes idle, because a second nonblocking
     // write of psel in the same time step is lost in one of the simulators
@@ -1515,15 +1505,15 @@ module tb_tpc;
   // block counters and queue levels as the registers hold them
   always @(posedge clk) begin
     if (!tb_rst_n) begin
-      dec_push_pipe <= '0;
-      enc_push_pipe <= '0;
+      dec_push_queued <= 1'b0;
+      enc_push_queued <= 1'b0;
       dec_level_register <= 0;
       enc_level_register <= 0;
     end else begin
-      dec_push_pipe <= {dec_push_pipe[0], dec_push_done};
-      enc_push_pipe <= {enc_push_pipe[0], enc_push_done};
-      dec_level_register <= dec_level_register + 32'(dec_push_pipe[1]) - dec_taken;
-      enc_level_register <= enc_level_register + 32'(enc_push_pipe[1]) - 32'(enc_first_taken);
+      dec_push_queued <= dec_push_done;
+      enc_push_queued <= enc_push_done;
+      dec_level_register <= dec_level_register + 32'(dec_push_queued) - dec_taken;
+      enc_level_register <= enc_level_register + 32'(enc_push_queued) - 32'(enc_first_taken);
     end
     dec_done_register <= dec_blocks_done;
     enc_done_register <= enc_blocks_done;
