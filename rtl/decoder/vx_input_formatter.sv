@@ -122,8 +122,8 @@ module vx_input_formatter #(
 
   // desc_pop is formed again from copies of the arming flops, so that its
   // gate drives the port alone. load_start comes with the first array write.
-  (* keep *)logic pop_port_q;
-  (* keep *)logic pop_held_q;
+  (* keep *) logic pop_port_q;
+  (* keep *) logic pop_held_q;
   logic load_start_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -76,7 +76,7 @@ module vx_iteration_scheduler
 
   // decode_buffer has a copy of the pointer of its own, because
   // decode_pointer selects the wide load information
-  (* keep *)logic          [BUFFER_W-1:0] decode_buffer_q;
+  (* keep *) logic          [BUFFER_W-1:0] decode_buffer_q;
 
   decode_state_e                decode_state;
   logic                         block_complete;
