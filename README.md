@@ -83,7 +83,7 @@ requirements are given beside the result and are never adjusted to it.
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
 | random regression, bit-exact against the model, drawing LLR framing errors of all four kinds and resets in mid-traffic (each CI seed has at least one of each) | pass | the 4 seeds of CI pass, and seeds 121 to 160 pass on the final RTL and testbench, with 106 resets and 182 framing errors among them | `make test` (top_random_1 to 4), `make regression SEEDS=40 FIRST_SEED=121` |
-| line and branch coverage of the RTL, Verilator | 90% | 96.9% of lines, 98.7% of branches | `make coverage` |
+| line and branch coverage of the RTL, Verilator | 90% | 96.8% of lines, 99.0% of branches | `make coverage` |
 | cover points of the test plan | all | 42 of 42 hit | `make coverage` |
 | proofs (SymbiYosys) | pass | 16 of 16 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
 | mutants | at most two waived survivors | 30 of 30 killed, none waived | `make mutants` |
