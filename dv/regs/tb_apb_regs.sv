@@ -212,6 +212,13 @@ module tb_apb_regs;
   task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] data,
                           output logic [31:0] read_data, output logic error);
     @(negedge clk);
+    transfer_now(write, address, data, read_data, error);
+  endtask
+
+  // setup phase in the current cycle, so it may follow the previous access
+  task automatic transfer_now(input logic write, input logic [11:0] address,
+                              input logic [31:0] data, output logic [31:0] read_data,
+                              output logic error);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -243,17 +250,10 @@ module tb_apb_regs;
 
   // a write whose setup phase is the cycle after the previous access
   task automatic write_next(input logic [11:0] address, input logic [31:0] data);
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = 1'b1;
-    paddr = address;
-    pwdata = data;
-    @(negedge clk);
-    penable = 1'b1;
-    do @(negedge clk); while (!done_seen);
-    psel = 1'b0;
-    penable = 1'b0;
-    check($sformatf("pslverr of write to %h", address), 32'(done_error), 32'(0));
+    logic [31:0] unused;
+    logic error;
+    transfer_now(1'b1, address, data, unused, error);
+    check($sformatf("pslverr of write to %h", address), 32'(error), 32'(0));
   endtask
 
   // A push in access cycle n leaves the level unchanged after edge n, apart
