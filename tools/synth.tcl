@@ -57,6 +57,17 @@ proc read_lines {path} {
   return [split $text "\n"]
 }
 
+# the paths of a report written with -format end, as slack, start and end
+proc endpoint_paths {path} {
+  set paths {}
+  foreach line [read_lines $path] {
+    if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> endpoint slack startpoint]} {
+      lappend paths [list $slack $startpoint $endpoint]
+    }
+  }
+  return $paths
+}
+
 # paths of the layout estimate, by module
 set estimate_paths {}
 foreach line [read_lines $out_dir/estimate.rpt] {
@@ -91,11 +102,7 @@ if {$kept_modules ne "none"} {
     }
     set report $out_dir/boundary.rpt
     report_checks -from $registers -to $others -path_count 200 -format end > $report
-    foreach line [read_lines $report] {
-      if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> endpoint slack startpoint]} {
-        lappend boundary_paths [list $slack $startpoint $endpoint]
-      }
-    }
+    lappend boundary_paths {*}[endpoint_paths $report]
   }
   file delete $out_dir/boundary.rpt
   set boundary_paths [lsort -real -index 0 $boundary_paths]
@@ -163,10 +170,8 @@ foreach path $paths {
 }
 set groups {}
 set group_ends {}
-foreach line [read_lines $out_dir/endpoints.rpt] {
-  if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)} $line -> endpoint slack startpoint]} {
-    continue
-  }
+foreach path [endpoint_paths $out_dir/endpoints.rpt] {
+  lassign $path slack startpoint endpoint
   set key "[signal_name $startpoint] -> [signal_name $endpoint]"
   if {![dict exists $groups $key]} {
     dict set groups $key [list $slack 0]
