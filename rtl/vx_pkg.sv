@@ -37,6 +37,10 @@ package vx_pkg;
   localparam int unsigned SLOT_W = 6;
   localparam int unsigned REDUCE_THRESHOLD_W = 10;
 
+  // shortening of a component code, in units of eight positions
+  localparam int unsigned SHORT_W = 5;
+  localparam int unsigned SHORT_UNIT = LANES;
+
   // every engine stage stays enabled this many cycles past its slot for each line
   localparam int unsigned ENGINE_STAGE_TAIL = 16;
   localparam int unsigned ENGINE_OUT_DELAY = 4;
@@ -62,6 +66,7 @@ package vx_pkg;
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
+  typedef logic [SHORT_W-1:0] short_t;
 
   typedef enum logic [1:0] {
     CODE_N64 = 2'd0,
@@ -89,6 +94,8 @@ package vx_pkg;
 
   // decoder descriptor, as staged in DEC_DESC0..DEC_DESC4
   typedef struct packed {
+    short_t col_short;
+    short_t row_short;
     logic [SCALE_TABLE_W-1:0] beta_table;
     logic [SCALE_TABLE_W-1:0] alpha_table;
     logic [REL_W-1:0] skip_threshold;
@@ -108,6 +115,8 @@ package vx_pkg;
 
   // encoder descriptor, as staged in ENC_DESC0..ENC_DESC1
   typedef struct packed {
+    short_t col_short;
+    short_t row_short;
     tag_t tag;
     logic [POS_W-1:0] offset;
     logic [POS_W-1:0] stride;
@@ -133,6 +142,7 @@ package vx_pkg;
 
   // settings of one half-iteration, held by the engine for each line
   typedef struct packed {
+    short_t shortening;
     code_e code;
     logic [P_W-1:0] p;
     logic skip_en;
@@ -275,10 +285,27 @@ package vx_pkg;
     return (code == CODE_N256) ? 6 : 4;
   endfunction
 
-  function automatic int unsigned slot_cycles(code_e code, logic [P_W-1:0] p);
+  // shortened line: the first s data positions of the parent code are dropped
+  function automatic int unsigned short_max(code_e code);
+    return code_n(code) / (2 * SHORT_UNIT);
+  endfunction
+
+  function automatic int unsigned line_n(code_e code, short_t shortening);
+    return code_n(code) - SHORT_UNIT * int'(shortening);
+  endfunction
+
+  function automatic int unsigned line_k(code_e code, short_t shortening);
+    return code_k(code) - SHORT_UNIT * int'(shortening);
+  endfunction
+
+  function automatic int unsigned line_words(code_e code, short_t shortening);
+    return line_n(code, shortening) / LANES;
+  endfunction
+
+  function automatic int unsigned slot_cycles(code_e code, short_t shortening, logic [P_W-1:0] p);
     int unsigned beats;
     int unsigned patterns;
-    beats = code_n(code) / LANES;
+    beats = line_words(code, shortening);
     patterns = 1 << p;
     return (beats > patterns) ? beats : patterns;
   endfunction
@@ -333,13 +360,14 @@ package vx_pkg;
     return value;
   endfunction
 
-  // field element of a line position below n-1
-  function automatic logic [7:0] pos_element(int unsigned pos, code_e code);
-    return gf_alpha_pow(code_n(code) - 2 - pos, code_m(code));
+  // field element of a line position below n'-1
+  function automatic logic [7:0] pos_element(int unsigned pos, code_e code, short_t shortening);
+    return gf_alpha_pow(line_n(code, shortening) - 2 - pos, code_m(code));
   endfunction
 
-  function automatic logic [7:0] pos_element_cubed(int unsigned pos, code_e code);
-    return gf_alpha_pow(3 * (code_n(code) - 2 - pos), code_m(code));
+  function automatic logic [7:0] pos_element_cubed(int unsigned pos, code_e code,
+                                                   short_t shortening);
+    return gf_alpha_pow(3 * (line_n(code, shortening) - 2 - pos), code_m(code));
   endfunction
 
   // bank and address of word j of row r
@@ -347,8 +375,9 @@ package vx_pkg;
     return 4'((row + 8 * segment) % NUM_BANKS);
   endfunction
 
-  function automatic bank_addr_t word_addr(int unsigned row, int unsigned segment, code_e row_code);
-    return bank_addr_t'((row / NUM_BANKS) * (code_n(row_code) / LANES) + segment);
+  function automatic bank_addr_t word_addr(int unsigned row, int unsigned segment, code_e row_code,
+                                           short_t row_short);
+    return bank_addr_t'((row / NUM_BANKS) * line_words(row_code, row_short) + segment);
   endfunction
 
   function automatic llr_t sat_llr(logic signed [9:0] value);

@@ -47,7 +47,7 @@ module vx_array_region_check (
         end
         bank = 32'(word_bank(row, column / LANES));
         key  = '{row: pos_t'(row), word: 5'(column / LANES)};
-        if (bank_addr[bank] != word_addr(row, column / LANES, row_code)) begin
+        if (bank_addr[bank] != word_addr(row, column / LANES, row_code, '0)) begin
           map_mismatch = 1'b1;
         end
         if (bank_claimed[bank] && bank_key[bank] != key) begin

@@ -289,7 +289,7 @@ module vx_iteration_scheduler
   assign half_code = half_column ? desc.col_code : desc.row_code;
   assign cross_code = half_column ? desc.row_code : desc.col_code;
   assign half_p = use_reduced ? desc.reduced_p : desc.p;
-  assign half_slot = SLOT_W'(slot_cycles(half_code, half_p));
+  assign half_slot = SLOT_W'(slot_cycles(half_code, '0, half_p));
   assign half_latency = LATENCY_W'(engine_latency(32'(half_slot)));
 
   logic [4:0] last_cycle;

@@ -291,7 +291,7 @@ module vx_engine
   // output timing of every code and p
   for (genvar c = 0; c < 3; c++) begin : g_code
     for (genvar p = MIN_P; p <= MAX_LRP; p++) begin : g_p
-      localparam int unsigned SLOT = slot_cycles(code_e'(c), P_W'(p));
+      localparam int unsigned SLOT = slot_cycles(code_e'(c), '0, P_W'(p));
       localparam int unsigned LATENCY = engine_latency(SLOT);
       localparam int unsigned BEATS = code_n(code_e'(c)) / LANES;
 
@@ -331,14 +331,14 @@ module vx_engine
     if (!rst_n) begin
       last_slot <= '0;
     end else if (line_start_q) begin
-      last_slot <= (SLOT_W + 1)'(slot_cycles(line_cfg_q.code, line_cfg_q.p));
+      last_slot <= (SLOT_W + 1)'(slot_cycles(line_cfg_q.code, line_cfg_q.shortening, line_cfg_q.p));
     end
   end
 
   a_slot_change_after_report :
   assert property (@(posedge clk) disable iff (!rst_n)
       line_start_q && last_slot != '0 && last_slot != (SLOT_W + 1)'(slot_cycles(
-      line_cfg_q.code, line_cfg_q.p
+      line_cfg_q.code, line_cfg_q.shortening, line_cfg_q.p
   )) |-> reports_due == '0)
   else $error("vx_engine: line of another slot length before the previous report");
 

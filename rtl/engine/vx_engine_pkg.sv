@@ -116,7 +116,7 @@ package vx_engine_pkg;
 
   // cycles from the start of one stage of a line to the start of the next
   function automatic window_t stage_period(code_e code, logic [P_W-1:0] p);
-    return window_t'(slot_cycles(code, p) + ENGINE_STAGE_TAIL);
+    return window_t'(slot_cycles(code, '0, p) + ENGINE_STAGE_TAIL);
   endfunction
 
   // enabled cycles of one stage for one line, from the stage start

@@ -227,6 +227,8 @@ module vx_apb_regs #(
 
   // descriptor pushes
   assign dec_push_desc = '{
+          col_short: '0,
+          row_short: '0,
           beta_table: dec_staging_q[4],
           alpha_table: dec_staging_q[3],
           skip_threshold: dec_staging_q[2][20:16],
@@ -244,6 +246,8 @@ module vx_apb_regs #(
           row_code: vx_pkg::code_e'(dec_staging_q[0][1:0])
       };
   assign enc_push_desc = '{
+          col_short: '0,
+          row_short: '0,
           tag: enc_staging_q[1][31:16],
           offset: enc_staging_q[1][15:8],
           stride: enc_staging_q[1][7:0],

@@ -58,7 +58,7 @@ module vx_array_count_formal #(
   for (genvar r = 0; r < N_C; r++) begin : g_row
     for (genvar j = 0; j < WORDS; j++) begin : g_word
       localparam int unsigned BANK = word_bank(r, j);
-      localparam bank_addr_t ADDRESS = word_addr(r, j, ROW_CODE);
+      localparam bank_addr_t ADDRESS = word_addr(r, j, ROW_CODE, '0);
 
       assign reached[r][j] = phase != DONE && bank_addr[BANK] == ADDRESS;
       assign single[r][j] = count_next[r][j] == 2'd1;

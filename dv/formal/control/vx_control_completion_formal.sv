@@ -18,7 +18,7 @@ module vx_control_completion_formal #(
   // bounds for 64 x 64 blocks at p = 3, from block_start to block_done
   localparam code_e CODE = CODE_N64;
   localparam logic [P_W-1:0] P = 3'd3;
-  localparam int unsigned SLOT = slot_cycles(CODE, P);
+  localparam int unsigned SLOT = slot_cycles(CODE, '0, P);
   localparam int unsigned BEATS = code_n(CODE) / LANES;
   localparam int unsigned GROUPS = code_n(CODE) / NUM_ENGINES;
   localparam int unsigned FIRST_DECISION = 8;

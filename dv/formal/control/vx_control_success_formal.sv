@@ -199,7 +199,7 @@ module vx_control_success_formal (
     element_table_t table_out;
     table_out = '0;
     for (int j = 0; j < N - 1; j++) begin
-      table_out[j] = M'(pos_element(j, CODE));
+      table_out[j] = M'(pos_element(j, CODE, '0));
     end
     return table_out;
   endfunction
