@@ -62,6 +62,55 @@ polynomial times x^(n-1-k) divided by the generator. The extension bit makes
 the parity of all n bits even. A line is a codeword when its syndromes are
 zero and its parity is even.
 
+Shortened codes
+---------------
+
+A descriptor can shorten the row code and the column code separately. A
+code shortened by s drops the first s data positions of its parent code.
+They are known zeros and are neither sent, stored nor decoded. The
+descriptor gives s in units of eight positions, from 0 to n/16 units, so s
+runs from 0 to n/2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parent code
+     - shortening field
+     - n' = n - s
+     - k' = k - s
+   * - (64,57)
+     - 0 to 4
+     - 64 to 32
+     - 57 to 25
+   * - (128,120)
+     - 0 to 8
+     - 128 to 64
+     - 120 to 56
+   * - (256,239)
+     - 0 to 16
+     - 256 to 128
+     - 239 to 111
+
+A shortened line has positions 0 to n'-1. Positions 0 to k'-1 hold data,
+positions k' to n'-2 the BCH parity and position n'-1 the extension bit.
+Position j below n'-1 maps to
+
+    X(j) = alpha^(n'-2-j)
+
+which is the map of the parent code with the dropped positions removed.
+Every rule of this chapter that names n, k, a position or X(j) applies to a
+shortened line with n', k' and this map. Encoding, the syndromes, the
+extension parity, the least reliable positions and the changed sets are
+therefore formed over the n' positions of the line. The minimum distance d
+is that of the parent code, and so are d_r and d_c of the erasure overload
+rule. A shortening of 0 gives the parent code unchanged.
+
+The block of a shortened descriptor is an array of n_c' rows by n_r'
+columns, where n_r' and n_c' are the shortened lengths of the row and the
+column code. Rows 0 to k_c'-1 and columns 0 to k_r'-1 hold the user data.
+Rows and columns are numbered in these shortened coordinates in every rule,
+map and count.
+
 Syndromes
 ---------
 
@@ -116,8 +165,8 @@ Solver
 The solver returns a set of at most t error positions below n-1, or failure.
 
 For t=1: S1 = 0 gives the empty set. Otherwise the set is the one position
-j with X(j) = S1. Every non-zero element names a position, so the solver
-never fails for t=1.
+j with X(j) = S1. Every non-zero element names a position of the parent
+code, so the solver fails for t=1 only on a shortened line (see below).
 
 For t=2:
 
@@ -130,8 +179,13 @@ For t=2:
   they name.
 
 The two locators are distinct and non-zero, because c is not zero, and every
-non-zero element of GF(2^8) names a position, so a two-position result is
-always usable.
+non-zero element of GF(2^8) names a position of the parent code.
+
+A locator names a position of a line only when its logarithm is at most
+n'-2. A locator whose logarithm is above n'-2 points at a dropped position
+of a shortened line, and the pattern then fails, for t=1 and for either
+locator of t=2. A line of the parent code has n'-2 = 2^m - 2, so its
+solver never fails in this way.
 
 Candidates and metrics
 ----------------------
@@ -342,8 +396,11 @@ Interleave
 ----------
 
 Line i of a block on a stream, counted from 0, is row
-(offset + stride i) mod n_c, where n_c is the column code length. The stride
-must be odd, so every row is written once.
+(offset + stride i) mod n_c', where n_c' is the column code length after
+shortening. The stride must be coprime with n_c', so every row is written
+once. For the parent lengths that means an odd stride. For a shortened
+n_c' the stride must also not be divisible by any odd prime that divides
+n_c'/8 (for example 3 for n_c' = 120, or 5 for n_c' = 200).
 
 Engine enable count
 -------------------
@@ -351,11 +408,15 @@ Engine enable count
 Each engine has four stages (A intake, B patterns, C competitors, D output)
 behind their own clock gates, and a half-iteration runs in slots of
 
-    S = max(n/8, 2^p)
+    S = max(n'/8, 2^p)
 
-cycles, where n is the length of the lines being decoded and p the number of
-least reliable positions in use. Engine e takes line 16g + e in slot g, and
-that line starts gS cycles after the first line start of the half-iteration.
+cycles, where n' is the length of the lines being decoded (shortened or
+not) and p the number of least reliable positions in use. A half-iteration
+over L lines (n_c' rows or n_r' columns) has ceil(L/16) slots. Engine e takes
+line 16g + e in slot g when that line exists, and that line starts gS cycles
+after the first line start of the half-iteration. When L/8 is odd, engines 8
+to 15 have no line in the last slot, and their stages are not enabled for
+it.
 Stage X of the line, numbered 0 for A to 3 for D, starts X(S + 16) cycles
 after its line start, that is X(S + 16) + gS cycles after the first line
 start of the half-iteration. From its start the stage is enabled for W_X
@@ -369,18 +430,18 @@ the line and the cycles in which its pipeline drains.
      - work on one line
      - W_X
    * - A
-     - n/8 input beats, base syndrome and reliability sort
-     - n/8 + 5
+     - n'/8 input beats, base syndrome and reliability sort
+     - n'/8 + 5
    * - B
      - 2^p patterns through the solver, extension check, metric, best
        candidate and minimum table
      - 2^p + 11
    * - C
-     - candidate scan over 2^p patterns and table copy of n/8 words
-     - max(2^p + 2, n/8 + 1)
+     - candidate scan over 2^p patterns and table copy of n'/8 words
+     - max(2^p + 2, n'/8 + 1)
    * - D
-     - n/8 output beats and the report
-     - n/8 + 5
+     - n'/8 output beats and the report
+     - n'/8 + 5
 
 A stage's clock enable is on in the union of the windows of the lines that
 use it. Stages A and D work on every line. Stages B and C work on every line

@@ -147,3 +147,44 @@ pass.
        pass (interface, LLR input).
      - input formatter assertions on the load-done timing, run by
        top_erasures, top_erasure_marking and top_erasure_staggered
+
+Shortened codes
+---------------
+
+The plan for shortened component codes was reviewed in the same way before
+its design work. The rows below keep the identifiers of that review, which
+are separate from those of the table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R10
+     - When n_r'/8 is odd, the missing second word of a line's last beat
+       lands on a live word. With n_r' = 248, word 31 of row 3 is bank 11 at
+       address 31, which is word 0 of row 27, so loading line 235 would
+       overwrite positions 0 to 7 of row 27. Unload and encoder row reads
+       would fetch foreign words in the same way.
+     - high
+     - The last beat of a line with an odd word count requests only word
+       2b on every row-wise port, and lanes or bits past the line are
+       zero. No port requests a word of a row or column that the block does
+       not have, including the half-empty last group of a half-iteration.
+     - top_short_r10, top_short_codes, top_short_loop, the shortened
+       encoder tests, and the soft array's assertion that no port requests
+       a word outside the block
+   * - R11
+     - Shortened blocks were said to decode in proportionally fewer cycles.
+       A (128,111)-squared block at p = 5 and eight half-iterations takes
+       about 3,200 cycles for 12,321 bits, because the slot never drops
+       below 2^p and the pipeline fill does not shrink.
+     - medium
+     - The claim is withdrawn. The rate target stays on the unshortened
+       (256,239)-squared mode, and the specification gives measured cycles
+       per block for shortened modes.
+     - top_short_rate (table in the README), top_throughput unchanged

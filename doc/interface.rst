@@ -143,11 +143,13 @@ outside the block is given the following share of the 2,350 ps cycle.
 Block geometry
 --------------
 
-A block is an array of n_c rows by n_r columns, where n_r is the length of
-the row code and n_c the length of the column code (see the decoding rules).
-Rows 0 to k_c-1 and columns 0 to k_r-1 hold the user data, which is
-k_r k_c bits. A block crosses the channel as n_c lines of n_r positions, and
-line i of the block is row (offset + stride i) mod n_c, with the stride and
+A block is an array of n_c' rows by n_r' columns, where n_r' is the length
+of the row code and n_c' the length of the column code after the
+descriptor's shortening (see the decoding rules, sections Component codes
+and Shortened codes). Without shortening n_r' = n_r and n_c' = n_c. Rows 0
+to k_c'-1 and columns 0 to k_r'-1 hold the user data, which is k_r' k_c'
+bits. A block crosses the channel as n_c' lines of n_r' positions, and line
+i of the block is row (offset + stride i) mod n_c', with the stride and
 offset of the block's descriptor.
 
 .. list-table::
@@ -173,10 +175,31 @@ offset of the block's descriptor.
      - 4,096
      - 893
      - 1,024
+   * - (64,57) x (64,57), both shortened by 1
+     - 2,401
+     - 224
+     - 38
+     - 56
+   * - (128,120) x (128,120), both shortened by 3
+     - 9,216
+     - 728
+     - 144
+     - 208
+   * - (256,239) x (256,239), both shortened by 1
+     - 53,361
+     - 3,968
+     - 834
+     - 992
+   * - (256,239) rows shortened by 16 x (64,57) columns shortened by 4
+     - 2,775
+     - 256
+     - 44
+     - 64
 
-Mixed modes follow from the same rules: the LLR input has n_c n_r / 16
-beats, the user data ceil(k_r k_c / 64) beats and the encoder output
-n_c n_r / 64 beats.
+The shortenings are given in units of eight positions. Other modes follow
+from the same rules: the LLR input has n_c' ceil(n_r'/16) beats, the user
+data ceil(k_r' k_c' / 64) beats and the encoder output n_c' ceil(n_r'/64)
+beats.
 
 LLR input
 ---------
@@ -186,7 +209,11 @@ beat b of a line is position 16b+k of that line. Bit 7 of a lane is the
 erasure flag and bits 6 to 0 are a signed soft value from -64 to 63, where a
 positive value means bit 0. The soft value is saturated to -31..31. An
 erased lane enters as 0 whatever its soft value, and is counted as an
-erasure. A line has n_r/16 beats and a block n_c lines.
+erasure. A line has ceil(n_r'/16) beats, every line starts on a new beat,
+and a block has n_c' lines. When n_r'/8 is odd, lanes 8 to 15 of the last
+beat of every line lie past the line and are ignored with their erasure
+flags. They are not stored, not counted as erasures and have no effect on
+the block.
 
 `s_llr_tuser` marks the first beat of a block and `s_llr_tlast` its last.
 The input unit starts a block only at a beat with `s_llr_tuser` set, and
@@ -208,9 +235,9 @@ leaves the queue in the same way.
 After the last beat of a block `s_llr_tready` stays low while the load
 checks finish. A block with fewer than d_r stuck columns (see the decoding
 rules, section Erasures and erasure overload) holds it low for 6 cycles. A
-block with at least d_r stuck columns takes a pass over its n_c rows to find
-the dead rows and dead columns and holds it low for n_c + 11 cycles, which
-is 267 cycles for a (256,239)-squared block. The input stays stalled for
+block with at least d_r stuck columns takes a pass over its n_c' rows to
+find the dead rows and dead columns and holds it low for n_c' + 11 cycles,
+which is 267 cycles for a (256,239)-squared block. The input stays stalled for
 longer while the decoder queue is empty or no block buffer is free.
 
 Framing
@@ -244,9 +271,10 @@ Decoded output
 --------------
 
 A block leaves in the order in which its first LLR beat arrived. It starts
-with ceil(k_r k_c / 64) data beats, which hold rows 0 to k_c-1 and columns 0
-to k_r-1 of the decisions in row-major order. User bit u (row u div k_r,
-column u mod k_r) is bit u mod 64 of data beat u div 64, and the bits past
+with ceil(k_r' k_c' / 64) data beats, which hold rows 0 to k_c'-1 and
+columns 0 to k_r'-1 of the decisions in row-major order. User bit u (row
+u div k_r', column u mod k_r') is bit u mod 64 of data beat u div 64, and
+the bits past
 the last user bit are zero. Eleven status beats follow. `m_dec_tuser[0]`
 marks the first data beat, `m_dec_tuser[1]` marks every status beat, and
 `m_dec_tlast` marks the last status beat.
@@ -294,13 +322,14 @@ marks the first data beat, `m_dec_tuser[1]` marks every status beat, and
      - 63:0
      - failing column map, column c in bit c mod 64 of beat 7 + c div 64
 
-Bits not listed are zero, and map bits beyond the block's lines are zero.
+Bits not listed are zero. Rows and columns are numbered in the shortened
+block, and map bits at and above n_c' (rows) or n_r' (columns) are zero.
 The meaning of each field is given in the decoding rules, section Status.
 
 Encoder input
 -------------
 
-User data is packed as on the decoded output, in ceil(k_r k_c / 64) beats
+User data is packed as on the decoded output, in ceil(k_r' k_c' / 64) beats
 with `s_enc_tuser` on the first and `s_enc_tlast` on the last. The encoder
 starts a block only at a beat with `s_enc_tuser` set and takes the next
 encoder descriptor at that beat. It holds `s_enc_tready` low while the
@@ -336,9 +365,11 @@ that decides the case transfers. The block is still encoded and sent.
 Encoder output
 --------------
 
-The coded block leaves as n_c lines in channel order, line i being row
-(offset + stride i) mod n_c of the codeword array. A line has n_r/64 beats,
-and bit k of beat b of a line is position 64b+k. `m_enc_tuser` marks the
+The coded block leaves as n_c' lines in channel order, line i being row
+(offset + stride i) mod n_c' of the codeword array. A line has
+ceil(n_r'/64) beats and every line starts on a new beat. Bit k of beat b of
+a line is position 64b+k, and the bits past position n_r'-1 of the last
+beat of a line are zero. `m_enc_tuser` marks the
 first beat of a block and `m_enc_tlast` the last. Blocks leave in the order
 in which they started.
 
@@ -520,9 +551,15 @@ Decoder descriptor
    * - DEC_DESC0
      - 18
      - pattern reduction enable
+   * - DEC_DESC0
+     - 24:20
+     - row shortening, in units of eight positions, 0 to n_r/16
+   * - DEC_DESC0
+     - 29:25
+     - column shortening, in units of eight positions, 0 to n_c/16
    * - DEC_DESC1
      - 7:0
-     - interleave stride, odd
+     - interleave stride, coprime with n_c'
    * - DEC_DESC1
      - 15:8
      - interleave offset
@@ -559,9 +596,15 @@ Encoder descriptor
    * - ENC_DESC0
      - 3:2
      - column code
+   * - ENC_DESC0
+     - 24:20
+     - row shortening, in units of eight positions, 0 to n_r/16
+   * - ENC_DESC0
+     - 29:25
+     - column shortening, in units of eight positions, 0 to n_c/16
    * - ENC_DESC1
      - 7:0
-     - interleave stride, odd
+     - interleave stride, coprime with n_c'
    * - ENC_DESC1
      - 15:8
      - interleave offset
@@ -589,7 +632,15 @@ a field is invalid:
 * p outside 3 to 5 (decoder),
 * reduced p outside 3 to p, whether or not reduction is enabled (decoder),
 * more than eight half-iterations (decoder),
-* an even stride.
+* a row shortening above n_r/16 or a column shortening above n_c/16 of its
+  code,
+* a stride that is not coprime with n_c', which is an even stride or one
+  divisible by an odd prime that divides n_c'/8 (for example stride 3 with
+  n_c' = 120, or stride 5 with n_c' = 200).
+
+The interleave takes the stride and the offset modulo n_c', so any stride
+and offset up to 255 that pass these checks can be pushed. For example
+stride 131 and offset 250 with n_c' = 120 act as stride 11 and offset 10.
 
 A refused push sets ERROR.DEC_FULL or ERROR.ENC_FULL when the queue was
 full, and ERROR.DEC_INVALID or ERROR.ENC_INVALID when a field was invalid.
