@@ -3,7 +3,9 @@
 
 draw: lines are drawn with shuf from a fixed random source, per unit, and each
 gets the first operator of OPERATORS that applies. Existing rows are kept and
-new rows are appended, so a later draw only adds rows.
+new rows are appended, so a later draw only adds rows. With --changed-since,
+each unit gets --rows more rows, drawn only from the lines that differ from
+that revision, and they name --test.
 
 run: every row of a unit listed in units.txt is applied to a copy of the tree
 and run against its test. A row is killed when the test fails (an assertion, a
@@ -76,11 +78,22 @@ def write_table(rows):
     TABLE.write_text("\n".join(lines) + "\n")
 
 
-def candidate_lines(patterns):
+def changed_lines(name, revision):
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", name], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidate_lines(patterns, revision=None):
     candidates = []
     for pattern in patterns:
         for name in sorted(glob.glob(str(ROOT / pattern))):
             in_checks = False
+            wanted = changed_lines(name, revision) if revision else None
             for number, text in enumerate(Path(name).read_text().splitlines(), 1):
                 if text.strip().startswith("`ifndef SYNTHESIS"):
                     in_checks = True
@@ -90,6 +103,8 @@ def candidate_lines(patterns):
                     continue
                 code = text.split("//", 1)[0]
                 if SKIP.match(code) or not pick_operator(code):
+                    continue
+                if wanted is not None and number not in wanted:
                     continue
                 candidates.append(f"{Path(name).relative_to(ROOT)}:{number}")
     return candidates
@@ -111,9 +126,18 @@ def draw(args):
     random_source.write_bytes(b"vauxite-tpc mutants\n" * 65536)
     for name, unit in units.items():
         have = sum(1 for row in rows if row["unit"] == name)
-        if have >= unit["quota"]:
+        quota = unit["quota"]
+        test = unit["test"]
+        if args.changed_since:
+            quota = have + args.rows
+            test = args.test or test
+        if have >= quota:
             continue
-        candidates = [c for c in candidate_lines(unit["globs"]) if tuple(c.split(":")) not in taken]
+        candidates = [c for c in candidate_lines(unit["globs"], args.changed_since)
+                      if tuple(c.split(":")) not in taken]
+        if not candidates and args.changed_since:
+            print(f"draw: unit {name} has no changed candidate line")
+            continue
         if not candidates:
             sys.exit(f"draw: unit {name} has no candidate line")
         shuffled = subprocess.run(
@@ -123,13 +147,13 @@ def draw(args):
             text=True,
             check=True,
         ).stdout.split()
-        for entry in shuffled[: unit["quota"] - have]:
+        for entry in shuffled[: quota - have]:
             file, line = entry.split(":")
             text = (ROOT / file).read_text().splitlines()[int(line) - 1].split("//", 1)[0].strip()
             operator, replacement = pick_operator(text)
             rows.append(
                 dict(id=str(len(rows) + 1), unit=name, kind=unit["kind"], file=file, line=line,
-                     old=text, new=text.replace(operator, replacement, 1), test=unit["test"],
+                     old=text, new=text.replace(operator, replacement, 1), test=test,
                      waiver="")
             )
     write_table(rows)
@@ -203,6 +227,9 @@ def main():
     parser.add_argument("action", choices=["draw", "run"])
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--changed-since", help="draw only lines changed since this revision")
+    parser.add_argument("--rows", type=int, default=2, help="rows per unit with --changed-since")
+    parser.add_argument("--test", help="test of the rows drawn with --changed-since")
     args = parser.parse_args()
     return draw(args) if args.action == "draw" else run(args)
 
