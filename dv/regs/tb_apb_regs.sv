@@ -1,6 +1,6 @@
 module tb_apb_regs;
 
-  localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam int unsigned WATCHDOG_CYCLES = 600000;
 
   localparam logic [11:0] ID = 12'h000;
   localparam logic [11:0] CONFIG = 12'h004;
@@ -40,6 +40,10 @@ module tb_apb_regs;
 
   // a valid decoder descriptor: codes 2 and 1, 6 half-iterations, p 4, reduced p 3
   localparam logic [31:0] DEC0_VALID = 32'h0007_3461;
+  localparam logic [31:0] DEC0_LAYOUT_MASK = 32'h3ff0_000f;
+  localparam logic [31:0] DEC2_STAGED = 32'h000a_02f1;
+  localparam logic [31:0] DEC3_STAGED = 32'hffdb_9753;
+  localparam logic [31:0] DEC4_STAGED = 32'h4433_2211;
 
   logic clk;
   logic rst_n;
@@ -209,6 +213,22 @@ module tb_apb_regs;
     end
   end
 
+  // descriptors as they leave for the queues
+  int unsigned dec_pushes;
+  int unsigned enc_pushes;
+  vx_pkg::dec_desc_t dec_pushed;
+  vx_pkg::enc_desc_t enc_pushed;
+  always @(posedge clk) begin
+    if (dec_push) begin
+      dec_pushes <= dec_pushes + 1;
+      dec_pushed <= dec_push_desc;
+    end
+    if (enc_push) begin
+      enc_pushes <= enc_pushes + 1;
+      enc_pushed <= enc_push_desc;
+    end
+  end
+
   task automatic transfer(input logic write, input logic [11:0] address, input logic [31:0] data,
                           output logic [31:0] read_data, output logic error);
     @(negedge clk);
@@ -357,6 +377,144 @@ module tb_apb_regs;
     $display("checked decoder push: %s", what);
   endtask
 
+  // refusal rules and queued fields of the specification
+  function automatic int unsigned code_length(logic [1:0] code);
+    case (code)
+      2'd0: return 64;
+      2'd1: return 128;
+      default: return 256;
+    endcase
+  endfunction
+
+  function automatic int unsigned common_divisor(int unsigned a, int unsigned b);
+    int unsigned rest;
+    while (b != 0) begin
+      rest = a % b;
+      a = b;
+      b = rest;
+    end
+    return a;
+  endfunction
+
+  function automatic int unsigned block_rows(logic [31:0] desc0);
+    return code_length(desc0[3:2]) - 8 * int'(desc0[29:25]);
+  endfunction
+
+  function automatic logic layout_refused(logic [31:0] desc0, logic [31:0] desc1);
+    if (desc0[1:0] == 2'd3 || desc0[3:2] == 2'd3) return 1'b1;
+    if (desc0[24:20] > code_length(desc0[1:0]) / 16) return 1'b1;
+    if (desc0[29:25] > code_length(desc0[3:2]) / 16) return 1'b1;
+    return common_divisor(desc1[7:0], block_rows(desc0)) != 1;
+  endfunction
+
+  function automatic logic dec_refused(logic [31:0] desc0, logic [31:0] desc1);
+    if (desc0[10:8] < 3 || desc0[10:8] > 5) return 1'b1;
+    if (desc0[14:12] < 3 || desc0[14:12] > desc0[10:8]) return 1'b1;
+    if (desc0[7:4] > 8) return 1'b1;
+    return layout_refused(desc0, desc1);
+  endfunction
+
+  function automatic vx_pkg::dec_desc_t dec_expected(logic [31:0] desc0, logic [31:0] desc1);
+    vx_pkg::dec_desc_t desc;
+    desc.row_code = vx_pkg::code_e'(desc0[1:0]);
+    desc.col_code = vx_pkg::code_e'(desc0[3:2]);
+    desc.max_half_iters = desc0[7:4];
+    desc.p = desc0[10:8];
+    desc.reduced_p = desc0[14:12];
+    desc.early_term_en = desc0[16];
+    desc.skip_en = desc0[17];
+    desc.reduce_en = desc0[18];
+    desc.row_short = desc0[24:20];
+    desc.col_short = desc0[29:25];
+    desc.stride = 8'(desc1[7:0] % block_rows(desc0));
+    desc.offset = 8'(desc1[15:8] % block_rows(desc0));
+    desc.tag = desc1[31:16];
+    desc.reduce_threshold = DEC2_STAGED[9:0];
+    desc.skip_threshold = DEC2_STAGED[20:16];
+    desc.alpha_table = DEC3_STAGED;
+    desc.beta_table = DEC4_STAGED;
+    return desc;
+  endfunction
+
+  function automatic vx_pkg::enc_desc_t enc_expected(logic [31:0] desc0, logic [31:0] desc1);
+    vx_pkg::enc_desc_t desc;
+    desc.row_code = vx_pkg::code_e'(desc0[1:0]);
+    desc.col_code = vx_pkg::code_e'(desc0[3:2]);
+    desc.row_short = desc0[24:20];
+    desc.col_short = desc0[29:25];
+    desc.stride = 8'(desc1[7:0] % block_rows(desc0));
+    desc.offset = 8'(desc1[15:8] % block_rows(desc0));
+    desc.tag = desc1[31:16];
+    return desc;
+  endfunction
+
+  function automatic logic [31:0] with_layout(logic [31:0] base, int unsigned row_code,
+                                              int unsigned col_code, int unsigned row_short,
+                                              int unsigned col_short);
+    return (base & ~DEC0_LAYOUT_MASK) | {2'd0, 5'(col_short), 5'(row_short), 16'd0, 2'(col_code),
+                                         2'(row_code)};
+  endfunction
+
+  // A named case into an empty queue, with the level edges, ERROR and the
+  // queued descriptor. The expected refusal is given and must match the rules.
+  task automatic push_case(input logic encoder, input logic [31:0] desc0, input logic [31:0] desc1,
+                           input logic expect_refused, input string what);
+    logic [31:0] invalid_bit;
+    int unsigned push_cycle;
+    invalid_bit = encoder ? ERR_ENC_INVALID : ERR_DEC_INVALID;
+    check($sformatf("refusal rules agree on %s", what), 32'(encoder ? layout_refused(desc0, desc1
+          ) : dec_refused(desc0, desc1)), 32'(expect_refused));
+    write_reg(encoder ? ENC_DESC0 : DEC_DESC0, desc0);
+    write_reg(encoder ? ENC_DESC1 : DEC_DESC1, desc1);
+    write_reg(encoder ? ENC_PUSH : DEC_PUSH, 32'h0);
+    push_cycle = done_cycle;
+    check_push_edge(what, encoder, push_cycle, 3'd0, 3'(!expect_refused));
+    read_check(ERROR, expect_refused ? invalid_bit : 32'h0);
+    read_check(QUEUE_LEVEL, expect_refused ? 32'h0 : encoder ? 32'h100 : 32'h1);
+    if (expect_refused) begin
+      write_reg(ERROR, invalid_bit);
+    end else if (encoder) begin
+      check($sformatf("queued encoder descriptor, %s", what), 32'(enc_head == enc_expected(
+            desc0, desc1)), 32'd1);
+    end else begin
+      check($sformatf("queued decoder descriptor, %s", what), 32'(dec_head == dec_expected(
+            desc0, desc1)), 32'd1);
+    end
+    read_check(encoder ? ENC_DESC0 : DEC_DESC0, desc0);
+    read_check(encoder ? ENC_DESC1 : DEC_DESC1, desc1);
+    drain_queues();
+    $display("checked %s push: %s", encoder ? "encoder" : "decoder", what);
+  endtask
+
+  // One push of a sweep, while the queues are drained as they fill. Only
+  // DESC1 is written, so DESC0 must be staged already.
+  task automatic push_sweep(input logic encoder, input logic [31:0] desc0,
+                            input logic [31:0] desc1);
+    logic refused;
+    logic [31:0] invalid_bit;
+    logic [31:0] error_bits;
+    int unsigned pushes_before;
+    refused = encoder ? layout_refused(desc0, desc1) : dec_refused(desc0, desc1);
+    invalid_bit = encoder ? ERR_ENC_INVALID : ERR_DEC_INVALID;
+    write_reg(encoder ? ENC_DESC1 : DEC_DESC1, desc1);
+    pushes_before = encoder ? enc_pushes : dec_pushes;
+    write_reg(encoder ? ENC_PUSH : DEC_PUSH, 32'h0);
+    read_value(ERROR, error_bits);
+    check($sformatf("ERROR after push of %h %h", desc0, desc1), error_bits,
+          refused ? invalid_bit : 32'h0);
+    check($sformatf("pushes after %h %h", desc0, desc1),
+          (encoder ? enc_pushes : dec_pushes) - pushes_before, 32'(!refused));
+    if (refused) begin
+      write_reg(ERROR, invalid_bit);
+    end else if (encoder) begin
+      check($sformatf("pushed encoder descriptor %h %h", desc0, desc1),
+            32'(enc_pushed == enc_expected(desc0, desc1)), 32'd1);
+    end else begin
+      check($sformatf("pushed decoder descriptor %h %h", desc0, desc1),
+            32'(dec_pushed == dec_expected(desc0, desc1)), 32'd1);
+    end
+  endtask
+
   task automatic drain_queues();
     @(negedge clk);
     drain = 1'b1;
@@ -378,6 +536,8 @@ module tb_apb_regs;
     errors = 0;
     checks = 0;
     cycle = 0;
+    dec_pushes = 0;
+    enc_pushes = 0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -437,6 +597,8 @@ module tb_apb_regs;
     write_reg(DEC_DESC4, 32'h1234_5678);
     dec_push_expect(DEC0_VALID, 32'hbeef_2a07, 32'h0, "valid");
     expected_desc = '{
+        col_short: 5'd0,
+        row_short: 5'd0,
         beta_table: 32'h1234_5678,
         alpha_table: 32'h8765_4321,
         skip_threshold: 5'h15,
@@ -521,7 +683,8 @@ module tb_apb_regs;
     check_push_edge("encoder push", 1'b1, done_cycle, 3'd0, 3'd1);
     read_check(QUEUE_LEVEL, 32'h100);
     check("queued encoder descriptor",
-          32'(enc_head == vx_pkg::enc_desc_t'({16'h1234, 8'h05, 8'h03, 2'd2, 2'd1})), 32'd1);
+          32'(enc_head == vx_pkg::enc_desc_t'({5'd0, 5'd0, 16'h1234, 8'h05, 8'h03, 2'd2, 2'd1})),
+          32'd1);
     write_reg(ENC_DESC0, 32'h0000_0003);
     write_reg(ENC_PUSH, 32'h0);
     read_check(ERROR, ERR_ENC_INVALID);
@@ -540,6 +703,100 @@ module tb_apb_regs;
     read_check(ERROR, ERR_ENC_FULL);
     read_check(QUEUE_LEVEL, 32'h400);
     drain_queues();
+
+    // shortening of each code: 0, 1, the maximum, one above and the largest field
+    write_reg(ERROR, 32'hffff_ffff);
+    write_reg(DEC_DESC2, DEC2_STAGED);
+    write_reg(DEC_DESC3, DEC3_STAGED);
+    write_reg(DEC_DESC4, DEC4_STAGED);
+    for (int unsigned code = 0; code < 3; code++) begin
+      int unsigned limit;
+      limit = code_length(2'(code)) / 16;
+      for (int unsigned i = 0; i < 5; i++) begin
+        int unsigned shortening;
+        logic refused;
+        case (i)
+          0: shortening = 0;
+          1: shortening = 1;
+          2: shortening = limit;
+          3: shortening = limit + 1;
+          default: shortening = 31;
+        endcase
+        refused = shortening > limit;
+        push_case(1'b0, with_layout(DEC0_VALID, code, 2, shortening, 0), 32'h0101_0101, refused,
+                  $sformatf("row code %0d shortened by %0d", code, shortening));
+        push_case(1'b0, with_layout(DEC0_VALID, 2, code, 0, shortening), 32'h0102_0101, refused,
+                  $sformatf("column code %0d shortened by %0d", code, shortening));
+        push_case(1'b1, with_layout(32'h0, code, 1, shortening, 0), 32'h0103_0101, refused,
+                  $sformatf("row code %0d shortened by %0d", code, shortening));
+        push_case(1'b1, with_layout(32'h0, 0, code, 0, shortening), 32'h0104_0101, refused,
+                  $sformatf("column code %0d shortened by %0d", code, shortening));
+      end
+    end
+
+    // strides against n_c', and the interleave reduced on push
+    for (int unsigned encoder = 0; encoder < 2; encoder++) begin
+      logic [31:0] base;
+      base = (encoder == 1) ? 32'h0 : DEC0_VALID;
+      push_case(1'(encoder), with_layout(base, 0, 1, 0, 1), 32'h0200_0003, 1'b1,
+                "stride 3, 120 rows");
+      push_case(1'(encoder), with_layout(base, 0, 2, 0, 7), 32'h0201_0005, 1'b1,
+                "stride 5, 200 rows");
+      push_case(1'(encoder), with_layout(base, 0, 1, 0, 0), 32'h0202_0003, 1'b0,
+                "stride 3, 128 rows");
+      push_case(1'(encoder), with_layout(base, 0, 2, 0, 1), 32'h0203_005d, 1'b1,
+                "stride 93, 248 rows");
+      push_case(1'(encoder), with_layout(base, 0, 2, 0, 1), 32'h0204_0003, 1'b0,
+                "stride 3, 248 rows");
+      push_case(1'(encoder), with_layout(base, 0, 0, 0, 3), 32'h0205_0019, 1'b1,
+                "stride 25, 40 rows");
+      push_case(1'(encoder), with_layout(base, 0, 0, 0, 4), 32'h0206_ffff, 1'b0,
+                "stride 255 and offset 255, 32 rows");
+      write_reg((encoder == 1) ? ENC_DESC0 : DEC_DESC0, with_layout(base, 0, 1, 0, 1));
+      write_reg((encoder == 1) ? ENC_DESC1 : DEC_DESC1, 32'h0207_fa83);
+      write_reg((encoder == 1) ? ENC_PUSH : DEC_PUSH, 32'h0);
+      read_check(QUEUE_LEVEL, (encoder == 1) ? 32'h100 : 32'h1);
+      check("stride 131 queued for 120 rows",
+            32'((encoder == 1) ? enc_head.stride : dec_head.stride), 32'd11);
+      check("offset 250 queued for 120 rows",
+            32'((encoder == 1) ? enc_head.offset : dec_head.offset), 32'd10);
+      read_check((encoder == 1) ? ENC_DESC1 : DEC_DESC1, 32'h0207_fa83);
+      drain_queues();
+      push_case(1'(encoder), with_layout(base, 1, 2, 16, 16), 32'h0208_0009, 1'b1,
+                "row shortening 16 of (128,120)");
+    end
+
+    // every stride and a random offset for each column shortening
+    drain = 1'b1;
+    for (int unsigned encoder = 0; encoder < 2; encoder++) begin
+      for (int unsigned code = 0; code < 3; code++) begin
+        for (
+            int unsigned shortening = 0; shortening <= code_length(2'(code)) / 16 + 1; shortening++
+        ) begin
+          logic [31:0] desc0;
+          int unsigned row_code;
+          row_code = $urandom_range(0, 2);
+          desc0 = with_layout(
+              (encoder == 1) ? 32'h0 : DEC0_VALID,
+              row_code,
+              code,
+              $urandom_range(
+                  0, code_length(2'(row_code)) / 16
+              ),
+              shortening
+          );
+          desc0[31:30] = 2'($urandom);
+          write_reg((encoder == 1) ? ENC_DESC0 : DEC_DESC0, desc0);
+          for (int unsigned stride = 0; stride < 256; stride++) begin
+            push_sweep(1'(encoder), desc0, {16'($urandom), 8'($urandom), 8'(stride)});
+          end
+        end
+      end
+      $display("checked %s stride sweep", (encoder == 1) ? "encoder" : "decoder");
+    end
+    drain = 1'b0;
+    read_check(QUEUE_LEVEL, 32'h0);
+    read_check(ERROR, 32'h0);
 
     // write-one-to-clear, and a set in the cycle of the clear
     write_reg(ERROR, 32'hffff_ffff);
