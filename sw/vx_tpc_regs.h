@@ -51,6 +51,10 @@
 #define VX_TPC_CODE_128_120       1u
 #define VX_TPC_CODE_256_239       2u
 
+/* shortening fields count units of eight positions, up to n/16 of the parent code */
+#define VX_TPC_SHORT_UNIT         8u
+#define VX_TPC_SHORT_MAX(code)    (4u << (unsigned)(code))
+
 /* DEC_DESC0 */
 #define VX_TPC_DEC_DESC0_ROW_CODE_SHIFT        0u
 #define VX_TPC_DEC_DESC0_ROW_CODE_MASK         0x00000003u
@@ -68,6 +72,10 @@
 #define VX_TPC_DEC_DESC0_SKIP_EN_MASK          0x00020000u
 #define VX_TPC_DEC_DESC0_REDUCE_EN_SHIFT       18u
 #define VX_TPC_DEC_DESC0_REDUCE_EN_MASK        0x00040000u
+#define VX_TPC_DEC_DESC0_ROW_SHORT_SHIFT       20u
+#define VX_TPC_DEC_DESC0_ROW_SHORT_MASK        0x01F00000u
+#define VX_TPC_DEC_DESC0_COL_SHORT_SHIFT       25u
+#define VX_TPC_DEC_DESC0_COL_SHORT_MASK        0x3E000000u
 
 /* DEC_DESC1 and ENC_DESC1 */
 #define VX_TPC_DESC1_STRIDE_SHIFT              0u
@@ -92,6 +100,10 @@
 #define VX_TPC_ENC_DESC0_ROW_CODE_MASK         0x00000003u
 #define VX_TPC_ENC_DESC0_COL_CODE_SHIFT        2u
 #define VX_TPC_ENC_DESC0_COL_CODE_MASK         0x0000000Cu
+#define VX_TPC_ENC_DESC0_ROW_SHORT_SHIFT       20u
+#define VX_TPC_ENC_DESC0_ROW_SHORT_MASK        0x01F00000u
+#define VX_TPC_ENC_DESC0_COL_SHORT_SHIFT       25u
+#define VX_TPC_ENC_DESC0_COL_SHORT_MASK        0x3E000000u
 
 /* QUEUE_LEVEL */
 #define VX_TPC_QUEUE_LEVEL_DEC_SHIFT           0u
