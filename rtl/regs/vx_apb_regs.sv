@@ -423,8 +423,9 @@ module vx_apb_regs #(
   assign enc_accept = enc_push_write && !enc_invalid && !enc_full;
 
   // A push is decided in the access cycle and reaches its queue one edge
-  // later. The descriptor ports need no register of their own, because the
-  // staging registers cannot be written again before the queue takes them.
+  // later. Only the interleave needs a register on the descriptor ports,
+  // because the staging registers cannot be written again before the queue
+  // takes the push.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_push_q <= 1'b0;
