@@ -353,6 +353,11 @@ its cycle and counts in level from that edge. The input unit and the
 encoder pop the head with desc_pop in the cycle in which they take a
 descriptor, and a push and a pop in one cycle both take effect.
 
+The queues store descriptors as the register block pushes them and check no
+field. Every descriptor in a queue has passed the refusal checks, so its
+shortenings are within range and its stride and offset are below n_c'. The
+input unit and the encoder rely on this when they step through the rows.
+
 Register block
 --------------
 
@@ -370,7 +375,8 @@ ports is given below.
        phase of an accepted push
    * - dec_push_desc, enc_push_desc
      - driven by the staging registers, unchanged since the access phase of
-       the push
+       the push, apart from stride and offset, which come from registers
+       that hold the staged values reduced modulo n_c'
    * - prdata, pslverr
      - formed in the access phase from the word select registered in the
        setup phase or the previous wait state
@@ -400,6 +406,43 @@ The statistics adders take half_iters and corrected_bits from a copy of
 sent_status that is registered in every cycle. Every update that status_sent
 makes (LAST_STATUS, the counters and the interrupt bits) is still made at
 the edge that ends the cycle of status_sent.
+
+The shortening fields of DEC_DESC0 and ENC_DESC0 (bits 24:20 for the rows,
+29:25 for the columns) go to row_short and col_short of the descriptor
+unchanged. A push is refused as invalid when either shortening is above n/16
+of its code or when the stride is not coprime with n_c' = n_c - 8 col_short.
+Since n_c' is a multiple of 8 in every mode, the stride must be odd and must
+share no odd prime factor with n_c'/8, which lies between 4 and 32. Two
+constant tables, built at elaboration by functions of the block, decide
+this in the access cycle without a divider:
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - index
+     - entry
+   * - STRIDE_FACTORS
+     - stride, 8 bits
+     - one bit for each odd prime from 3 to 31 that divides the stride
+   * - COLUMN_FACTORS
+     - column code and column shortening, 7 bits
+     - one bit for each odd prime that divides n_c'/8, or no bit for a pair
+       that is refused anyway
+
+The stride is refused when the two entries share a bit. The check uses the
+staged stride, which is coprime with n_c' exactly when its remainder is.
+
+The stride and offset of both descriptor ports come from registers that load
+the staged values reduced modulo n_c' in every cycle. The reduction
+subtracts 4n_c', 2n_c' and n_c' in turn wherever they fit, which is enough
+because n_c' is at least 32 for an accepted descriptor and every 8-bit value
+is therefore below 8n_c'. The staging registers last change at the end of
+an access phase at least two cycles before the access phase of the push, so
+the registers already hold the reduced values of the push in its access
+cycle and keep them while the queue takes it. The staging registers read
+back as written. For example, stride 131 and offset 250 with n_c' = 120 are
+queued as 11 and 10.
 
 Unit interfaces
 ---------------
