@@ -427,8 +427,8 @@ this in the access cycle without a divider:
      - one bit for each odd prime from 3 to 31 that divides the stride
    * - COLUMN_FACTORS
      - column code and column shortening, 7 bits
-     - one bit for each odd prime that divides n_c'/8, or no bit for a pair
-       that is refused anyway
+     - one bit for each odd prime that divides n_c'/8, empty for a code or
+       shortening that is refused anyway
 
 The stride is refused when the two entries share a bit. The check uses the
 staged stride, which is coprime with n_c' exactly when its remainder is.
