@@ -189,30 +189,32 @@ module vx_engine
   logic pattern_start;
   code_e pattern_code;
   logic [P_W-1:0] pattern_p;
+  short_t pattern_shortening;
   syndrome_t pattern_base;
   pos_t [MAX_LRP-1:0] pattern_lrp;
   logic result_valid;
   pattern_result_t result;
 
   vx_tp_decoder u_tp_decoder (
-      .clk_a        (clk_a),
-      .clk_b        (clk_b),
-      .rst_n        (rst_n),
-      .in_valid     (feed_valid),
-      .in_first     (feed_first),
-      .in_last      (feed_last),
-      .in_beat      (feed_beat),
-      .in_code      (feed_code),
-      .in_hard      (feed_hard),
-      .base_valid   (base_valid),
-      .base_syndrome(base_syndrome),
-      .pattern_start(pattern_start),
-      .pattern_code (pattern_code),
-      .pattern_p    (pattern_p),
-      .pattern_base (pattern_base),
-      .pattern_lrp  (pattern_lrp),
-      .result_valid (result_valid),
-      .result       (result)
+      .clk_a             (clk_a),
+      .clk_b             (clk_b),
+      .rst_n             (rst_n),
+      .in_valid          (feed_valid),
+      .in_first          (feed_first),
+      .in_last           (feed_last),
+      .in_beat           (feed_beat),
+      .in_code           (feed_code),
+      .in_hard           (feed_hard),
+      .base_valid        (base_valid),
+      .base_syndrome     (base_syndrome),
+      .pattern_start     (pattern_start),
+      .pattern_code      (pattern_code),
+      .pattern_p         (pattern_p),
+      .pattern_shortening(pattern_shortening),
+      .pattern_base      (pattern_base),
+      .pattern_lrp       (pattern_lrp),
+      .result_valid      (result_valid),
+      .result            (result)
   );
 
   // line buffers
@@ -255,50 +257,57 @@ module vx_engine
 
   // stages B, C and D
   vx_metric_unit u_metric (
-      .clk          (clk),
-      .clk_b        (clk_b),
-      .clk_c        (clk_c),
-      .clk_d        (clk_d),
-      .rst_n        (rst_n),
-      .start_b      (start_b),
-      .info_b       (info_b),
-      .intake_b     (intake_b),
-      .start_c      (start_c),
-      .info_c       (info_c),
-      .intake_c     (intake_c),
-      .start_d      (start_d),
-      .info_d       (info_d),
-      .pattern_start(pattern_start),
-      .pattern_code (pattern_code),
-      .pattern_p    (pattern_p),
-      .pattern_base (pattern_base),
-      .pattern_lrp  (pattern_lrp),
-      .result_valid (result_valid),
-      .result       (result),
-      .lookup_enable(lookup_enable),
-      .lookup_addr  (lookup_addr),
-      .lookup_data  (lookup_data),
-      .soft_read    (soft_read),
-      .soft_addr    (soft_read_addr),
-      .soft_data    (soft_read_data),
-      .out_valid    (out_valid),
-      .out_beat     (out_beat),
-      .report_valid (report_valid),
-      .report       (report)
+      .clk               (clk),
+      .clk_b             (clk_b),
+      .clk_c             (clk_c),
+      .clk_d             (clk_d),
+      .rst_n             (rst_n),
+      .start_b           (start_b),
+      .info_b            (info_b),
+      .intake_b          (intake_b),
+      .start_c           (start_c),
+      .info_c            (info_c),
+      .intake_c          (intake_c),
+      .start_d           (start_d),
+      .info_d            (info_d),
+      .pattern_start     (pattern_start),
+      .pattern_code      (pattern_code),
+      .pattern_p         (pattern_p),
+      .pattern_shortening(pattern_shortening),
+      .pattern_base      (pattern_base),
+      .pattern_lrp       (pattern_lrp),
+      .result_valid      (result_valid),
+      .result            (result),
+      .lookup_enable     (lookup_enable),
+      .lookup_addr       (lookup_addr),
+      .lookup_data       (lookup_data),
+      .soft_read         (soft_read),
+      .soft_addr         (soft_read_addr),
+      .soft_data         (soft_read_data),
+      .out_valid         (out_valid),
+      .out_beat          (out_beat),
+      .report_valid      (report_valid),
+      .report            (report)
   );
 
 `ifndef SYNTHESIS
-  // output timing of every code and p
-  for (genvar c = 0; c < 3; c++) begin : g_code
+  localparam int unsigned MIN_WORDS = line_words(CODE_N64, short_t'(short_max(CODE_N64)));
+  localparam int unsigned MAX_WORDS = MAX_N / LANES;
+
+  words_t port_words;
+
+  assign port_words = line_word_count(line_cfg.code, line_cfg.shortening);
+
+  // output timing of every line length and p
+  for (genvar w = MIN_WORDS; w <= MAX_WORDS; w++) begin : g_words
     for (genvar p = MIN_P; p <= MAX_LRP; p++) begin : g_p
-      localparam int unsigned SLOT = slot_cycles(code_e'(c), '0, P_W'(p));
+      localparam int unsigned SLOT = (w > (1 << p)) ? w : (1 << p);
       localparam int unsigned LATENCY = engine_latency(SLOT);
-      localparam int unsigned BEATS = code_n(code_e'(c)) / LANES;
 
       a_output_timing :
       assert property (@(posedge clk) disable iff (!rst_n)
-          line_start && line_cfg.code == code_e'(c) && line_cfg.p == P_W'(p)
-          |-> ##LATENCY out_valid [* BEATS] ##1 report_valid)
+          line_start && port_words == words_t'(w) && line_cfg.p == P_W'(p)
+          |-> ##LATENCY out_valid [* w] ##1 report_valid)
       else $error("vx_engine: output of a line off its latency of %0d cycles", LATENCY);
     end
   end
@@ -312,9 +321,8 @@ module vx_engine
       beats_due   <= '0;
       reports_due <= '0;
     end else begin
-      beats_due <= beats_due + (line_start ? (COUNT_W + 4)'(code_n(
-          line_cfg.code
-      ) / LANES) : '0) - (COUNT_W + 4)'(out_valid);
+      beats_due <= beats_due + (line_start ? (COUNT_W + 4)'(port_words) : '0)
+          - (COUNT_W + 4)'(out_valid);
       reports_due <= reports_due + (LINE_TAG_W + 1)'(line_start_q) - (LINE_TAG_W + 1)'(report_valid);
     end
   end
@@ -373,7 +381,7 @@ module vx_engine
     if (!rst_n) begin
       intake_beats_left <= '0;
     end else if (line_start) begin
-      intake_beats_left <= (BEAT_W + 1)'(code_n(line_cfg.code) / LANES - 1);
+      intake_beats_left <= port_words - 1'b1;
     end else if (intake_beats_left != '0) begin
       intake_beats_left <= intake_beats_left - 1'b1;
     end
@@ -395,8 +403,26 @@ module vx_engine
   a_no_reserved_code :
   assert property (@(posedge clk) disable iff (!rst_n) line_start |-> line_cfg.code != CODE_RESERVED);
 
+  a_shortening_of_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_start |-> int'(line_cfg.shortening) <= short_max(
+      line_cfg.code
+  ))
+  else $error("vx_engine: shortening %0d beyond the code of the line", line_cfg.shortening);
+
   // stage windows, rebuilt from a history of the stage starts
   localparam int unsigned HISTORY = 1 << WINDOW_W;
+
+  function automatic bit window_possible(int unsigned stage, int unsigned length);
+    for (int unsigned w = MIN_WORDS; w <= MAX_WORDS; w++) begin
+      for (int unsigned p = MIN_P; p <= MAX_LRP; p++) begin
+        if (int'(stage_window(stage, words_t'(w), P_W'(p))) == length) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
 
   logic [NUM_STAGES-1:0] window_start;
   window_t [NUM_STAGES-1:0] window_length;
@@ -406,10 +432,10 @@ module vx_engine
 
   assign window_start = {start_d, start_c, start_b, line_start_q};
   assign window_length = {
-    stage_window(STAGE_D, info_d.cfg.code, info_d.cfg.p),
-    stage_window(STAGE_C, info_c.cfg.code, info_c.cfg.p),
-    stage_window(STAGE_B, info_b.cfg.code, info_b.cfg.p),
-    stage_window(STAGE_A, line_cfg_q.code, line_cfg_q.p)
+    stage_window(STAGE_D, info_d.words, info_d.cfg.p),
+    stage_window(STAGE_C, info_c.words, info_c.cfg.p),
+    stage_window(STAGE_B, info_b.words, info_b.cfg.p),
+    stage_window(STAGE_A, info_a.words, line_cfg_q.p)
   };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -444,14 +470,12 @@ module vx_engine
     assert property (@(posedge clk) disable iff (!rst_n) in_window[x] |-> gate_enable[x])
     else $error("vx_engine: stage %0d clock stopped inside the window of a line", x);
 
-    for (genvar c = 0; c < 3; c++) begin : g_code
-      for (genvar p = MIN_P; p <= MAX_LRP; p++) begin : g_p
-        localparam window_t WINDOW = stage_window(x, code_e'(c), P_W'(p));
-
+    for (genvar length = 1; length < HISTORY; length++) begin : g_length
+      if (window_possible(x, length)) begin : g_possible
         a_whole_window :
         assert property (@(posedge clk) disable iff (!rst_n)
-            window_start[x] && window_length[x] == WINDOW |-> gate_enable[x] [* WINDOW])
-        else $error("vx_engine: stage %0d clock stopped inside a window of %0d cycles", x, WINDOW);
+            window_start[x] && window_length[x] == window_t'(length) |-> gate_enable[x] [* length])
+        else $error("vx_engine: stage %0d clock stopped inside a window of %0d cycles", x, length);
       end
     end
   end

@@ -29,9 +29,11 @@ module vx_engine_control
   logic [CANDIDATE_RING_W-1:0] next_candidate_base;
   logic [GROUP_W-1:0] next_group_base;
   logic [GROUP_W-1:0] group_sum;
+  words_t start_words;
   window_t start_period;
 
   half_cfg_t line_cfg_table[NUM_LINE_TAGS];
+  words_t words_table[NUM_LINE_TAGS];
   window_t period_table[NUM_LINE_TAGS];
   logic [TIME_W-1:0] time_table[NUM_LINE_TAGS];
   logic [SOFT_RING_W-1:0] pos_base_table[NUM_LINE_TAGS];
@@ -40,8 +42,9 @@ module vx_engine_control
   logic [NUM_LINE_TAGS-1:0] eligible_table;
   logic [NUM_LINE_TAGS-1:0] skipped_table;
 
-  assign start_period = stage_period(line_cfg.code, line_cfg.p);
-  assign group_sum = next_group_base + GROUP_W'(code_n(line_cfg.code) / GROUP_SIZE);
+  assign start_words = line_word_count(line_cfg.code, line_cfg.shortening);
+  assign start_period = stage_period(start_words, line_cfg.p);
+  assign group_sum = next_group_base + line_groups(start_words);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,7 +57,7 @@ module vx_engine_control
       now <= now + 1'b1;
       if (line_start) begin
         next_tag <= next_tag + 1'b1;
-        next_pos_base <= next_pos_base + SOFT_RING_W'(code_n(line_cfg.code));
+        next_pos_base <= next_pos_base + SOFT_RING_W'({start_words, LANE_W'(0)});
         next_candidate_base <= next_candidate_base + CANDIDATE_RING_W'(1 << line_cfg.p);
         next_group_base <= (group_sum >= GROUP_W'(NUM_GROUPS)) ? group_sum - GROUP_W'(NUM_GROUPS) : group_sum;
       end
@@ -64,6 +67,7 @@ module vx_engine_control
   always_ff @(posedge clk) begin
     if (line_start) begin
       line_cfg_table[next_tag] <= line_cfg;
+      words_table[next_tag] <= start_words;
       period_table[next_tag] <= start_period;
       time_table[next_tag] <= now;
       pos_base_table[next_tag] <= next_pos_base;
@@ -76,6 +80,7 @@ module vx_engine_control
     info_a = '0;
     info_a.tag = next_tag;
     info_a.cfg = line_cfg;
+    info_a.words = start_words;
     info_a.period = start_period;
     info_a.pos_base = next_pos_base;
     info_a.candidate_base = next_candidate_base;
@@ -152,6 +157,7 @@ module vx_engine_control
     for (int x = 1; x < NUM_STAGES; x++) begin
       stage_info[x].tag = start_tag_q[x];
       stage_info[x].cfg = line_cfg_table[start_tag_q[x]];
+      stage_info[x].words = words_table[start_tag_q[x]];
       stage_info[x].period = period_table[start_tag_q[x]];
       stage_info[x].pos_base = pos_base_table[start_tag_q[x]];
       stage_info[x].candidate_base = candidate_base_table[start_tag_q[x]];
@@ -175,10 +181,10 @@ module vx_engine_control
   assign window_start = {start_q, line_start};
   assign window_start_next = {start_next, line_start_next};
   assign window_length = {
-    stage_window(STAGE_D, info_d.cfg.code, info_d.cfg.p),
-    stage_window(STAGE_C, info_c.cfg.code, info_c.cfg.p),
-    stage_window(STAGE_B, info_b.cfg.code, info_b.cfg.p),
-    stage_window(STAGE_A, line_cfg.code, line_cfg.p)
+    stage_window(STAGE_D, info_d.words, info_d.cfg.p),
+    stage_window(STAGE_C, info_c.words, info_c.cfg.p),
+    stage_window(STAGE_B, info_b.words, info_b.cfg.p),
+    stage_window(STAGE_A, start_words, line_cfg.p)
   };
 
   // Windows of lines in consecutive slots can overlap, and lines of two
@@ -234,6 +240,13 @@ module vx_engine_control
   assert property (@(posedge clk) disable iff (!rst_n)
       line_start |-> line_cfg.code != CODE_RESERVED && line_cfg.p >= P_W'(MIN_P)
       && line_cfg.p <= P_W'(MAX_LRP));
+
+  a_shortening_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_start |-> int'(line_cfg.shortening) <= short_max(
+      line_cfg.code
+  ))
+  else $error("vx_engine: shortening %0d beyond its code", line_cfg.shortening);
 
   for (genvar x = 0; x < NUM_STAGES; x++) begin : g_window_check
     a_enable_from_window :

@@ -40,12 +40,14 @@ module vx_engine_intake
   // line in intake
   logic first_half_q;
   code_e code_q;
+  words_t words_q;
   line_tag_t tag_q;
   logic [SOFT_RING_W-LANE_W-1:0] word_base_q;
   logic [BEAT_W-1:0] beat_q;
 
   logic first_half;
   code_e code;
+  words_t words;
   line_tag_t tag;
   logic [SOFT_RING_W-LANE_W-1:0] word_base;
   logic [BEAT_W-1:0] beat;
@@ -53,10 +55,11 @@ module vx_engine_intake
 
   assign first_half = line_start ? info.cfg.first_half : first_half_q;
   assign code = line_start ? info.cfg.code : code_q;
+  assign words = line_start ? info.words : words_q;
   assign tag = line_start ? info.tag : tag_q;
   assign word_base = line_start ? info.pos_base[SOFT_RING_W-1:LANE_W] : word_base_q;
   assign beat = line_start ? '0 : beat_q;
-  assign last_beat = beat == BEAT_W'(code_n(code) / LANES - 1);
+  assign last_beat = beat == BEAT_W'(words - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,6 +73,7 @@ module vx_engine_intake
     if (line_start) begin
       first_half_q <= info.cfg.first_half;
       code_q <= info.cfg.code;
+      words_q <= info.words;
       tag_q <= info.tag;
       word_base_q <= info.pos_base[SOFT_RING_W-1:LANE_W];
     end

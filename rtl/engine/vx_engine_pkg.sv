@@ -69,11 +69,13 @@ package vx_engine_pkg;
 
   typedef logic [LINE_TAG_W-1:0] line_tag_t;
   typedef logic [WINDOW_W-1:0] window_t;
+  typedef logic [BEAT_W:0] words_t;
 
   // settings and ring bases of a line, fixed at its start
   typedef struct packed {
     line_tag_t tag;
     half_cfg_t cfg;
+    words_t words;
     window_t period;
     logic [SOFT_RING_W-1:0] pos_base;
     logic [CANDIDATE_RING_W-1:0] candidate_base;
@@ -114,22 +116,29 @@ package vx_engine_pkg;
     metric_t [SCAN_SLOTS-1:0] metric;
   } scan_result_t;
 
+  // words of a line, n'/8, the same as vx_pkg::line_words without its divide
+  function automatic words_t line_word_count(code_e code, short_t shortening);
+    return words_t'(code_n(code) >> LANE_W) - words_t'(shortening);
+  endfunction
+
   // cycles from the start of one stage of a line to the start of the next
-  function automatic window_t stage_period(code_e code, logic [P_W-1:0] p);
-    return window_t'(slot_cycles(code, '0, p) + ENGINE_STAGE_TAIL);
+  function automatic window_t stage_period(words_t words, logic [P_W-1:0] p);
+    int unsigned patterns;
+    patterns = 1 << p;
+    return window_t'(((int'(words) > patterns) ? int'(words) : patterns) + ENGINE_STAGE_TAIL);
   endfunction
 
   // enabled cycles of one stage for one line, from the stage start
   // Each window ends with the last clock edge that the line needs, which
   // also clears every valid flag of the line in that stage. Nothing is left
   // in flight when the clock stops.
-  function automatic window_t stage_window(int unsigned stage, code_e code, logic [P_W-1:0] p);
+  function automatic window_t stage_window(int unsigned stage, words_t words, logic [P_W-1:0] p);
     int unsigned beats;
     int unsigned patterns;
     int unsigned intake;
     int unsigned scan;
     int unsigned copy;
-    beats = code_n(code) / LANES;
+    beats = int'(words);
     patterns = 1 << p;
     case (stage)
       STAGE_A: begin
@@ -146,8 +155,13 @@ package vx_engine_pkg;
     endcase
   endfunction
 
-  function automatic pos_t ext_position(code_e code);
-    return pos_t'(code_n(code) - 1);
+  // minimum table groups of a line
+  function automatic logic [GROUP_W-1:0] line_groups(words_t words);
+    return GROUP_W'((words + words_t'(GROUP_SIZE / LANES - 1)) >> (GROUP_POS_W - LANE_W));
+  endfunction
+
+  function automatic pos_t ext_position(words_t words);
+    return pos_t'({words, LANE_W'(0)} - 1'b1);
   endfunction
 
 endpackage

@@ -13,6 +13,7 @@ module vx_metric_candidates
     output logic                                                          pattern_start,
     output code_e                                                         pattern_code,
     output logic            [             P_W-1:0]                        pattern_p,
+    output short_t                                                        pattern_shortening,
     output syndrome_t                                                     pattern_base,
     output pos_t            [         MAX_LRP-1:0]                        pattern_lrp,
     input  logic                                                          result_valid,
@@ -25,7 +26,7 @@ module vx_metric_candidates
     output candidate_t                                                    candidate_data,
     output logic                                                          clear_valid,
     output logic            [         GROUP_W-1:0]                        clear_group,
-    output code_e                                                         clear_code,
+    output words_t                                                        clear_words,
     output logic            [                 1:0]                        update_valid,
     output logic            [                 1:0][     TABLE_ADDR_W-1:0] update_addr,
     output metric_t                                                       update_metric,
@@ -40,7 +41,7 @@ module vx_metric_candidates
 
   typedef struct packed {
     line_tag_t tag;
-    code_e code;
+    pos_t ext_pos;
     pos_t [MAX_LRP-1:0] lrp_pos;
     rel_t [MAX_LRP-1:0] lrp_rel;
     rel_t ext_rel;
@@ -50,6 +51,8 @@ module vx_metric_candidates
   } result_line_t;
 
   // pattern issue
+  // The pattern decoder looks its syndrome contributions up in the parent
+  // code's tables, so it takes the positions moved up by the shortening.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pattern_start <= 1'b0;
@@ -62,14 +65,20 @@ module vx_metric_candidates
     if (start) begin
       pattern_code <= info.cfg.code;
       pattern_p <= info.cfg.p;
+      pattern_shortening <= info.cfg.shortening;
       pattern_base <= intake.syndrome;
-      pattern_lrp <= intake.lrp_pos;
+      for (int k = 0; k < MAX_LRP; k++) begin
+        pattern_lrp[k] <= {
+          intake.lrp_pos[k][POS_W-1:LANE_W] + BEAT_W'(info.cfg.shortening),
+          intake.lrp_pos[k][LANE_W-1:0]
+        };
+      end
     end
   end
 
   assign clear_valid = start;
   assign clear_group = info.group_base;
-  assign clear_code  = info.cfg.code;
+  assign clear_words = info.words;
 
   // lines waiting for their results
   result_line_t pending[NUM_PENDING];
@@ -95,7 +104,7 @@ module vx_metric_candidates
     if (start) begin
       pending[push_ptr] <= '{
           tag: info.tag,
-          code: info.cfg.code,
+          ext_pos: ext_position(info.words),
           lrp_pos: intake.lrp_pos,
           lrp_rel: intake.lrp_rel,
           ext_rel: intake.ext_rel,
@@ -115,7 +124,7 @@ module vx_metric_candidates
   logic [METRIC_W-1:0] flip_sum;
   pos_t ext_pos;
 
-  assign ext_pos = ext_position(line.code);
+  assign ext_pos = line.ext_pos;
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin

@@ -39,7 +39,7 @@ module vx_metric_competitors
   scan_line_t setup;
   pos_t ext_pos;
 
-  assign ext_pos = ext_position(info.cfg.code);
+  assign ext_pos = ext_position(info.words);
 
   always_comb begin
     setup = '0;
@@ -116,7 +116,7 @@ module vx_metric_competitors
   always_ff @(posedge clk) begin
     if (start) begin
       scan_last <= STEP_W'((1 << info.cfg.p) - 1);
-      transfer_last <= STEP_W'(code_n(info.cfg.code) / LANES - 1);
+      transfer_last <= STEP_W'(info.words - 1'b1);
       candidate_base <= info.candidate_base;
       group_base <= info.group_base;
       ring_base <= info.pos_base[COMPETITOR_RING_W-1:LANE_W];

@@ -92,7 +92,7 @@ module vx_metric_extrinsic
 
   always_ff @(posedge clk) begin
     if (start) begin
-      beat_last <= BEAT_W'(code_n(info.cfg.code) / LANES - 1);
+      beat_last <= BEAT_W'(info.words - 1'b1);
       soft_base <= info.pos_base[SOFT_RING_W-1:LANE_W];
       ring_base <= info.pos_base[COMPETITOR_RING_W-1:LANE_W];
     end

@@ -6,7 +6,7 @@ module vx_metric_table
     input  logic                                               rst_n,
     input  logic                                               clear_valid,
     input  logic    [           GROUP_W-1:0]                   clear_group,
-    input  code_e                                              clear_code,
+    input  words_t                                             clear_words,
     input  logic    [                   1:0]                   update_valid,
     input  logic    [                   1:0][TABLE_ADDR_W-1:0] update_addr,
     input  metric_t                                            update_metric,
@@ -43,7 +43,7 @@ module vx_metric_table
       if (group >= (GROUP_W + 1)'(NUM_GROUPS)) begin
         group = group - (GROUP_W + 1)'(NUM_GROUPS);
       end
-      if (clear_valid && i < code_n(clear_code) / GROUP_SIZE) begin
+      if (clear_valid && GROUP_W'(i) < line_groups(clear_words)) begin
         clear_mask[group[GROUP_W-1:0]] = 1'b1;
       end
     end

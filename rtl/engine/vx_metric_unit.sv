@@ -18,6 +18,7 @@ module vx_metric_unit
     output logic                                                            pattern_start,
     output code_e                                                           pattern_code,
     output logic            [               P_W-1:0]                        pattern_p,
+    output short_t                                                          pattern_shortening,
     output syndrome_t                                                       pattern_base,
     output pos_t            [           MAX_LRP-1:0]                        pattern_lrp,
     input  logic                                                            result_valid,
@@ -40,7 +41,7 @@ module vx_metric_unit
   candidate_t candidate_write_data;
   logic clear_valid;
   logic [GROUP_W-1:0] clear_group;
-  code_e clear_code;
+  words_t clear_words;
   logic [1:0] update_valid;
   logic [1:0][TABLE_ADDR_W-1:0] update_addr;
   metric_t update_metric;
@@ -56,6 +57,7 @@ module vx_metric_unit
       .pattern_start      (pattern_start),
       .pattern_code       (pattern_code),
       .pattern_p          (pattern_p),
+      .pattern_shortening (pattern_shortening),
       .pattern_base       (pattern_base),
       .pattern_lrp        (pattern_lrp),
       .result_valid       (result_valid),
@@ -68,7 +70,7 @@ module vx_metric_unit
       .candidate_data     (candidate_write_data),
       .clear_valid        (clear_valid),
       .clear_group        (clear_group),
-      .clear_code         (clear_code),
+      .clear_words        (clear_words),
       .update_valid       (update_valid),
       .update_addr        (update_addr),
       .update_metric      (update_metric),
@@ -87,7 +89,7 @@ module vx_metric_unit
       .rst_n        (rst_n),
       .clear_valid  (clear_valid),
       .clear_group  (clear_group),
-      .clear_code   (clear_code),
+      .clear_words  (clear_words),
       .update_valid (update_valid),
       .update_addr  (update_addr),
       .update_metric(update_metric),

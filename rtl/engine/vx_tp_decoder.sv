@@ -16,6 +16,7 @@ module vx_tp_decoder (
     input  logic                                          pattern_start,
     input  vx_pkg::code_e                                 pattern_code,
     input  logic                    [    vx_pkg::P_W-1:0] pattern_p,
+    input  vx_pkg::short_t                                pattern_shortening,
     input  vx_pkg::syndrome_t                             pattern_base,
     input  vx_pkg::pos_t            [vx_pkg::MAX_LRP-1:0] pattern_lrp,
     output logic                                          result_valid,
@@ -214,8 +215,11 @@ module vx_tp_decoder (
   // The contributions of the least reliable positions are looked up here,
   // one cycle ahead of the line context, because the lookup and the cube
   // together do not fit one cycle.
+  // The positions come moved up by the shortening, so the parent code's
+  // tables and extension position serve a shortened line as well.
   logic start_valid;
   code_e start_code;
+  short_t start_shortening;
   logic [P_W-1:0] start_p;
   element_t start_s1;
   element_t start_s3;
@@ -240,6 +244,7 @@ module vx_tp_decoder (
   always_ff @(posedge clk_b) begin
     if (pattern_start) begin
       start_code <= pattern_code;
+      start_shortening <= pattern_shortening;
       start_p <= pattern_p;
       start_s1 <= pattern_base.s1;
       start_s3 <= pattern_base.s3;
@@ -257,6 +262,7 @@ module vx_tp_decoder (
   logic [PATTERN_W-1:0] issue_index;
   logic [PATTERN_W-1:0] issue_last_index;
   code_e issue_code;
+  short_t issue_shortening;
   element_t issue_base_s1;
   element_t issue_base_s3;
   logic issue_base_parity;
@@ -281,6 +287,7 @@ module vx_tp_decoder (
     if (start_valid) begin
       issue_last_index <= PATTERN_W'((1 << start_p) - 1);
       issue_code <= start_code;
+      issue_shortening <= start_shortening;
       issue_base_s1 <= start_s1;
       issue_base_s3 <= start_s3;
       issue_base_parity <= start_parity;
@@ -310,6 +317,7 @@ module vx_tp_decoder (
 
   logic solve_valid;
   code_e solve_code;
+  short_t solve_shortening;
   element_t solve_s1;
   element_t solve_s3;
   logic [PATTERN_W-1:0] solve_index;
@@ -326,27 +334,29 @@ module vx_tp_decoder (
 
   always_ff @(posedge clk_b) begin
     if (issue_active) begin
-      solve_code   <= issue_code;
-      solve_s1     <= pattern_s1;
-      solve_s3     <= pattern_s3;
-      solve_index  <= issue_index;
-      solve_last   <= issue_index == issue_last_index;
-      solve_parity <= pattern_parity;
+      solve_code       <= issue_code;
+      solve_shortening <= issue_shortening;
+      solve_s1         <= pattern_s1;
+      solve_s3         <= pattern_s3;
+      solve_index      <= issue_index;
+      solve_last       <= issue_index == issue_last_index;
+      solve_parity     <= pattern_parity;
     end
   end
 
   vx_tp_solver u_solver (
-      .clk       (clk_b),
-      .rst_n     (rst_n),
-      .in_valid  (solve_valid),
-      .in_code   (solve_code),
-      .in_s1     (solve_s1),
-      .in_s3     (solve_s3),
-      .in_index  (solve_index),
-      .in_last   (solve_last),
-      .in_parity (solve_parity),
-      .out_valid (result_valid),
-      .out_result(result)
+      .clk          (clk_b),
+      .rst_n        (rst_n),
+      .in_valid     (solve_valid),
+      .in_code      (solve_code),
+      .in_shortening(solve_shortening),
+      .in_s1        (solve_s1),
+      .in_s3        (solve_s3),
+      .in_index     (solve_index),
+      .in_last      (solve_last),
+      .in_parity    (solve_parity),
+      .out_valid    (result_valid),
+      .out_result   (result)
   );
 
 `ifndef SYNTHESIS

@@ -3,6 +3,7 @@ module vx_tp_solver (
     input  logic                                            rst_n,
     input  logic                                            in_valid,
     input  vx_pkg::code_e                                   in_code,
+    input  vx_pkg::short_t                                  in_shortening,
     input  logic                    [                  7:0] in_s1,
     input  logic                    [                  7:0] in_s3,
     input  logic                    [vx_pkg::PATTERN_W-1:0] in_index,
@@ -92,13 +93,20 @@ module vx_tp_solver (
 
   typedef struct packed {
     code_e code;
+    short_t shortening;
     logic [PATTERN_W-1:0] index;
     logic last;
     logic parity;
   } meta_t;
 
   meta_t in_meta;
-  assign in_meta = '{code: in_code, index: in_index, last: in_last, parity: in_parity};
+  assign in_meta = '{
+          code: in_code,
+          shortening: in_shortening,
+          index: in_index,
+          last: in_last,
+          parity: in_parity
+      };
 
   // stage 1: cube of s1
   element_t s1_square;
@@ -223,16 +231,33 @@ module vx_tp_solver (
   end
 
   // stage 4: positions
+  // A locator of a shortened line can name one of the dropped leading
+  // positions of the parent code, which fails the pattern.
   pattern_result_t result_next;
+  logic [1:0] locator_used;
+  pos_t [1:0] parent_pos;
+  logic [1:0] dropped;
+  logic in_range;
 
   always_comb begin
+    locator_used[0] = locate_count != 2'd0;
+    locator_used[1] = locate_count == 2'd2;
+    parent_pos[0]   = POSITIONS[locate_meta.code][locate_locator0];
+    parent_pos[1]   = POSITIONS[locate_meta.code][locate_locator1];
+    for (int c = 0; c < 2; c++) begin
+      dropped[c] = locator_used[c] && parent_pos[c][POS_W-1:3] < locate_meta.shortening;
+    end
+    in_range = dropped == 2'b00;
+
     result_next.index = locate_meta.index;
     result_next.last = locate_meta.last;
-    result_next.ok = locate_ok;
-    result_next.corr_valid[0] = locate_count != 2'd0;
-    result_next.corr_valid[1] = locate_count == 2'd2;
-    result_next.corr_pos[0] = POSITIONS[locate_meta.code][locate_locator0];
-    result_next.corr_pos[1] = POSITIONS[locate_meta.code][locate_locator1];
+    result_next.ok = locate_ok && in_range;
+    result_next.corr_valid = in_range ? locator_used : 2'b00;
+    for (int c = 0; c < 2; c++) begin
+      result_next.corr_pos[c] = {
+        parent_pos[c][POS_W-1:3] - locate_meta.shortening, parent_pos[c][2:0]
+      };
+    end
     result_next.ext_changed = locate_meta.parity ^ locate_count[0];
   end
 
@@ -262,6 +287,29 @@ module vx_tp_solver (
   a_corrections_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_result.corr_valid[1] |-> out_result.corr_pos[0] != out_result.corr_pos[1]);
+
+  code_e  result_code;
+  short_t result_shortening;
+
+  always_ff @(posedge clk) begin
+    if (locate_valid) begin
+      result_code <= locate_meta.code;
+      result_shortening <= locate_meta.shortening;
+    end
+  end
+
+  a_correction_inside_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_result.corr_valid[0] |-> int'(out_result.corr_pos[0]) <= line_n(
+      result_code, result_shortening
+  ) - 2 && (!out_result.corr_valid[1] || int'(out_result.corr_pos[1]) <= line_n(
+      result_code, result_shortening
+  ) - 2))
+  else $error("vx_engine: correction outside the shortened line");
+
+  a_unshortened_never_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      locate_valid && locate_meta.shortening == '0 |-> in_range);
 
   a_t1_never_fails :
   assert property (@(posedge clk) disable iff (!rst_n)
