@@ -631,9 +631,10 @@ Engine
      output vx_pkg::line_report_t report,
      output logic [3:0] stage_enable);
 
-A line enters as n/8 consecutive beats starting with line_start, and
-line_cfg is sampled with line_start. Lane k of beat b, on the input and on
-the output, is position 8b + k of the line. With line_cfg.first_half set
+A line of n' = line_n(code, shortening) positions enters as n'/8
+consecutive beats starting with line_start, and line_cfg is sampled with
+line_start. An unshortened line has n' = n. Lane k of beat b, on the input
+and on the output, is position 8b + k of the line. With line_cfg.first_half set
 the extrinsic inputs are ignored and taken as zero. Line starts come at
 least S cycles apart. A line whose S differs from the previous line's may
 start in the cycle of that line's report at the earliest.
@@ -642,7 +643,7 @@ Every input port feeds an intake register on the free-running clock, and
 the engine works from these copies, one cycle behind the ports. Every
 output is driven straight from a flop. The table gives the timing at the
 ports, counted from the cycle in which line_start is high, for a line of
-length n and S = slot_cycles(code, p).
+n' positions and S = slot_cycles(code, shortening, p).
 
 .. list-table::
    :header-rows: 1
@@ -652,9 +653,9 @@ length n and S = slot_cycles(code, p).
    * - first output beat
      - engine_latency(S) = 3(S + 16) + 5
    * - other output beats
-     - engine_latency(S) + 1 to engine_latency(S) + n/8 - 1
+     - engine_latency(S) + 1 to engine_latency(S) + n'/8 - 1
    * - report_valid
-     - engine_latency(S) + n/8
+     - engine_latency(S) + n'/8
    * - stage X window (X = 0 for A to 3 for D)
      - X(S + 16) + 1 to X(S + 16) + W_X
 
@@ -723,3 +724,51 @@ their value while the clock is stopped.
    * - D
      - the cycle of the report, which clears report_valid
      - report, line settings of the two lines in output
+
+Shortened lines
+~~~~~~~~~~~~~~~
+
+The engine works out n'/8 from line_cfg.code and line_cfg.shortening when a
+line starts and keeps it with the line's settings. The intake, the sorter,
+the table copy of stage C and the output run over n'/8 beats, and the
+extension position is n'-1. The running base syndrome is unchanged, because
+Horner's rule over n' positions already weights position j with
+X(j) = alpha^(n'-2-j).
+
+The contribution tables of the pattern decoder are indexed by the parent
+code's position. Stage B therefore hands each least reliable position to the
+pattern decoder moved up by s = 8 x line_cfg.shortening, so position j of a
+shortened line reads the parent's entry j + s, and the extension position
+n'-1 reads the parent's position n-1, which contributes nothing. The solver
+looks each locator up as a parent position q. A locator in use with q < s
+names a dropped position, and the pattern then fails with no correction, for
+the locator of t=1 and for either locator of t=2. Every other correction is
+position q - s of the shortened line. With a shortening of 0 no locator can
+be dropped, so unshortened lines decode exactly as before.
+
+A line takes ceil(n'/64) groups of the minimum table and n' positions of
+each line buffer ring. S is never below n'/8 or 8, so the rings, the
+minimum table and the line tags hold every line in flight at any permitted
+shortening.
+
+The following is visible at the ports for a shortened line. Everything else
+in this section holds as for an unshortened line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - shortened line
+   * - line_cfg.shortening
+     - at most short_max(code), checked by assertion
+   * - input beats, output beats
+     - n'/8 each, lane k of beat b being position 8b + k
+   * - slot
+     - S = max(n'/8, 2^p)
+   * - first output beat, report_valid
+     - engine_latency(S) and engine_latency(S) + n'/8
+   * - stage windows
+     - W_A = n'/8 + 5, W_B = 2^p + 11, W_C = max(2^p + 2, n'/8 + 1),
+       W_D = n'/8 + 5
+   * - report.diff_count
+     - counted over the n' positions of the line
