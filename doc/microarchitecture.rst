@@ -744,7 +744,7 @@ looks each locator up as a parent position q. A locator in use with q < s
 names a dropped position, and the pattern then fails with no correction, for
 the locator of t=1 and for either locator of t=2. Every other correction is
 position q - s of the shortened line. With a shortening of 0 no locator can
-be dropped, so unshortened lines decode exactly as before.
+be dropped.
 
 A line takes ceil(n'/64) groups of the minimum table and n' positions of
 each line buffer ring. S is never below n'/8 or 8, so the rings, the
