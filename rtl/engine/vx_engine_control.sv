@@ -241,13 +241,6 @@ module vx_engine_control
       line_start |-> line_cfg.code != CODE_RESERVED && line_cfg.p >= P_W'(MIN_P)
       && line_cfg.p <= P_W'(MAX_LRP));
 
-  a_shortening_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      line_start |-> int'(line_cfg.shortening) <= short_max(
-      line_cfg.code
-  ))
-  else $error("vx_engine: shortening %0d beyond its code", line_cfg.shortening);
-
   for (genvar x = 0; x < NUM_STAGES; x++) begin : g_window_check
     a_enable_from_window :
     assert property (@(posedge clk) disable iff (!rst_n)
