@@ -731,9 +731,9 @@ Shortened lines
 The engine works out n'/8 from line_cfg.code and line_cfg.shortening when a
 line starts and keeps it with the line's settings. The intake, the sorter,
 the table copy of stage C and the output run over n'/8 beats, and the
-extension position is n'-1. The running base syndrome is unchanged, because
-Horner's rule over n' positions already weights position j with
-X(j) = alpha^(n'-2-j).
+extension position is n'-1. The running base syndrome takes no account of
+the shortening, because Horner's rule over n' positions already weights
+position j with X(j) = alpha^(n'-2-j).
 
 The contribution tables of the pattern decoder are indexed by the parent
 code's position. Stage B therefore hands each least reliable position to the
