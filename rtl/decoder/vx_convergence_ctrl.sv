@@ -32,6 +32,14 @@ module vx_convergence_ctrl
   localparam int unsigned REPORT_SUM_W = COUNT_W + 4;
   localparam int unsigned EVALUATE_STEPS = 4;
 
+  if (CFG.num_engines != NUM_ENGINES) begin : g_engine_check
+    $error(
+        "vx_convergence_ctrl: configured for %0d engines, built for %0d",
+        CFG.num_engines,
+        NUM_ENGINES
+    );
+  end
+
   typedef enum logic [2:0] {
     CONTROL_IDLE,
     CONTROL_EVALUATE,
@@ -40,8 +48,22 @@ module vx_convergence_ctrl
     CONTROL_DRAIN
   } control_state_e;
 
-  function automatic logic [MAX_N-1:0] line_mask(code_e code);
-    return {MAX_N{1'b1}} >> (MAX_N - code_n(code));
+  localparam int unsigned WORDS_W = $clog2(MAX_N / LANES + 1);
+  localparam int unsigned NUM_WORDS = MAX_N / LANES;
+
+  function automatic logic [WORDS_W-1:0] line_word_count(code_e code, short_t shortening);
+    return WORDS_W'(code_n(code) / LANES) - WORDS_W'(shortening);
+  endfunction
+
+  // positions below n', formed one word of eight lines at a time
+  function automatic logic [MAX_N-1:0] line_mask(code_e code, short_t shortening);
+    logic [WORDS_W-1:0] words;
+    logic [  MAX_N-1:0] mask;
+    words = line_word_count(code, shortening);
+    for (int w = 0; w < NUM_WORDS; w++) begin
+      mask[LANES*w+:LANES] = {LANES{WORDS_W'(w) < words}};
+    end
+    return mask;
   endfunction
 
   control_state_e             control_state;
@@ -63,26 +85,28 @@ module vx_convergence_ctrl
     end
   end
 
-  assign load_row_mask = line_mask(block_info.desc.col_code);
-  assign load_col_mask = line_mask(block_info.desc.row_code);
+  assign load_row_mask = line_mask(block_info.desc.col_code, block_info.desc.col_short);
+  assign load_col_mask = line_mask(block_info.desc.row_code, block_info.desc.row_short);
   assign overload_rows = block_info.erasure_overload ? block_info.dead_rows : '0;
   assign overload_cols = block_info.erasure_overload ? block_info.dead_cols : '0;
 
   // block settings
-  tag_t                           block_tag;
-  logic  [       HALF_ITER_W-1:0] max_half_iters;
-  logic                           early_term_en;
-  logic                           reduce_en;
-  logic  [REDUCE_THRESHOLD_W-1:0] reduce_threshold;
-  code_e                          row_code;
-  code_e                          col_code;
-  logic                           framing_error;
-  logic                           erasure_overload;
-  logic  [     BLOCK_COUNT_W-1:0] erasure_count;
-  logic  [             MAX_N-1:0] dead_rows;
-  logic  [             MAX_N-1:0] dead_cols;
-  logic  [             MAX_N-1:0] row_mask;
-  logic  [             MAX_N-1:0] col_mask;
+  tag_t                            block_tag;
+  logic   [       HALF_ITER_W-1:0] max_half_iters;
+  logic                            early_term_en;
+  logic                            reduce_en;
+  logic   [REDUCE_THRESHOLD_W-1:0] reduce_threshold;
+  code_e                           row_code;
+  code_e                           col_code;
+  short_t                          row_short;
+  short_t                          col_short;
+  logic                            framing_error;
+  logic                            erasure_overload;
+  logic   [     BLOCK_COUNT_W-1:0] erasure_count;
+  logic   [             MAX_N-1:0] dead_rows;
+  logic   [             MAX_N-1:0] dead_cols;
+  logic   [             MAX_N-1:0] row_mask;
+  logic   [             MAX_N-1:0] col_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,6 +117,8 @@ module vx_convergence_ctrl
       reduce_threshold <= '0;
       row_code         <= CODE_N64;
       col_code         <= CODE_N64;
+      row_short        <= '0;
+      col_short        <= '0;
       framing_error    <= 1'b0;
       erasure_overload <= 1'b0;
       erasure_count    <= '0;
@@ -108,6 +134,8 @@ module vx_convergence_ctrl
       reduce_threshold <= block_info.desc.reduce_threshold;
       row_code         <= block_info.desc.row_code;
       col_code         <= block_info.desc.col_code;
+      row_short        <= block_info.desc.row_short;
+      col_short        <= block_info.desc.col_short;
       framing_error    <= block_info.framing_error;
       erasure_overload <= block_info.erasure_overload;
       erasure_count    <= block_info.erasure_count;
@@ -119,20 +147,32 @@ module vx_convergence_ctrl
   end
 
   // half-iteration settings
+  // The lines decoded in a half-iteration are as many as the positions of a
+  // crossing line, so both share the group count and the half-empty last group.
   logic                    half_column;
   code_e                   cross_code;
   logic  [            3:0] cross_last_group;
+  logic                    cross_last_half;
+  logic  [    WORDS_W-1:0] cross_words;
   logic  [HALF_ITER_W-1:0] halves_run;
+
+  assign cross_words = half_index[0] ? line_word_count(
+      row_code, row_short
+  ) : line_word_count(
+      col_code, col_short
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       half_column      <= 1'b0;
       cross_code       <= CODE_N64;
       cross_last_group <= '0;
+      cross_last_half  <= 1'b0;
     end else if (half_start) begin
       half_column      <= half_index[0];
       cross_code       <= half_index[0] ? row_code : col_code;
-      cross_last_group <= 4'(code_n(half_index[0] ? row_code : col_code) / CFG.num_engines - 1);
+      cross_last_group <= 4'((cross_words - 1'b1) >> 1);
+      cross_last_half  <= cross_words[0];
     end
   end
 
@@ -160,11 +200,13 @@ module vx_convergence_ctrl
     end
   end
 
+  // engines without a line in a half-empty group send no report, and their
+  // lanes are taken as zero
   always_ff @(posedge clk) begin
     if (report_valid[0]) begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        report_codeword[e] <= report[e].codeword;
-        report_diff[e]     <= report[e].diff_count;
+        report_codeword[e] <= report[e].codeword && report_valid[e];
+        report_diff[e]     <= report_valid[e] ? report[e].diff_count : '0;
       end
     end
     if (report_captured) begin
@@ -201,6 +243,7 @@ module vx_convergence_ctrl
       .clear       (half_start),
       .cross_code  (cross_code),
       .last_group  (cross_last_group),
+      .last_half   (cross_last_half),
       .write_valid (write_valid),
       .write_region(write_region),
       .write_data  (write_data),
@@ -467,9 +510,48 @@ module vx_convergence_ctrl
       write_valid || report_valid[0] |-> control_state == CONTROL_RUN)
   else $error("vx_convergence_ctrl: write or report outside a half-iteration");
 
+  // engines 0 to 7 alone report in a half-empty last group
+  logic [NUM_ENGINES-1:0] group_engines;
+  logic [    WORDS_W-1:0] decoded_words;
+
+  assign group_engines = report_group == GROUP_W'(cross_last_group) && cross_last_half
+      ? NUM_ENGINES'({LANES{1'b1}}) : '1;
+  assign decoded_words = half_column ? line_word_count(
+      col_code, col_short
+  ) : line_word_count(
+      row_code, row_short
+  );
+
   a_reports_lockstep :
-  assert property (@(posedge clk) disable iff (!rst_n) report_valid == '0 || report_valid == '1)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_valid == '0 || report_valid == group_engines)
   else $error("vx_convergence_ctrl: engine reports out of lockstep");
+
+  a_reports_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_valid[0] |-> report_group <= GROUP_W'(cross_last_group))
+  else $error("vx_convergence_ctrl: report of a group past the block");
+
+  a_writes_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |-> write_region.column == half_column
+      && write_region.group <= cross_last_group
+      && WORDS_W'(write_region.step) < decoded_words)
+  else
+    $error(
+        "vx_convergence_ctrl: write of region (%0d, %0d) outside the block",
+        write_region.group,
+        write_region.step
+    );
+
+  a_shortening_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_start_q |-> 32'(block_info.desc.row_short) <= short_max(
+      block_info.desc.row_code
+  ) && 32'(block_info.desc.col_short) <= short_max(
+      block_info.desc.col_code
+  ))
+  else $error("vx_convergence_ctrl: shortening past n/16 of its code");
 
   // status
   a_success_only_when_valid :
@@ -491,6 +573,12 @@ module vx_convergence_ctrl
       block_status.fail_col_map
   ))
   else $error("vx_convergence_ctrl: failing counts differ from the maps");
+
+  a_maps_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done |-> (block_status.fail_row_map & ~row_mask) == '0
+      && (block_status.fail_col_map & ~col_mask) == '0)
+  else $error("vx_convergence_ctrl: failing map bit past the block");
 `endif
 
 endmodule

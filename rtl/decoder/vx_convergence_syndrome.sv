@@ -6,6 +6,7 @@ module vx_convergence_syndrome
     input  logic                          clear,
     input  code_e                         cross_code,
     input  logic        [            3:0] last_group,
+    input  logic                          last_half,
     input  logic                          write_valid,
     // the dimension and the extrinsics of a write are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -78,7 +79,13 @@ module vx_convergence_syndrome
   logic                              capture_valid;
   logic [     STEP_W-1:0]            capture_step;
   logic                              capture_last;
+  logic                              capture_half;
   logic [NUM_ENGINES-1:0][LANES-1:0] capture_bits;
+  logic                              write_last;
+  logic                              write_half;
+
+  assign write_last = write_region.group == last_group;
+  assign write_half = write_last && last_half;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,9 +98,14 @@ module vx_convergence_syndrome
   always_ff @(posedge clk) begin
     if (write_valid) begin
       capture_step <= write_region.step;
-      capture_last <= write_region.group == last_group;
+      capture_last <= write_last;
+      capture_half <= write_half;
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        capture_bits[e] <= write_data[e].decision;
+        if (write_half && e >= LANES) begin
+          capture_bits[e] <= '0;
+        end else begin
+          capture_bits[e] <= write_data[e].decision;
+        end
       end
     end
   end
@@ -102,6 +114,9 @@ module vx_convergence_syndrome
   // Engine e holds position 16g+e of the crossing lines, which Horner's rule
   // weights with alpha^(15-e). The extension position is left out of the
   // syndromes and kept in the parity.
+  // A half-empty last group is weighted like a full one, which scales S1 and
+  // S3 by alpha^9 and alpha^27 instead of alpha and alpha^3. Only their zero
+  // test is used, and a constant factor does not change it.
   logic                  term_valid;
   logic     [STEP_W-1:0] term_step;
   element_t [ LANES-1:0] term_s1;
@@ -119,6 +134,9 @@ module vx_convergence_syndrome
   element_t [LANES-1:0] next_s1;
   element_t [LANES-1:0] next_s3;
   logic     [LANES-1:0] next_parity;
+  logic     [      3:0] extension_engine;
+
+  assign extension_engine = capture_half ? 4'(LANES - 1) : 4'(NUM_ENGINES - 1);
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
@@ -127,7 +145,7 @@ module vx_convergence_syndrome
       next_parity[k] = 1'b0;
       for (int e = 0; e < NUM_ENGINES; e++) begin
         next_parity[k] = next_parity[k] ^ capture_bits[e][k];
-        if (capture_bits[e][k] && !(capture_last && e == NUM_ENGINES - 1)) begin
+        if (capture_bits[e][k] && !(capture_last && 4'(e) == extension_engine)) begin
           next_s1[k] = next_s1[k] ^ POWER_S1[field][NUM_ENGINES-1-e];
           next_s3[k] = next_s3[k] ^ POWER_S3[field][NUM_ENGINES-1-e];
         end
