@@ -304,6 +304,10 @@ module vx_tpc
   logic                      array_unload_valid;
   logic       [BUFFER_W-1:0] array_unload_buffer;
   code_e                     array_unload_row_code;
+  // read by the soft array once its unload port takes the shortening
+  /* verilator lint_off UNUSEDSIGNAL */
+  short_t                    array_unload_row_short;
+  /* verilator lint_on UNUSEDSIGNAL */
   pos_t                      array_unload_row;
   logic       [         3:0] array_unload_beat;
   logic       [NUM_BANKS-1:0] array_unload_data;
@@ -354,6 +358,7 @@ module vx_tpc
       .array_unload_valid   (array_unload_valid),
       .array_unload_buffer  (array_unload_buffer),
       .array_unload_row_code(array_unload_row_code),
+      .array_unload_row_short(array_unload_row_short),
       .array_unload_row     (array_unload_row),
       .array_unload_beat    (array_unload_beat),
       .array_unload_data    (array_unload_data),

@@ -5,7 +5,7 @@ module vx_output_unit #(
     input  logic                     rst_n,
     input  logic                     unload_ready,
     input  logic              [ 1:0] unload_buffer,
-    // only the two codes of the descriptor shape the unload
+    // only the codes and shortenings of the descriptor shape the unload
     /* verilator lint_off UNUSEDSIGNAL */
     input  vx_pkg::dec_desc_t        unload_desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -14,6 +14,7 @@ module vx_output_unit #(
     output logic                     array_unload_valid,
     output logic              [ 1:0] array_unload_buffer,
     output vx_pkg::code_e            array_unload_row_code,
+    output vx_pkg::short_t           array_unload_row_short,
     output vx_pkg::pos_t             array_unload_row,
     output logic              [ 3:0] array_unload_beat,
     input  logic              [15:0] array_unload_data,
@@ -78,22 +79,23 @@ module vx_output_unit #(
   unload_state_e state_q;
   logic [1:0] buffer_q;
   code_e row_code_q;
-  code_e col_code_q;
+  short_t row_short_q;
   status_t status_q;
   pos_t row_q;
   logic [BEAT_W-1:0] beat_q;
   logic [STATUS_INDEX_W-1:0] status_index_q;
 
   // block geometry
+  // The last data bit of a row is k_r'-1, so the last read beat and its bit
+  // count come from the bits of k_r'-1 without a divider.
+  pos_t last_data_bit;
   logic [BEAT_W-1:0] last_beat;
   logic [BITS_W-1:0] last_beat_bits;
   pos_t last_row;
 
-  always_comb begin
-    last_beat = BEAT_W'((code_k(row_code_q) - 1) / READ_W);
-    last_beat_bits = BITS_W'(code_k(row_code_q) - READ_W * ((code_k(row_code_q) - 1) / READ_W));
-    last_row = pos_t'(code_k(col_code_q) - 1);
-  end
+  assign last_data_bit = pos_t'(code_k(
+      unload_desc.row_code
+  ) - 1) - pos_t'(SHORT_UNIT * unload_desc.row_short);
 
   // credit
   // every token pushes at most one beat, so a token is issued only while the
@@ -178,10 +180,15 @@ module vx_output_unit #(
 
   always_ff @(posedge clk) begin
     if (start) begin
-      buffer_q   <= unload_buffer;
+      buffer_q <= unload_buffer;
       row_code_q <= unload_desc.row_code;
-      col_code_q <= unload_desc.col_code;
-      status_q   <= unload_status;
+      row_short_q <= unload_desc.row_short;
+      status_q <= unload_status;
+      last_beat <= last_data_bit[POS_W-1-:BEAT_W];
+      last_beat_bits <= BITS_W'(last_data_bit[BITS_W-2:0]) + 1'b1;
+      last_row <= pos_t'(code_k(
+          unload_desc.col_code
+      ) - 1) - pos_t'(SHORT_UNIT * unload_desc.col_short);
     end
   end
 
@@ -226,6 +233,7 @@ module vx_output_unit #(
   assign array_unload_valid = pipe_valid_q[0] && pipe_token_q[0].kind == TOKEN_READ;
   assign array_unload_buffer = buffer_q;
   assign array_unload_row_code = row_code_q;
+  assign array_unload_row_short = row_short_q;
   assign array_unload_row = request_row_q;
   assign array_unload_beat = request_beat_q;
 
@@ -355,11 +363,30 @@ module vx_output_unit #(
 
 `ifndef SYNTHESIS
   logic busy;
+  code_e row_code_seen;
+  code_e col_code_seen;
+  short_t row_short_seen;
+  short_t col_short_seen;
+  int unsigned row_words;
   logic [BLOCK_COUNT_W-1:0] data_beats_q;
   logic [BLOCK_COUNT_W-1:0] expected_data_beats;
 
+  always_ff @(posedge clk) begin
+    if (start) begin
+      row_code_seen  <= unload_desc.row_code;
+      col_code_seen  <= unload_desc.col_code;
+      row_short_seen <= unload_desc.row_short;
+      col_short_seen <= unload_desc.col_short;
+    end
+  end
+
   assign busy = state_q != UNLOAD_IDLE && state_q != UNLOAD_RELEASE;
-  assign expected_data_beats = BLOCK_COUNT_W'((code_k(row_code_q) * code_k(col_code_q) + 63) / 64);
+  assign row_words = line_words(row_code_seen, row_short_seen);
+  assign expected_data_beats = BLOCK_COUNT_W'((line_k(
+      row_code_seen, row_short_seen
+  ) * line_k(
+      col_code_seen, col_short_seen
+  ) + 63) / 64);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -395,15 +422,44 @@ module vx_output_unit #(
 
   a_status_maps_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start |-> (unload_status.fail_row_map >> code_n(
-      unload_desc.col_code
-  )) == '0 && (unload_status.fail_col_map >> code_n(
-      unload_desc.row_code
+      start |-> (unload_status.fail_row_map >> line_n(
+      unload_desc.col_code, unload_desc.col_short
+  )) == '0 && (unload_status.fail_col_map >> line_n(
+      unload_desc.row_code, unload_desc.row_short
   )) == '0);
 
   a_read_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       array_unload_valid |-> array_unload_row <= last_row && array_unload_beat <= last_beat);
+
+  a_read_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_unload_valid |-> 32'(array_unload_row) < line_k(
+      col_code_seen, col_short_seen
+  ) && 2 * 32'(array_unload_beat) < row_words && array_unload_row_code == row_code_seen &&
+      array_unload_row_short == row_short_seen)
+  else
+    $error(
+        "vx_output_unit: read of row %0d beat %0d outside the block",
+        array_unload_row,
+        array_unload_beat
+    );
+
+  // the second word of a beat past the line is not read, and its lanes must stay out of the data
+  a_read_within_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_unload_valid && 2 * 32'(array_unload_beat) + 1 == row_words
+      |-> 32'(pipe_token_q[0].bits) <= LANES)
+  else $error("vx_output_unit: bits taken past the line in beat %0d", array_unload_beat);
+
+  a_shortening_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> 32'(unload_desc.row_short) <= short_max(
+      unload_desc.row_code
+  ) && 32'(unload_desc.col_short) <= short_max(
+      unload_desc.col_code
+  ))
+  else $error("vx_output_unit: shortening past n/16 of its code");
 
   a_fill_below_beat :
   assert property (@(posedge clk) disable iff (!rst_n) fill_q < FILL_W'(AXIS_OUT_W));
