@@ -309,6 +309,51 @@ done once no enable is left in the input register or the popcount, which
 is enough because the engines raise no enable between a stop decision and
 the next block.
 
+Shortened blocks
+~~~~~~~~~~~~~~~~
+
+The controller takes both shortenings from block_info.desc and works in
+shortened coordinates. A half-iteration over L lines has ceil(L/16) groups,
+and L is also the length of the crossing lines, so the settings below serve
+both the engine reports and the accumulators. They are registered at
+half_start.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+   * - row_mask, col_mask
+     - ones for rows below n_c' and columns below n_r', formed per word of
+       eight lines at block_start
+   * - cross_last_group
+     - ceil(L/16) - 1
+   * - cross_last_half
+     - set when L/8 is odd, so that the last group holds lines for engines
+       0 to 7 only
+
+The validity vectors, the failing maps and the failing counts are masked
+with row_mask and col_mask, so map bits at and above n' are 0. A region
+write of a half-empty last group still carries sixteen engine lanes. The
+lanes of engines 8 to 15 are cleared at the accumulator input, and the
+extension position of the crossing lines is engine 7 of that group instead
+of engine 15.
+
+The accumulators keep the weights alpha^(15-e) of engine e and the factor
+alpha^16 per group for every group, the half-empty one included. For a
+crossing line of n' positions they then hold alpha^c S1 and alpha^3c S3
+with c = 1, or c = 9 when the last group is half empty. The line is valid
+when both are zero and its parity is even, which the constant factor does
+not affect, so the map X(j) = alpha^(n'-2-j) needs no separate table.
+
+In a half-empty last group only engines 0 to 7 assert report_valid. The
+capture takes report_valid[0] as before and clears the codeword flag and the
+corrected count of every engine without a report, so the lines past L
+never reach corrected_bits. Assertions check that reports come from all
+sixteen engines or from engines 0 to 7 in a half-empty last group, that no
+region write falls outside the groups and words of the block, and that no
+failing map bit is set outside the block.
+
 Product encoder
 ---------------
 
@@ -342,6 +387,47 @@ last status beat transfers. sent_status carries the status record that was
 taken with the descriptor at the start of the unload, and it holds that
 value until the next block starts. The register block relies on it being
 stable in the cycle before status_sent.
+
+Shortened blocks are unloaded as rows 0 to k_c'-1 of k_r' bits each, packed
+row-major exactly as unshortened ones, in ceil(k_r' k_c'/64) data beats. The
+geometry is registered with the descriptor at the start of the unload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+   * - last_row
+     - k_c' - 1
+   * - last_beat
+     - (k_r' - 1) div 16, bits 7 to 4 of k_r' - 1
+   * - last_beat_bits
+     - ((k_r' - 1) mod 16) + 1, the bits kept from the last read of a row
+
+The unload port carries the row shortening beside the row code, and the
+array forms the row's word address from both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - array_unload_row_code
+     - output
+     - row code of the block
+   * - array_unload_row_short
+     - output
+     - row shortening of the block (short_t), held through the unload
+
+When n_r'/8 is odd, a read of beat b with 2b + 1 = n_r'/8 returns word 2b
+only and lanes 8 to 15 are zero. Only the (64,57) parent reaches that beat
+with data, because its k_r' - 1 = n_r' - 8 falls in the last word, and
+last_beat_bits is then 1. The packing keeps only last_beat_bits of the last
+read of each row, so the zero lanes never enter the data. Assertions check
+that every read lies below k_c' and n_r'/8 words, that a read of a half beat
+keeps at most eight bits, and that the status maps are zero at and above
+n'.
 
 Descriptor queues
 -----------------
