@@ -316,16 +316,20 @@ The controller takes both shortenings from block_info.desc and works in
 shortened coordinates. A half-iteration over L lines has ceil(L/16) groups,
 and L is also the length of the crossing lines, so the settings below serve
 both the engine reports and the accumulators. They are registered at
-half_start.
+half_start, except for the word counts and masks of the block.
 
 .. list-table::
    :header-rows: 1
 
    * - register
      - value
+   * - row_words, col_words
+     - n_r'/8 and n_c'/8, taken from block_info already in the cycle of
+       block_start (a_block_info_held requires it to be stable into the next
+       cycle)
    * - row_mask, col_mask
      - ones for rows below n_c' and columns below n_r', formed per word of
-       eight lines at block_start
+       eight lines from the word counts
    * - cross_last_group
      - ceil(L/16) - 1
    * - cross_last_half

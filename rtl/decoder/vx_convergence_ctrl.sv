@@ -56,26 +56,26 @@ module vx_convergence_ctrl
   endfunction
 
   // positions below n', formed one word of eight lines at a time
-  function automatic logic [MAX_N-1:0] line_mask(code_e code, short_t shortening);
-    logic [WORDS_W-1:0] words;
-    logic [  MAX_N-1:0] mask;
-    words = line_word_count(code, shortening);
+  function automatic logic [MAX_N-1:0] line_mask(logic [WORDS_W-1:0] words);
+    logic [MAX_N-1:0] mask;
     for (int w = 0; w < NUM_WORDS; w++) begin
       mask[LANES*w+:LANES] = {LANES{WORDS_W'(w) < words}};
     end
     return mask;
   endfunction
 
-  control_state_e             control_state;
+  control_state_e               control_state;
 
   // block start register
   // block_info is taken in the cycle after block_start, and the scheduler
   // holds it through the block.
-  logic                       block_start_q;
-  logic           [MAX_N-1:0] load_row_mask;
-  logic           [MAX_N-1:0] load_col_mask;
-  logic           [MAX_N-1:0] overload_rows;
-  logic           [MAX_N-1:0] overload_cols;
+  logic                         block_start_q;
+  logic           [  MAX_N-1:0] load_row_mask;
+  logic           [  MAX_N-1:0] load_col_mask;
+  logic           [  MAX_N-1:0] overload_rows;
+  logic           [  MAX_N-1:0] overload_cols;
+  logic           [WORDS_W-1:0] row_words;
+  logic           [WORDS_W-1:0] col_words;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,28 +85,38 @@ module vx_convergence_ctrl
     end
   end
 
-  assign load_row_mask = line_mask(block_info.desc.col_code, block_info.desc.col_short);
-  assign load_col_mask = line_mask(block_info.desc.row_code, block_info.desc.row_short);
+  // The line lengths are taken one cycle early, in the cycle of block_start,
+  // to keep the descriptor out of the path from block_info to the maps.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_words <= '0;
+      col_words <= '0;
+    end else if (block_start) begin
+      row_words <= line_word_count(block_info.desc.row_code, block_info.desc.row_short);
+      col_words <= line_word_count(block_info.desc.col_code, block_info.desc.col_short);
+    end
+  end
+
+  assign load_row_mask = line_mask(col_words);
+  assign load_col_mask = line_mask(row_words);
   assign overload_rows = block_info.erasure_overload ? block_info.dead_rows : '0;
   assign overload_cols = block_info.erasure_overload ? block_info.dead_cols : '0;
 
   // block settings
-  tag_t                            block_tag;
-  logic   [       HALF_ITER_W-1:0] max_half_iters;
-  logic                            early_term_en;
-  logic                            reduce_en;
-  logic   [REDUCE_THRESHOLD_W-1:0] reduce_threshold;
-  code_e                           row_code;
-  code_e                           col_code;
-  short_t                          row_short;
-  short_t                          col_short;
-  logic                            framing_error;
-  logic                            erasure_overload;
-  logic   [     BLOCK_COUNT_W-1:0] erasure_count;
-  logic   [             MAX_N-1:0] dead_rows;
-  logic   [             MAX_N-1:0] dead_cols;
-  logic   [             MAX_N-1:0] row_mask;
-  logic   [             MAX_N-1:0] col_mask;
+  tag_t                           block_tag;
+  logic  [       HALF_ITER_W-1:0] max_half_iters;
+  logic                           early_term_en;
+  logic                           reduce_en;
+  logic  [REDUCE_THRESHOLD_W-1:0] reduce_threshold;
+  code_e                          row_code;
+  code_e                          col_code;
+  logic                           framing_error;
+  logic                           erasure_overload;
+  logic  [     BLOCK_COUNT_W-1:0] erasure_count;
+  logic  [             MAX_N-1:0] dead_rows;
+  logic  [             MAX_N-1:0] dead_cols;
+  logic  [             MAX_N-1:0] row_mask;
+  logic  [             MAX_N-1:0] col_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,8 +127,6 @@ module vx_convergence_ctrl
       reduce_threshold <= '0;
       row_code         <= CODE_N64;
       col_code         <= CODE_N64;
-      row_short        <= '0;
-      col_short        <= '0;
       framing_error    <= 1'b0;
       erasure_overload <= 1'b0;
       erasure_count    <= '0;
@@ -134,8 +142,6 @@ module vx_convergence_ctrl
       reduce_threshold <= block_info.desc.reduce_threshold;
       row_code         <= block_info.desc.row_code;
       col_code         <= block_info.desc.col_code;
-      row_short        <= block_info.desc.row_short;
-      col_short        <= block_info.desc.col_short;
       framing_error    <= block_info.framing_error;
       erasure_overload <= block_info.erasure_overload;
       erasure_count    <= block_info.erasure_count;
@@ -156,11 +162,7 @@ module vx_convergence_ctrl
   logic  [    WORDS_W-1:0] cross_words;
   logic  [HALF_ITER_W-1:0] halves_run;
 
-  assign cross_words = half_index[0] ? line_word_count(
-      row_code, row_short
-  ) : line_word_count(
-      col_code, col_short
-  );
+  assign cross_words = half_index[0] ? row_words : col_words;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -516,11 +518,7 @@ module vx_convergence_ctrl
 
   assign group_engines = report_group == GROUP_W'(cross_last_group) && cross_last_half
       ? NUM_ENGINES'({LANES{1'b1}}) : '1;
-  assign decoded_words = half_column ? line_word_count(
-      col_code, col_short
-  ) : line_word_count(
-      row_code, row_short
-  );
+  assign decoded_words = half_column ? col_words : row_words;
 
   a_reports_lockstep :
   assert property (@(posedge clk) disable iff (!rst_n)
