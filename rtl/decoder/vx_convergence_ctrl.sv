@@ -32,6 +32,14 @@ module vx_convergence_ctrl
   localparam int unsigned REPORT_SUM_W = COUNT_W + 4;
   localparam int unsigned EVALUATE_STEPS = 4;
 
+  if (CFG.num_engines != NUM_ENGINES) begin : g_engine_check
+    $error(
+        "vx_convergence_ctrl: configured for %0d engines, built for %0d",
+        CFG.num_engines,
+        NUM_ENGINES
+    );
+  end
+
   typedef enum logic [2:0] {
     CONTROL_IDLE,
     CONTROL_EVALUATE,
@@ -40,20 +48,34 @@ module vx_convergence_ctrl
     CONTROL_DRAIN
   } control_state_e;
 
-  function automatic logic [MAX_N-1:0] line_mask(code_e code);
-    return {MAX_N{1'b1}} >> (MAX_N - code_n(code));
+  localparam int unsigned WORDS_W = $clog2(MAX_N / LANES + 1);
+  localparam int unsigned NUM_WORDS = MAX_N / LANES;
+
+  function automatic logic [WORDS_W-1:0] line_word_count(code_e code, short_t shortening);
+    return WORDS_W'(code_n(code) / LANES) - WORDS_W'(shortening);
   endfunction
 
-  control_state_e             control_state;
+  // positions below n', formed one word of eight lines at a time
+  function automatic logic [MAX_N-1:0] line_mask(logic [WORDS_W-1:0] words);
+    logic [MAX_N-1:0] mask;
+    for (int w = 0; w < NUM_WORDS; w++) begin
+      mask[LANES*w+:LANES] = {LANES{WORDS_W'(w) < words}};
+    end
+    return mask;
+  endfunction
+
+  control_state_e               control_state;
 
   // block start register
   // block_info is taken in the cycle after block_start, and the scheduler
   // holds it through the block.
-  logic                       block_start_q;
-  logic           [MAX_N-1:0] load_row_mask;
-  logic           [MAX_N-1:0] load_col_mask;
-  logic           [MAX_N-1:0] overload_rows;
-  logic           [MAX_N-1:0] overload_cols;
+  logic                         block_start_q;
+  logic           [  MAX_N-1:0] load_row_mask;
+  logic           [  MAX_N-1:0] load_col_mask;
+  logic           [  MAX_N-1:0] overload_rows;
+  logic           [  MAX_N-1:0] overload_cols;
+  logic           [WORDS_W-1:0] row_words;
+  logic           [WORDS_W-1:0] col_words;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,8 +85,20 @@ module vx_convergence_ctrl
     end
   end
 
-  assign load_row_mask = line_mask(block_info.desc.col_code);
-  assign load_col_mask = line_mask(block_info.desc.row_code);
+  // The line lengths are taken one cycle early, in the cycle of block_start,
+  // to keep the descriptor out of the path from block_info to the maps.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_words <= '0;
+      col_words <= '0;
+    end else if (block_start) begin
+      row_words <= line_word_count(block_info.desc.row_code, block_info.desc.row_short);
+      col_words <= line_word_count(block_info.desc.col_code, block_info.desc.col_short);
+    end
+  end
+
+  assign load_row_mask = line_mask(col_words);
+  assign load_col_mask = line_mask(row_words);
   assign overload_rows = block_info.erasure_overload ? block_info.dead_rows : '0;
   assign overload_cols = block_info.erasure_overload ? block_info.dead_cols : '0;
 
@@ -119,20 +153,28 @@ module vx_convergence_ctrl
   end
 
   // half-iteration settings
+  // The lines decoded in a half-iteration are as many as the positions of a
+  // crossing line, so both share the group count and the half-empty last group.
   logic                    half_column;
   code_e                   cross_code;
   logic  [            3:0] cross_last_group;
+  logic                    cross_last_half;
+  logic  [    WORDS_W-1:0] cross_words;
   logic  [HALF_ITER_W-1:0] halves_run;
+
+  assign cross_words = half_index[0] ? row_words : col_words;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       half_column      <= 1'b0;
       cross_code       <= CODE_N64;
       cross_last_group <= '0;
+      cross_last_half  <= 1'b0;
     end else if (half_start) begin
       half_column      <= half_index[0];
       cross_code       <= half_index[0] ? row_code : col_code;
-      cross_last_group <= 4'(code_n(half_index[0] ? row_code : col_code) / CFG.num_engines - 1);
+      cross_last_group <= 4'((cross_words - 1'b1) >> 1);
+      cross_last_half  <= cross_words[0];
     end
   end
 
@@ -160,11 +202,13 @@ module vx_convergence_ctrl
     end
   end
 
+  // engines without a line in a half-empty group send no report, and their
+  // lanes are taken as zero
   always_ff @(posedge clk) begin
     if (report_valid[0]) begin
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        report_codeword[e] <= report[e].codeword;
-        report_diff[e]     <= report[e].diff_count;
+        report_codeword[e] <= report[e].codeword && report_valid[e];
+        report_diff[e]     <= report_valid[e] ? report[e].diff_count : '0;
       end
     end
     if (report_captured) begin
@@ -201,6 +245,7 @@ module vx_convergence_ctrl
       .clear       (half_start),
       .cross_code  (cross_code),
       .last_group  (cross_last_group),
+      .last_half   (cross_last_half),
       .write_valid (write_valid),
       .write_region(write_region),
       .write_data  (write_data),
@@ -467,9 +512,44 @@ module vx_convergence_ctrl
       write_valid || report_valid[0] |-> control_state == CONTROL_RUN)
   else $error("vx_convergence_ctrl: write or report outside a half-iteration");
 
+  // engines 0 to 7 alone report in a half-empty last group
+  logic [NUM_ENGINES-1:0] group_engines;
+  logic [    WORDS_W-1:0] decoded_words;
+
+  assign group_engines = report_group == GROUP_W'(cross_last_group) && cross_last_half
+      ? NUM_ENGINES'({LANES{1'b1}}) : '1;
+  assign decoded_words = half_column ? col_words : row_words;
+
   a_reports_lockstep :
-  assert property (@(posedge clk) disable iff (!rst_n) report_valid == '0 || report_valid == '1)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_valid == '0 || report_valid == group_engines)
   else $error("vx_convergence_ctrl: engine reports out of lockstep");
+
+  a_reports_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_valid[0] |-> report_group <= GROUP_W'(cross_last_group))
+  else $error("vx_convergence_ctrl: report of a group past the block");
+
+  a_writes_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |-> write_region.column == half_column
+      && write_region.group <= cross_last_group
+      && WORDS_W'(write_region.step) < decoded_words)
+  else
+    $error(
+        "vx_convergence_ctrl: write of region (%0d, %0d) outside the block",
+        write_region.group,
+        write_region.step
+    );
+
+  a_shortening_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_start_q |-> 32'(block_info.desc.row_short) <= short_max(
+      block_info.desc.row_code
+  ) && 32'(block_info.desc.col_short) <= short_max(
+      block_info.desc.col_code
+  ))
+  else $error("vx_convergence_ctrl: shortening past n/16 of its code");
 
   // status
   a_success_only_when_valid :
@@ -491,6 +571,12 @@ module vx_convergence_ctrl
       block_status.fail_col_map
   ))
   else $error("vx_convergence_ctrl: failing counts differ from the maps");
+
+  a_maps_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done |-> (block_status.fail_row_map & ~row_mask) == '0
+      && (block_status.fail_col_map & ~col_mask) == '0)
+  else $error("vx_convergence_ctrl: failing map bit past the block");
 `endif
 
 endmodule
