@@ -6,6 +6,7 @@ import math
 import multiprocessing
 import os
 import sys
+import zlib
 
 import numpy as np
 
@@ -16,6 +17,12 @@ NONE = 0xFFFFFFFF
 BLOCK_BUDGET = 7587
 CHANNEL_SCALE = 8
 ENGINE_BITS = model.NUM_ENGINES * (model.LANES + model.LANES * 6)
+# engine beat rows: the sixteen engine outputs, then the engines that must be valid and the dimension
+ENGINE_MASK_SHIFT = ENGINE_BITS
+ENGINE_COLUMN_SHIFT = ENGINE_BITS + model.NUM_ENGINES
+ENGINE_ROW_BITS = ENGINE_BITS + 32
+SHORT_UNIT = 8
+ODD_PRIMES = (3, 5, 7, 11, 13, 17, 19, 23, 29, 31)
 
 KIND_USER = 0x01
 KIND_LAST = 0x02
@@ -42,6 +49,20 @@ FLAG_LONG = 1 << 9
 FLAG_STRAY_BEFORE = 1 << 10
 FLAG_SUCCESS = 1 << 11
 FLAG_CODES_SHIFT = 16
+FLAG_ROW_SHORT = 1 << 20
+FLAG_COL_SHORT = 1 << 21
+FLAG_ROW_ODD = 1 << 22
+FLAG_COL_ODD = 1 << 23
+FLAG_SIZE_CHANGE = 1 << 24
+
+# refused push rows
+REFUSED_DECODER = 0
+REFUSED_ENCODER = 1
+REASON_SHORTENING = 1
+REASON_STRIDE = 2
+REASON_OTHER = 4
+ERROR_DEC_INVALID = 1 << 1
+ERROR_ENC_INVALID = 1 << 3
 
 RECOMMENDED = {
     "max_half_iters": 8,
@@ -95,6 +116,8 @@ PLAN_WORDS = (
     "baseline_enable",
     "enc_framing_tag",
     "enable_reads",
+    "refused_pushes",
+    "rate_groups",
 )
 
 
@@ -102,8 +125,88 @@ def code_length(code):
     return model.CODES[code].n
 
 
+# shortened geometry of a descriptor
+def short_max(code):
+    return code_length(code) // (2 * SHORT_UNIT)
+
+
+def line_length(code, short=0):
+    return code_length(code) - SHORT_UNIT * short
+
+
+def data_length(code, short=0):
+    return model.CODES[code].k - SHORT_UNIT * short
+
+
+def block_shape(desc):
+    """Rows and columns of the block, n_c' by n_r'."""
+    return (line_length(desc["col_code"], desc.get("col_short", 0)),
+            line_length(desc["row_code"], desc.get("row_short", 0)))
+
+
+def user_shape(desc):
+    return (data_length(desc["col_code"], desc.get("col_short", 0)),
+            data_length(desc["row_code"], desc.get("row_short", 0)))
+
+
+def line_in_beats(desc):
+    return -(-block_shape(desc)[1] // model.IN_LANES)
+
+
+def llr_block_beats(desc):
+    return block_shape(desc)[0] * line_in_beats(desc)
+
+
+def line_out_beats(desc):
+    return -(-block_shape(desc)[1] // model.OUT_BEAT_BITS)
+
+
+def enc_out_beat_count(desc):
+    return block_shape(desc)[0] * line_out_beats(desc)
+
+
+def user_beats(desc):
+    rows, columns = user_shape(desc)
+    return -(-rows * columns // model.OUT_BEAT_BITS)
+
+
+def line_rows(desc):
+    """Row of every line on a stream, stride and offset taken modulo n_c'."""
+    n_c = block_shape(desc)[0]
+    stride = desc["stride"] % n_c
+    offset = desc["offset"] % n_c
+    return [(offset + stride * i) % n_c for i in range(n_c)]
+
+
+def stride_allowed(stride, n_c):
+    if stride % 2 == 0:
+        return False
+    return all(stride % prime or (n_c // SHORT_UNIT) % prime for prime in ODD_PRIMES)
+
+
+def refusal(desc, decoder=True):
+    """Why a push of this descriptor is refused, as REASON_* bits, or 0."""
+    reasons = 0
+    if desc["row_code"] > 2 or desc["col_code"] > 2:
+        return REASON_OTHER
+    if desc.get("row_short", 0) > short_max(desc["row_code"]) or desc.get("col_short", 0) > short_max(desc["col_code"]):
+        reasons |= REASON_SHORTENING
+    elif not stride_allowed(desc["stride"], block_shape(desc)[0]):
+        reasons |= REASON_STRIDE
+    if decoder and not (3 <= desc["p"] <= 5 and 3 <= desc["reduced_p"] <= desc["p"] and desc["max_half_iters"] <= 8):
+        reasons |= REASON_OTHER
+    return reasons
+
+
+def shortened(desc):
+    return desc.get("row_short", 0) or desc.get("col_short", 0)
+
+
 # a lower limit on half-iterations, for narrowing a fault down
 half_iteration_limit = None
+
+# every accepted descriptor written unshortened, for running the tests of shortened codes on a design without them
+shortening_off = False
 
 # processes that decode the blocks of a long test
 workers = 1
@@ -113,13 +216,22 @@ PARALLEL_BLOCKS = 16
 def dec_descriptor(row_code, col_code, tag, **fields):
     desc = dict(RECOMMENDED, row_code=row_code, col_code=col_code, tag=tag)
     desc.update(fields)
+    if shortening_off:
+        desc.update(row_short=0, col_short=0)
     if half_iteration_limit is not None:
         desc["max_half_iters"] = min(desc["max_half_iters"], half_iteration_limit)
     return desc
 
 
-def enc_descriptor(row_code, col_code, tag, stride=1, offset=0):
-    return {"row_code": row_code, "col_code": col_code, "tag": tag, "stride": stride, "offset": offset}
+def enc_descriptor(row_code, col_code, tag, stride=1, offset=0, row_short=0, col_short=0):
+    if shortening_off:
+        row_short = col_short = 0
+    return {"row_code": row_code, "col_code": col_code, "tag": tag, "stride": stride, "offset": offset,
+            "row_short": row_short, "col_short": col_short}
+
+
+def shortening_bits(desc):
+    return desc.get("row_short", 0) << 20 | desc.get("col_short", 0) << 25
 
 
 def dec_registers(desc):
@@ -132,6 +244,7 @@ def dec_registers(desc):
         | desc["early_term_en"] << 16
         | desc["skip_en"] << 17
         | desc["reduce_en"] << 18
+        | shortening_bits(desc)
     )
     desc1 = desc["stride"] | desc["offset"] << 8 | desc["tag"] << 16
     desc2 = desc["reduce_threshold"] | desc["skip_threshold"] << 16
@@ -141,20 +254,31 @@ def dec_registers(desc):
 
 
 def enc_registers(desc):
-    desc0 = desc["row_code"] | desc["col_code"] << 2
+    desc0 = desc["row_code"] | desc["col_code"] << 2 | shortening_bits(desc)
     desc1 = desc["stride"] | desc["offset"] << 8 | desc["tag"] << 16
     return [desc0, desc1]
 
 
-def sigma_for(row_code, col_code, ebn0_db):
-    rate = model.CODES[row_code].k * model.CODES[col_code].k / (code_length(row_code) * code_length(col_code))
+def sigma_for(row_code, col_code, ebn0_db, row_short=0, col_short=0):
+    rate = (data_length(row_code, row_short) * data_length(col_code, col_short)
+            / (line_length(row_code, row_short) * line_length(col_code, col_short)))
     return math.sqrt(1.0 / (2.0 * rate * 10.0 ** (ebn0_db / 10.0)))
 
 
-def random_codeword(row_code, col_code, rng):
-    user = rng.integers(0, 2, (model.CODES[col_code].k, model.CODES[row_code].k)).astype(np.uint8)
-    codeword = model.encode_block(user, {"row_code": row_code, "col_code": col_code})
+def desc_sigma(desc, ebn0_db):
+    return sigma_for(desc["row_code"], desc["col_code"], ebn0_db, desc.get("row_short", 0), desc.get("col_short", 0))
+
+
+def random_codeword(row_code, col_code, rng, row_short=0, col_short=0):
+    shape = {"row_code": row_code, "col_code": col_code, "row_short": row_short, "col_short": col_short}
+    user = rng.integers(0, 2, user_shape(shape)).astype(np.uint8)
+    codeword = model.encode_block(user, shape)
+    assert codeword.shape == block_shape(shape), (codeword.shape, shape)
     return user, codeword
+
+
+def desc_codeword(desc, rng):
+    return random_codeword(desc["row_code"], desc["col_code"], rng, desc.get("row_short", 0), desc.get("col_short", 0))
 
 
 def noisy_soft(codeword, sigma, rng):
@@ -163,15 +287,57 @@ def noisy_soft(codeword, sigma, rng):
     return np.clip(CHANNEL_SCALE * (1 - 2 * codeword.astype(np.int64)) + noise, -64, 63)
 
 
+def llr_beats(soft, erased, desc, garbage=None):
+    """LLR input beats of one block. Every line starts on a new beat, and the
+    lanes past the end of a line carry random values and erasure flags when a
+    generator is given."""
+    soft = np.asarray(soft, dtype=np.int64)
+    erased = np.asarray(erased, dtype=bool)
+    n_c, n_r = block_shape(desc)
+    assert soft.shape == (n_c, n_r), (soft.shape, desc)
+    assert np.all((soft >= -64) & (soft <= 63))
+    width = line_in_beats(desc) * model.IN_LANES
+    lanes = np.zeros((n_c, width), dtype=np.uint8)
+    rows = line_rows(desc)
+    lanes[:, :n_r] = ((soft[rows] & 0x7F) | np.where(erased[rows], 0x80, 0)).astype(np.uint8)
+    if width > n_r and garbage is not None:
+        lanes[:, n_r:] = garbage.integers(0, 256, (n_c, width - n_r), dtype=np.uint8)
+    raw = lanes.tobytes()
+    count = n_c * width // model.IN_LANES
+    size = model.IN_LANES
+    return [
+        {"tdata": int.from_bytes(raw[size * i : size * (i + 1)], "little"), "tuser": int(i == 0), "tlast": int(i == count - 1)}
+        for i in range(count)
+    ]
+
+
+def encoder_out_beats(codeword, desc):
+    """Coded lines in channel order, each line starting on a new beat."""
+    beats = []
+    for row in line_rows(desc):
+        beats.extend({"tdata": word, "tuser": 0, "tlast": 0} for word in model.pack_bits(codeword[row]))
+    beats[0]["tuser"] = 1
+    beats[-1]["tlast"] = 1
+    return beats
+
+
 def engine_words(result):
-    """Engine output beats of a decoded block in schedule order."""
+    """Engine output beats of a decoded block in schedule order, with the
+    engines that must be valid. The last group of a half-iteration over an
+    odd multiple of eight lines has engines 0 to 7 only."""
     words = []
     lanes = np.arange(model.LANES)
     for half in result.halves:
-        decisions = half.decisions if half.dimension == "row" else half.decisions.T
-        extrinsics = half.extrinsics if half.dimension == "row" else half.extrinsics.T
+        column = half.dimension != "row"
+        decisions = half.decisions.T if column else half.decisions
+        extrinsics = half.extrinsics.T if column else half.extrinsics
         lines, length = decisions.shape
-        shape = (lines // model.NUM_ENGINES, model.NUM_ENGINES, length // model.LANES, model.LANES)
+        groups = -(-lines // model.NUM_ENGINES)
+        padded = groups * model.NUM_ENGINES
+        if padded != lines:
+            decisions = np.concatenate([decisions, np.zeros((padded - lines, length), dtype=decisions.dtype)])
+            extrinsics = np.concatenate([extrinsics, np.zeros((padded - lines, length), dtype=extrinsics.dtype)])
+        shape = (groups, model.NUM_ENGINES, length // model.LANES, model.LANES)
         ext = (extrinsics.astype(np.int64) & 0x3F).astype(np.uint64).reshape(shape)
         bits = decisions.astype(np.uint64).reshape(shape)
         shifts = (6 * lanes).astype(np.uint64)
@@ -181,7 +347,12 @@ def engine_words(result):
         ordered = np.ascontiguousarray(lane_bits.transpose(0, 2, 1)).astype("<u8")
         raw = ordered.view(np.uint8).reshape(shape[0], shape[2], model.NUM_ENGINES, 8)[..., :7].tobytes()
         size = 7 * model.NUM_ENGINES
-        words.extend(int.from_bytes(raw[size * i : size * (i + 1)], "little") for i in range(shape[0] * shape[2]))
+        for index in range(shape[0] * shape[2]):
+            group = index // shape[2]
+            engines = min(model.NUM_ENGINES, lines - group * model.NUM_ENGINES)
+            word = int.from_bytes(raw[size * index : size * (index + 1)], "little")
+            word &= (1 << (56 * engines)) - 1
+            words.append(word | ((1 << engines) - 1) << ENGINE_MASK_SHIFT | int(column) << ENGINE_COLUMN_SHIFT)
     return words
 
 
@@ -205,7 +376,7 @@ def decode_all(jobs):
 
 def framing_flags(beats, desc):
     """Framing case of one block, from its beats up to the next start marker."""
-    expected = code_length(desc["row_code"]) * code_length(desc["col_code"]) // 16
+    expected = llr_block_beats(desc)
     ends = [i for i, beat in enumerate(beats[:expected]) if beat["tlast"]]
     if ends and ends[0] + 1 < expected:
         return FLAG_EARLY_TLAST
@@ -233,6 +404,15 @@ def block_flags(result, desc):
         flags |= FLAG_SKIPPED
     if result.erasure_overload:
         flags |= FLAG_OVERLOAD
+    n_c, n_r = block_shape(desc)
+    if desc.get("row_short", 0):
+        flags |= FLAG_ROW_SHORT
+    if desc.get("col_short", 0):
+        flags |= FLAG_COL_SHORT
+    if n_r // SHORT_UNIT % 2:
+        flags |= FLAG_ROW_ODD
+    if n_c // SHORT_UNIT % 2:
+        flags |= FLAG_COL_ODD
     return flags
 
 
@@ -264,6 +444,9 @@ class Case:
         self.measure = (NONE, 0)
         self.watchdog = 200000
         self.percents = (70, 70, 70, 70)
+        self.refused = []
+        self.rate_groups = []
+        self.garbage = np.random.default_rng(zlib.crc32(name.encode()))
 
     # decoder blocks on the LLR stream
     def add_llr_beats(self, beats):
@@ -272,7 +455,12 @@ class Case:
             self.llr.append((kind, beat["tdata"]))
 
     def add_block(self, soft, erased, desc):
-        beats = model.llr_stream_beats(soft, erased, desc)
+        beats = llr_beats(soft, erased, desc, self.garbage)
+
+        # the model must read back what the stream carries, whatever the ignored lanes hold
+        llr, erased_read, framing_error = model.llr_block_from_beats(beats, desc)
+        assert not framing_error and np.array_equal(erased_read, erased), (self.name, desc["tag"])
+        assert np.array_equal(llr, model.formatter_llr(soft, erased)), (self.name, desc["tag"])
         self.block_llr_start.append(len(self.llr))
         self.add_llr_beats(beats)
         self.dec_descs.append(desc)
@@ -317,7 +505,7 @@ class Case:
                 self.block_framing.append(flags)
 
                 # the beat at which the input unit ends the block, none for a block cut by a start marker
-                expected = code_length(desc["row_code"]) * code_length(desc["col_code"]) // model.IN_LANES
+                expected = llr_block_beats(desc)
                 ends = [i for i, beat in enumerate(beats[:expected]) if beat["tlast"]]
                 taken = ends[0] + 1 if ends else min(len(beats), expected)
                 if ends or taken == expected:
@@ -336,11 +524,13 @@ class Case:
     # encoder blocks
     def add_encoder_block(self, user, desc):
         self.enc_descs.append(desc)
+        assert user.shape == user_shape(desc), (self.name, user.shape, desc)
         beats = model.encoder_input_beats(user)
+        assert len(beats) == user_beats(desc)
         self.enc_in_blocks.append((len(self.enc_in), len(beats)))
         self.enc_in.extend(beats)
         codeword = model.encode_block(user, desc)
-        self.enc_out.extend(model.encoder_output_beats(codeword, desc))
+        self.enc_out.extend(encoder_out_beats(codeword, desc))
         return codeword
 
     def encode_stream(self, beats, descs):
@@ -356,7 +546,7 @@ class Case:
         base = len(self.enc_in)
         start = stray
         for index, (block, desc) in enumerate(zip(blocks, descs)):
-            expected = model.user_beat_count(desc["row_code"], desc["col_code"])
+            expected = user_beats(desc)
             user, framing_error = model.encoder_user_bits_from_beats(block, desc)
             ends = [i for i, beat in enumerate(block[:expected]) if beat["tlast"]]
             if ends and ends[0] + 1 < expected:
@@ -376,26 +566,34 @@ class Case:
             self.enc_descs.append(desc)
             self.enc_in_blocks.append((base + start, len(block)))
             codeword = model.encode_block(user, desc)
-            self.enc_out.extend(model.encoder_output_beats(codeword, desc))
+            self.enc_out.extend(encoder_out_beats(codeword, desc))
             start += len(block)
         self.enc_in.extend(marked)
 
     def add_loop_block(self, row_code, desc, enc_desc, ebn0_db, rng):
         """Encoder output through the testbench read channel into the decoder."""
-        user, _ = random_codeword(row_code, row_code, rng)
+        self.add_loop(desc, enc_desc, gaussian_noise(rng, sigma_for(row_code, row_code, ebn0_db)), rng)
+
+    def add_loop(self, desc, enc_desc, make_noise, rng):
+        """A loop block of any size. The read channel takes one noise sample
+        for every bit of an encoder beat, so a line has ceil(n_r'/64) x 64
+        samples, of which those past n_r'-1 reach only ignored lanes."""
+        user = rng.integers(0, 2, user_shape(enc_desc)).astype(np.uint8)
         codeword = self.add_encoder_block(user, enc_desc)
-        n = code_length(row_code)
-        sigma = sigma_for(row_code, row_code, ebn0_db)
-        noise = np.rint(CHANNEL_SCALE * sigma * rng.standard_normal(n * n)).astype(np.int64)
-        noise = np.clip(noise, -64, 63)
-        soft = np.zeros((n, n), dtype=np.int64)
-        for line, row in enumerate(model.interleave_rows(enc_desc, n)):
-            sample = noise[line * n : (line + 1) * n]
+        n_c, n_r = block_shape(enc_desc)
+        assert block_shape(desc) == (n_c, n_r) and line_rows(desc) == line_rows(enc_desc)
+        width = line_out_beats(enc_desc) * model.OUT_BEAT_BITS
+        noise = np.clip(np.rint(make_noise(codeword)).astype(np.int64), -64, 63)
+        assert noise.shape == (n_c * width,)
+        soft = np.zeros((n_c, n_r), dtype=np.int64)
+        for line, row in enumerate(line_rows(enc_desc)):
+            sample = noise[line * width : line * width + n_r]
             soft[row] = np.clip(CHANNEL_SCALE * (1 - 2 * codeword[row].astype(np.int64)) + sample, -31, 31)
         self.noise.extend(int(value) for value in noise)
         self.dec_descs.append(desc)
-        erased = np.zeros((n, n), dtype=bool)
+        erased = np.zeros((n_c, n_r), dtype=bool)
         self.loop_blocks.append((soft, erased, desc))
+        return codeword
 
     def write(self, folder):
         os.makedirs(folder, exist_ok=True)
@@ -414,8 +612,7 @@ class Case:
         enc_table = []
         out_start = 0
         for desc, (in_start, in_count) in zip(self.enc_descs, self.enc_in_blocks):
-            row_code, col_code = desc["row_code"], desc["col_code"]
-            out_count = code_length(row_code) * code_length(col_code) // model.OUT_BEAT_BITS
+            out_count = enc_out_beat_count(desc)
             enc_table.append(in_start | in_count << 32 | out_start << 64 | out_count << 96)
             out_start += out_count
         assert out_start == len(self.enc_out)
@@ -448,8 +645,12 @@ class Case:
             )
 
         flags = []
+        previous = None
         for result, desc, framing in zip(self.dec_results, self.dec_descs, self.block_framing or [0] * len(self.dec_descs)):
             flags.append(block_flags(result, desc) | framing)
+            if previous is not None and block_shape(desc) != previous:
+                flags[-1] |= FLAG_SIZE_CHANGE
+            previous = block_shape(desc)
 
         power_enable = sum(result.enable_cycles for result in self.dec_results[: self.power_blocks])
         baseline_enable = sum(result.enable_cycles for result in self.dec_results[self.power_blocks :])
@@ -500,6 +701,8 @@ class Case:
             "baseline_enable": baseline_enable,
             "enc_framing_tag": self.enc_framing_tag,
             "enable_reads": self.enable_reads,
+            "refused_pushes": len(self.refused),
+            "rate_groups": len(self.rate_groups),
             **stats,
         }
         model.write_memh(os.path.join(folder, "plan.hex"), [plan[name] for name in PLAN_WORDS], 32, header)
@@ -516,7 +719,7 @@ class Case:
         model.write_memh(os.path.join(folder, "dec_flags.hex"), flags, 32, header)
         model.write_memh(os.path.join(folder, "enc_block.hex"), enc_table or [0], 128, header)
         model.write_memh(os.path.join(folder, "dec_out.hex"), out_words, 68, header)
-        model.write_memh(os.path.join(folder, "engine.hex"), engine or [0], ENGINE_BITS, header)
+        model.write_memh(os.path.join(folder, "engine.hex"), engine or [0], ENGINE_ROW_BITS, header)
         enc_descs = [registers[0] | registers[1] << 32 for registers in map(enc_registers, self.enc_descs)]
         model.write_memh(os.path.join(folder, "enc_desc.hex"), enc_descs or [0], 64, header)
         model.write_memh(
@@ -537,6 +740,20 @@ class Case:
             header,
         )
         model.write_memh(os.path.join(folder, "noise.hex"), [value & 0xFF for value in self.noise] or [0], 8, header)
+        refused_rows = []
+        for kind, desc, reasons in self.refused:
+            if kind == REFUSED_DECODER:
+                registers = dec_registers(desc)
+                words, bits = sum(value << (32 * i) for i, value in enumerate(registers)), ERROR_DEC_INVALID
+            else:
+                registers = enc_registers(desc)
+                words, bits = (registers[0] | registers[1] << 32) << 160, ERROR_ENC_INVALID
+            refused_rows.append(words | kind << 224 | reasons << 228 | bits << 232)
+        model.write_memh(os.path.join(folder, "refused.hex"), refused_rows or [0], 240, header)
+        rate_rows = []
+        for first, count, figure in self.rate_groups:
+            rate_rows.append(first | count << 16 | figure << 32)
+        model.write_memh(os.path.join(folder, "rate.hex"), rate_rows or [0], 96, header)
         summary = ", ".join(
             f"{result.tag:04x}:{result.half_iters}{'s' if result.success else 'f'}" for result in self.dec_results[:40]
         )
@@ -1152,6 +1369,15 @@ def case_throughput(name, seed, tag_base, blocks, percents):
     return case
 
 
+def finish_loop(case):
+    """Decode the loop blocks, and check that the stream formats carry them unchanged."""
+    case.dec_results = decode_all([(soft, erased, desc, True) for soft, erased, desc in case.loop_blocks])
+    for soft, erased, desc in case.loop_blocks:
+        beats = llr_beats(soft, erased, desc, case.garbage)
+        llr, erased_again, framing_error = model.llr_block_from_beats(beats, desc)
+        assert np.array_equal(llr, soft) and not erased_again.any() and not framing_error, (case.name, desc["tag"])
+
+
 def case_loop():
     rng = np.random.default_rng(707)
     case = Case("top_loop")
@@ -1162,14 +1388,360 @@ def case_loop():
         desc = dec_descriptor(code, code, 0x0700 + index, stride=stride, offset=offset)
         enc_desc = enc_descriptor(code, code, 0x0780 + index, stride, offset)
         case.add_loop_block(code, desc, enc_desc, ebn0_db, rng)
-    case.dec_results = [model.decode_block(soft, erased, desc) for soft, erased, desc in case.loop_blocks]
-
-    # the same blocks through the model's stream formats
-    for (soft, erased, desc), result in zip(case.loop_blocks, case.dec_results):
-        beats = model.llr_stream_beats(soft, erased, desc)
-        llr, erased_again, framing_error = model.llr_block_from_beats(beats, desc)
-        assert np.array_equal(llr, soft) and not erased_again.any() and not framing_error
+    finish_loop(case)
     case.watchdog = 200000
+    return case
+
+
+# shortenings of each parent code: none, one unit, the maximum and an odd multiple of eight
+SHORT_CHOICES = {0: (0, 1, 4, 3), 1: (0, 1, 8, 5), 2: (0, 1, 16, 7)}
+
+
+def allowed_stride(rng, n_c):
+    while True:
+        stride = int(rng.integers(0, 128)) * 2 + 1
+        if stride_allowed(stride, n_c):
+            return stride
+
+
+def short_descriptor(rng, row_code, col_code, row_short, col_short, tag, **fields):
+    n_c = line_length(col_code, col_short)
+    fields.setdefault("stride", allowed_stride(rng, n_c))
+    fields.setdefault("offset", int(rng.integers(0, 256)))
+    return dec_descriptor(row_code, col_code, tag, row_short=row_short, col_short=col_short, **fields)
+
+
+def short_encoder(rng, row_code, col_code, row_short, col_short, tag):
+    n_c = line_length(col_code, col_short)
+    return enc_descriptor(row_code, col_code, tag, allowed_stride(rng, n_c), int(rng.integers(0, 256)), row_short, col_short)
+
+
+def add_noisy(case, desc, ebn0_db, rng, erased=None):
+    _, codeword = desc_codeword(desc, rng)
+    soft = noisy_soft(codeword, desc_sigma(desc, ebn0_db), rng)
+    if erased is None:
+        erased = np.zeros(soft.shape, dtype=bool)
+    case.add_block(soft, erased, desc)
+    return codeword
+
+
+def add_encoder(case, enc_desc, rng):
+    user = rng.integers(0, 2, user_shape(enc_desc)).astype(np.uint8)
+    return case.add_encoder_block(user, enc_desc)
+
+
+def case_short_codes():
+    """Every parent code at every kind of shortening, rows and columns shortened differently."""
+    rng = np.random.default_rng(1601)
+    case = Case("top_short_codes")
+    tag = 0x1600
+    for code in (0, 1, 2):
+        choices = SHORT_CHOICES[code]
+        for index, row_short in enumerate(choices):
+            col_short = choices[(index + 1) % len(choices)]
+            fields = dict(p=3 + index % 3, reduced_p=3, skip_en=index % 2, reduce_en=int(index == 2))
+            desc = short_descriptor(rng, code, code, row_short, col_short, tag, **fields)
+            add_noisy(case, desc, 4.5, rng)
+            tag += 1
+
+    # rows and columns of different parent codes
+    for row_code, col_code, row_short, col_short in [(0, 2, 3, 7), (2, 0, 16, 1), (1, 2, 5, 16), (2, 1, 7, 8)]:
+        desc = short_descriptor(rng, row_code, col_code, row_short, col_short, tag)
+        add_noisy(case, desc, 4.5, rng)
+        tag += 1
+    for code in (0, 1, 2):
+        for index, row_short in enumerate(SHORT_CHOICES[code][1:]):
+            col_short = SHORT_CHOICES[code][1:][(index + 1) % 3]
+            add_encoder(case, short_encoder(rng, code, code, row_short, col_short, 0x1680 + 3 * code + index), rng)
+    case.decode_stream()
+    assert shortening_off or all(shortened(desc) for desc in case.dec_descs[1:])
+    case.irq_enable = 0x7
+    case.watchdog = 500000
+    return case
+
+
+def spread_noise(rng, order, spacing):
+    """A quiet channel with one wrong-sign value in every line and, through
+    the permutation, in every column."""
+
+    def make(codeword):
+        n_c, n_r = codeword.shape
+        width = -(-n_r // model.OUT_BEAT_BITS) * model.OUT_BEAT_BITS
+        noise = rng.integers(-3, 4, (n_c, width))
+        shift = int(rng.integers(0, n_r))
+        for line, row in enumerate(order):
+            column = (spacing * row + shift) % n_r
+            sign = 1 - 2 * int(codeword[row, column])
+            noise[line, column] = -sign * int(rng.integers(10, 14))
+        return noise.reshape(-1)
+
+    return make
+
+
+def gaussian_noise(rng, sigma):
+    def make(codeword):
+        n_c, n_r = codeword.shape
+        width = -(-n_r // model.OUT_BEAT_BITS) * model.OUT_BEAT_BITS
+        return CHANNEL_SCALE * sigma * rng.standard_normal(n_c * width)
+
+    return make
+
+
+def loop_pair(rng, row_code, col_code, row_short, col_short, tag, **fields):
+    desc = short_descriptor(rng, row_code, col_code, row_short, col_short, tag, **fields)
+    enc_desc = enc_descriptor(row_code, col_code, tag | 0x80, desc["stride"], desc["offset"], row_short, col_short)
+    return desc, enc_desc
+
+
+def case_short_r10():
+    """Odd word counts through the encoder and the decoder, every row and column checked."""
+    rng = np.random.default_rng(1602)
+    case = Case("top_short_r10")
+    case.loop = 1
+    tag = 0x1700
+    blocks = [
+        (2, 2, 1, 1, "spread"),
+        (2, 2, 1, 1, "noise"),
+        (1, 1, 1, 1, "spread"),
+        (0, 0, 1, 1, "spread"),
+        (0, 0, 3, 3, "noise"),
+        (2, 0, 1, 3, "spread"),
+        (0, 2, 1, 1, "noise"),
+        (1, 2, 5, 7, "spread"),
+        (2, 1, 7, 1, "noise"),
+    ]
+    for row_code, col_code, row_short, col_short, kind in blocks:
+        desc, enc_desc = loop_pair(rng, row_code, col_code, row_short, col_short, tag, early_term_en=int(kind == "noise"))
+        if kind == "spread":
+            n_c, n_r = block_shape(desc)
+            spacing = next(value for value in (1, 3, 5, 7, 11, 13) if math.gcd(value, n_r) == 1)
+            make = spread_noise(rng, line_rows(desc), spacing)
+        else:
+            make = gaussian_noise(rng, desc_sigma(desc, 4.5))
+        case.add_loop(desc, enc_desc, make, rng)
+        tag += 1
+    finish_loop(case)
+
+    # the blocks with one error in every row decode in full
+    for (row_code, col_code, row_short, col_short, kind), result in zip(blocks, case.dec_results):
+        if kind == "spread" and half_iteration_limit is None:
+            assert result.success and result.corrected_bits >= block_shape(result_desc(case, result))[0], hex(result.tag)
+    case.irq_enable = 0x7
+    case.watchdog = 400000
+    return case
+
+
+def result_desc(case, result):
+    return next(desc for desc in case.dec_descs if desc["tag"] == result.tag)
+
+
+def case_short_loop():
+    rng = np.random.default_rng(1603)
+    case = Case("top_short_loop")
+    case.loop = 1
+    modes = [(0, 1, 2, 3), (1, 0, 8, 4), (2, 2, 16, 16), (2, 1, 5, 1), (0, 2, 1, 9), (1, 2, 0, 1), (2, 0, 3, 0)]
+    for index, (row_code, col_code, row_short, col_short) in enumerate(modes):
+        desc, enc_desc = loop_pair(rng, row_code, col_code, row_short, col_short, 0x1800 + index, p=3 + index % 3)
+        case.add_loop(desc, enc_desc, gaussian_noise(rng, desc_sigma(desc, 4.5)), rng)
+    finish_loop(case)
+    case.watchdog = 400000
+    return case
+
+
+def case_short_mixed():
+    """Back-to-back blocks of changing size, with the descriptors queued ahead."""
+    rng = np.random.default_rng(1604)
+    case = Case("top_short_mixed")
+    modes = [
+        (2, 2, 1, 7), (0, 0, 3, 0), (0, 0, 0, 3), (1, 2, 8, 1), (2, 0, 16, 4), (0, 1, 1, 1),
+        (1, 1, 5, 5), (2, 2, 0, 0), (0, 2, 4, 16), (1, 0, 0, 1), (2, 1, 7, 8), (0, 0, 1, 1),
+    ]
+    for index, (row_code, col_code, row_short, col_short) in enumerate(modes):
+        fields = dict(p=3 + index % 3, reduced_p=3, max_half_iters=[8, 4, 6, 8][index % 4])
+        desc = short_descriptor(rng, row_code, col_code, row_short, col_short, 0x1900 + index, **fields)
+        add_noisy(case, desc, 4.0 if index % 3 else 5.0, rng)
+    for index, (row_code, col_code, row_short, col_short) in enumerate(modes[::2]):
+        add_encoder(case, short_encoder(rng, row_code, col_code, row_short, col_short, 0x1980 + index), rng)
+    case.decode_stream()
+    changes = sum(1 for a, b in zip(case.dec_descs, case.dec_descs[1:]) if block_shape(a) != block_shape(b))
+    assert shortening_off or changes == len(modes) - 1
+    case.percents = (95, 95, 95, 95)
+    case.irq_enable = 0x7
+    case.watchdog = 500000
+    return case
+
+
+def case_short_refused():
+    """Pushes refused for their shortening or stride, then accepted ones that wrap stride and offset."""
+    rng = np.random.default_rng(1605)
+    case = Case("top_short_refused")
+    base = dec_descriptor(1, 1, 0x1A00)
+    decoder = []
+    for code in (0, 1, 2):
+        decoder.append(dict(base, row_code=code, row_short=short_max(code) + 1))
+        decoder.append(dict(base, col_code=code, col_short=short_max(code) + 1))
+    decoder.append(dict(base, row_code=2, row_short=31))
+
+    # strides against n_c', one odd prime of n_c'/8 each, and an even one
+    for col_code, col_short, stride in [
+        (1, 1, 3), (2, 7, 5), (2, 1, 4), (2, 1, 31), (2, 1, 93), (0, 1, 7), (2, 3, 29),
+        (2, 15, 51), (1, 3, 13), (1, 5, 11), (2, 13, 19), (2, 9, 23), (1, 2, 35), (0, 3, 125),
+    ]:
+        decoder.append(dict(base, col_code=col_code, col_short=col_short, stride=stride, row_short=1))
+    for index, desc in enumerate(decoder):
+        desc = dict(desc, tag=0x1A00 + index)
+        reasons = refusal(desc)
+        assert reasons in (REASON_SHORTENING, REASON_STRIDE), (desc, reasons)
+        case.refused.append((REFUSED_DECODER, desc, reasons))
+    encoder = [
+        (0, 1, 1, 0, 5, 0),
+        (1, 0, 1, 0, 0, 5),
+        (2, 2, 1, 0, 17, 0),
+        (2, 2, 1, 0, 0, 17),
+        (1, 1, 3, 0, 0, 1),
+        (0, 2, 5, 0, 0, 7),
+        (0, 2, 6, 0, 0, 1),
+        (2, 2, 93, 0, 2, 1),
+    ]
+    for index, (row_code, col_code, stride, offset, row_short, col_short) in enumerate(encoder):
+        desc = {"row_code": row_code, "col_code": col_code, "tag": 0x1A40 + index, "stride": stride,
+                "offset": offset, "row_short": row_short, "col_short": col_short}
+        reasons = refusal(desc, decoder=False)
+        assert reasons in (REASON_SHORTENING, REASON_STRIDE), (desc, reasons)
+        case.refused.append((REFUSED_ENCODER, desc, reasons))
+
+    # accepted at the limits of the rules
+    accepted = [
+        (2, 1, 0, 1, dict(stride=131, offset=250)),
+        (2, 2, 16, 7, dict(stride=3, offset=201)),
+        (0, 2, 4, 1, dict(stride=255, offset=248)),
+        (1, 1, 8, 8, dict(stride=193, offset=255)),
+        (0, 0, 4, 3, dict(stride=253, offset=41)),
+    ]
+    for index, (row_code, col_code, row_short, col_short, fields) in enumerate(accepted):
+        desc = dec_descriptor(row_code, col_code, 0x1A80 + index, row_short=row_short, col_short=col_short, **fields)
+        assert refusal(desc) == 0, desc
+        add_noisy(case, desc, 4.5, rng)
+    for index, (row_code, col_code, row_short, col_short, fields) in enumerate(accepted[:3]):
+        enc_desc = enc_descriptor(row_code, col_code, 0x1AC0 + index, fields["stride"], fields["offset"], row_short, col_short)
+        add_encoder(case, enc_desc, rng)
+    case.decode_stream()
+    case.irq_enable = 0xF
+    case.watchdog = 300000
+    return case
+
+
+def case_short_corners():
+    """A dead row and saturated wrong signs in shortened blocks, and a reset inside a shortened block."""
+    rng = np.random.default_rng(1606)
+    case = Case("top_short_corners")
+    tag = 0x1B00
+
+    # blocks before the reset, the second cut on the llr input
+    for row_code, col_code, row_short, col_short in [(2, 1, 1, 1), (1, 2, 1, 7)]:
+        desc = short_descriptor(rng, row_code, col_code, row_short, col_short, tag)
+        add_noisy(case, desc, 4.5, rng)
+        tag += 1
+    add_encoder(case, short_encoder(rng, 2, 1, 1, 1, 0x1B80), rng)
+    add_encoder(case, short_encoder(rng, 1, 2, 5, 7, 0x1B81), rng)
+    case.mark_reset((STREAM_LLR, 1, int(rng.integers(40, 400))), tail=1)
+
+    # a fully erased row in the half-empty last row group, which is no overload
+    desc = short_descriptor(rng, 2, 1, 1, 1, tag)
+    n_c, n_r = block_shape(desc)
+    erased = np.zeros((n_c, n_r), dtype=bool)
+    erased[n_c - 3] = True
+    add_noisy(case, desc, 5.0, rng, erased)
+    tag += 1
+
+    # saturated values, a few of the wrong sign in the last row group and the last column word
+    for row_code, col_code, row_short, col_short in [(0, 0, 1, 3), (2, 2, 7, 1)]:
+        desc = short_descriptor(rng, row_code, col_code, row_short, col_short, tag)
+        _, codeword = desc_codeword(desc, rng)
+        n_c, n_r = codeword.shape
+        soft = np.where(codeword == 1, -64, 63)
+        for row, column in [(n_c - 1, n_r - 1), (n_c - 5, n_r - 8), (n_c - 8, 3), (2, n_r - 2)]:
+            soft[row, column] = 63 if codeword[row, column] else -64
+        case.add_block(soft, np.zeros((n_c, n_r), dtype=bool), desc)
+        tag += 1
+
+    for row_code, col_code, row_short, col_short in [(1, 1, 5, 1), (0, 2, 1, 1), (2, 0, 3, 4)]:
+        desc = short_descriptor(rng, row_code, col_code, row_short, col_short, tag)
+        add_noisy(case, desc, 4.5, rng)
+        tag += 1
+    add_encoder(case, short_encoder(rng, 0, 2, 3, 1, 0x1B82), rng)
+    add_encoder(case, short_encoder(rng, 2, 0, 7, 3, 0x1B83), rng)
+    case.decode_stream()
+    results = case.dec_results
+    assert not results[2].erasure_overload
+    assert half_iteration_limit is not None or all(result.success for result in results[3:5])
+    case.irq_enable = 0x7
+    case.percents = (80, 60, 70, 70)
+    case.watchdog = 400000
+    return case
+
+
+def schedule_estimate(desc):
+    """Cycles of a block at its half-iteration limit, from the schedule:
+    (g - 1) S + n'/8 + read latency + engine latency in each half-iteration."""
+    n_c, n_r = block_shape(desc)
+    total = 0
+    for half in range(desc["max_half_iters"]):
+        n, lines = (n_r, n_c) if half % 2 == 0 else (n_c, n_r)
+        slot = max(n // model.LANES, 1 << desc["p"])
+        groups = -(-lines // model.NUM_ENGINES)
+        latency = 1 + 3 * (slot + model.ENGINE_STAGE_TAIL) + 4
+        total += (groups - 1) * slot + n // model.LANES + 5 + latency
+    return total
+
+
+def case_short_rate():
+    """Cycles per block of shortened modes at eight half-iterations, streams not limiting."""
+    rng = np.random.default_rng(1607)
+    case = Case("top_short_rate")
+    blocks = 4
+    tag = 0x1C00
+    for code in (0, 1, 2):
+        for short in SHORT_CHOICES[code][1::2]:
+            for p in (3, 5):
+                first = len(case.dec_descs)
+                for _ in range(blocks):
+                    fields = dict(p=p, reduced_p=3, early_term_en=0, skip_en=0, reduce_en=0, max_half_iters=8)
+                    desc = short_descriptor(rng, code, code, short, short, tag, **fields)
+                    add_noisy(case, desc, 4.0, rng)
+                    tag += 1
+                rows, columns = user_shape(desc)
+                case.rate_groups.append((first + 1, blocks - 1, rows * columns | schedule_estimate(desc) << 32))
+    case.decode_stream()
+    assert half_iteration_limit is not None or all(result.half_iters == 8 for result in case.dec_results)
+    case.percents = (95, 95, 90, 90)
+    case.watchdog = 120000 + 6000 * len(case.dec_descs)
+    return case
+
+
+def case_short_encoder():
+    """Encoder blocks of odd multiples of eight after large blocks, so that the
+    transposition buffers hold stale data of other blocks."""
+    rng = np.random.default_rng(1608)
+    case = Case("top_short_encoder")
+    tag = 0x1D00
+    modes = [
+        (2, 2, 0, 0), (2, 2, 0, 0),
+        (0, 0, 1, 1), (0, 0, 3, 3), (1, 1, 1, 1), (1, 1, 5, 5), (2, 2, 1, 1), (2, 2, 7, 7),
+        (2, 2, 0, 0),
+        (0, 2, 1, 7), (2, 0, 7, 1), (1, 2, 5, 1), (2, 1, 1, 5), (0, 1, 3, 1), (1, 0, 1, 3),
+    ]
+    for row_code, col_code, row_short, col_short in modes:
+        add_encoder(case, short_encoder(rng, row_code, col_code, row_short, col_short, tag), rng)
+        tag += 1
+
+    # one decoder block keeps the decoded side busy meanwhile
+    desc = short_descriptor(rng, 0, 0, 1, 1, 0x1DF0)
+    add_noisy(case, desc, 5.0, rng)
+    case.decode_stream()
+    case.irq_enable = 0x4
+    case.percents = (80, 80, 85, 80)
+    case.watchdog = 300000
     return case
 
 
@@ -1197,6 +1769,14 @@ CASES = {
     "top_extension": case_extension,
     "top_encoder_framing": case_encoder_framing,
     "top_stats": case_stats,
+    "top_short_codes": case_short_codes,
+    "top_short_r10": case_short_r10,
+    "top_short_loop": case_short_loop,
+    "top_short_mixed": case_short_mixed,
+    "top_short_refused": case_short_refused,
+    "top_short_corners": case_short_corners,
+    "top_short_rate": case_short_rate,
+    "top_short_encoder": case_short_encoder,
 }
 
 
@@ -1206,9 +1786,11 @@ def main():
     parser.add_argument("--case", action="append", choices=sorted(CASES), help="write only these tests")
     parser.add_argument("--max-half-iters", type=int, help="cap every decoder descriptor")
     parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1), help="decoding processes")
+    parser.add_argument("--no-shortening", action="store_true", help="write every accepted descriptor unshortened")
     args = parser.parse_args()
-    global half_iteration_limit, workers
+    global half_iteration_limit, workers, shortening_off
     half_iteration_limit = args.max_half_iters
+    shortening_off = args.no_shortening
     workers = max(1, args.jobs)
     for name in args.case or CASES:
         CASES[name]().write(os.path.join(args.folder, name))
