@@ -7,8 +7,13 @@ module tb_tpc;
   localparam int unsigned MAX_BLOCKS = 416;
   localparam int unsigned MAX_ENC = 16384;
   localparam int unsigned MAX_NOISE = 131072;
-  localparam int unsigned PLAN_WORDS = 35;
+  localparam int unsigned PLAN_WORDS = 37;
   localparam int unsigned ENGINE_W = NUM_ENGINES * $bits(engine_out_t);
+  localparam int unsigned ENGINE_ROW_W = ENGINE_W + 32;
+  localparam int unsigned ENGINE_MASK = ENGINE_W;
+  localparam int unsigned ENGINE_COLUMN = ENGINE_W + NUM_ENGINES;
+  localparam int unsigned MAX_REFUSED = 64;
+  localparam int unsigned MAX_RATE_GROUPS = 32;
   localparam int unsigned DETAIL_ERRORS = 4;
   localparam logic [31:0] NONE = 32'hffff_ffff;
   localparam int unsigned CHANNEL_SCALE = 8;
@@ -42,6 +47,8 @@ module tb_tpc;
   localparam int unsigned PLAN_BASELINE_ENABLE = 32;
   localparam int unsigned PLAN_ENC_FRAMING_TAG = 33;
   localparam int unsigned PLAN_ENABLE_READS = 34;
+  localparam int unsigned PLAN_REFUSED_PUSHES = 35;
+  localparam int unsigned PLAN_RATE_GROUPS = 36;
 
   // streams that can trigger a reset
   localparam int unsigned STREAM_LLR = 0;
@@ -63,6 +70,18 @@ module tb_tpc;
   localparam int unsigned FLAG_STRAY_BEFORE = 10;
   localparam int unsigned FLAG_SUCCESS = 11;
   localparam int unsigned FLAG_CODES = 16;
+  localparam int unsigned FLAG_ROW_SHORT = 20;
+  localparam int unsigned FLAG_COL_SHORT = 21;
+  localparam int unsigned FLAG_ROW_ODD = 22;
+  localparam int unsigned FLAG_COL_ODD = 23;
+  localparam int unsigned FLAG_SIZE_CHANGE = 24;
+
+  // refused push rows
+  localparam int unsigned REFUSED_KIND = 224;
+  localparam int unsigned REFUSED_REASON = 228;
+  localparam int unsigned REFUSED_ERROR = 232;
+  localparam int unsigned REASON_SHORTENING = 0;
+  localparam int unsigned REASON_STRIDE = 1;
 
   // encoder input beat fields
   localparam int unsigned ENC_BEAT_W = 84;
@@ -201,7 +220,9 @@ module tb_tpc;
   logic [127:0] dec_block[MAX_BLOCKS];
   logic [31:0] dec_flags[MAX_BLOCKS];
   logic [67:0] dec_out[MAX_OUT];
-  logic [ENGINE_W-1:0] engine_expect[MAX_ENGINE];
+  logic [ENGINE_ROW_W-1:0] engine_expect[MAX_ENGINE];
+  logic [239:0] refused_rows[MAX_REFUSED];
+  logic [95:0] rate_rows[MAX_RATE_GROUPS];
   logic [63:0] enc_desc[MAX_BLOCKS];
   logic [127:0] enc_block[MAX_BLOCKS];
   logic [ENC_BEAT_W-1:0] enc_in[MAX_ENC];
@@ -220,6 +241,8 @@ module tb_tpc;
   int unsigned num_enc_blocks;
   int unsigned num_enc_in;
   int unsigned num_enc_out;
+  int unsigned num_refused;
+  int unsigned num_rate_groups;
   logic loop_mode;
 
   // the pending reset, and the first blocks and beats after the last one taken
@@ -360,13 +383,15 @@ module tb_tpc;
   logic race_release;
   int unsigned races_reached;
   int unsigned races_reached_seen;
-  logic [3:0] counter_moved;
+  logic [5:0] counter_moved;
 
   // pushes refused on purpose
   int unsigned dec_full_refusals;
   int unsigned enc_full_refusals;
   int unsigned invalid_refusals;
-  int unsigned refusals_seen[3];
+  int unsigned refusals_seen[5];
+  int unsigned shortening_refusals;
+  int unsigned stride_refusals;
 
   // enable counts of the power test, taken from the status beats
   longint unsigned power_enable_rtl;
@@ -507,7 +532,9 @@ module tb_tpc;
     dec_full_refusals = 0;
     enc_full_refusals = 0;
     invalid_refusals = 0;
-    for (int unsigned i = 0; i < 3; i++) refusals_seen[i] = 0;
+    for (int unsigned i = 0; i < 5; i++) refusals_seen[i] = 0;
+    shortening_refusals = 0;
+    stride_refusals = 0;
     power_enable_rtl = 0;
     baseline_enable_rtl = 0;
     block_done_pulse = 1'b0;
@@ -679,9 +706,12 @@ module tb_tpc;
     shadow_races = plan[PLAN_SHADOW_RACES];
     power_blocks = plan[PLAN_POWER_BLOCKS];
     enable_reads = plan[PLAN_ENABLE_READS];
+    num_refused = plan[PLAN_REFUSED_PUSHES];
+    num_rate_groups = plan[PLAN_RATE_GROUPS];
     if (num_llr > MAX_LLR || num_dec_blocks > MAX_BLOCKS || num_out > MAX_OUT ||
         num_engine > MAX_ENGINE || num_enc_blocks > MAX_BLOCKS || num_enc_in > MAX_ENC ||
-        num_enc_out > MAX_ENC || plan[PLAN_NUM_NOISE] > MAX_NOISE || num_resets > MAX_RESETS) begin
+        num_enc_out > MAX_ENC || plan[PLAN_NUM_NOISE] > MAX_NOISE || num_resets > MAX_RESETS ||
+        num_refused > MAX_REFUSED || num_rate_groups > MAX_RATE_GROUPS) begin
       fail_now("vectors exceed the testbench arrays");
     end
     if (num_dec_blocks == 0 && num_enc_blocks == 0) fail_now("vectors hold no block");
@@ -698,6 +728,10 @@ module tb_tpc;
     $readmemh({case_folder, "/noise.hex"}, noise);
     for (int unsigned r = 0; r < MAX_RESETS; r++) reset_table[r] = 'x;
     $readmemh({case_folder, "/reset.hex"}, reset_table);
+    for (int unsigned r = 0; r < MAX_REFUSED; r++) refused_rows[r] = 'x;
+    for (int unsigned r = 0; r < MAX_RATE_GROUPS; r++) rate_rows[r] = 'x;
+    $readmemh({case_folder, "/refused.hex"}, refused_rows);
+    $readmemh({case_folder, "/rate.hex"}, rate_rows);
     read_stress();
     if (num_dec_blocks != 0 && $isunknown(dec_block[num_dec_blocks-1])) begin
       fail_now("decoder block table incomplete");
@@ -716,9 +750,13 @@ module tb_tpc;
       fail_now("encoder vectors incomplete");
     if (num_resets != 0 && $isunknown(reset_table[num_resets-1]))
       fail_now("reset table incomplete");
+    if (num_refused != 0 && $isunknown(refused_rows[num_refused-1]))
+      fail_now("refused push table incomplete");
+    if (num_rate_groups != 0 && $isunknown(rate_rows[num_rate_groups-1]))
+      fail_now("rate table incomplete");
     llr_available = loop_mode ? 0 : num_llr;
-    llr_enabled   = !plan[PLAN_REGISTER_CHECKS][0];
-    enc_enabled   = !plan[PLAN_REGISTER_CHECKS][0];
+    llr_enabled   = !plan[PLAN_REGISTER_CHECKS][0] && num_refused == 0;
+    enc_enabled   = !plan[PLAN_REGISTER_CHECKS][0] && num_refused == 0;
     $display("%s: %0d decoder blocks, %0d output beats, %0d engine beats, %0d encoder blocks",
              test_name, num_dec_blocks, num_out, num_engine, num_enc_blocks);
     find_reset_markers();
@@ -1149,6 +1187,29 @@ module tb_tpc;
     enc_enabled = 1'b1;
   endtask
 
+  // pushes refused for their shortening or stride, each on empty queues
+  task automatic short_refusals();
+    for (int unsigned r = 0; r < num_refused; r++) begin
+      logic [4:0] bits;
+      string what;
+      bits = refused_rows[r][REFUSED_ERROR+:5];
+      expected_refusal <= bits;
+      if (refused_rows[r][REFUSED_KIND+:4] == 0) begin
+        what = $sformatf("refused decoder push %0d, DEC_DESC0 %h DEC_DESC1 %h", r,
+                         refused_rows[r][31:0], refused_rows[r][63:32]);
+        refused_decoder_push(refused_rows[r][159:0], bits, '0, what);
+      end else begin
+        what = $sformatf("refused encoder push %0d, ENC_DESC0 %h ENC_DESC1 %h", r,
+                         refused_rows[r][191:160], refused_rows[r][223:192]);
+        refused_encoder_push(refused_rows[r][223:160], bits, '0, what);
+      end
+      if (refused_rows[r][REFUSED_REASON+REASON_SHORTENING]) shortening_refusals++;
+      if (refused_rows[r][REFUSED_REASON+REASON_STRIDE]) stride_refusals++;
+    end
+    llr_enabled = 1'b1;
+    enc_enabled = 1'b1;
+  endtask
+
   // llr source, fed from the vectors or from the read channel model
   logic [135:0] llr_beat;
   assign llr_beat = llr_in[llr_pointer];
@@ -1256,22 +1317,32 @@ module tb_tpc;
       engine_pointer <= engine_start(first_after_reset);
     end
     if (tb_rst_n && engine_check != 0 && u_dut.engine_out_valid != '0) begin
+      logic [NUM_ENGINES-1:0] expected_valid;
+      logic differs;
       engine_checks <= engine_checks + 1;
-      if (u_dut.engine_out_valid != '1) begin
-        $display("error: engine_out_valid %b is not the same for every engine",
-                 u_dut.engine_out_valid);
+      expected_valid = engine_pointer < num_engine ?
+          engine_expect[engine_pointer][ENGINE_MASK+:NUM_ENGINES] : '1;
+      differs = 1'b0;
+      for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
+        if (expected_valid[e] && u_dut.engine_out[e] !== engine_expect[engine_pointer][56*e+:56]) begin
+          differs = 1'b1;
+        end
+      end
+      if (u_dut.engine_out_valid !== expected_valid) begin
+        $display("error: engine_out_valid %b, expected %b", u_dut.engine_out_valid,
+                 expected_valid);
         engine_errors <= engine_errors + 1;
       end
       if (engine_pointer >= num_engine) begin
         $display("error: engine output beat after the last expected one");
         engine_errors <= engine_errors + 1;
-      end else if (u_dut.engine_out !== engine_expect[engine_pointer]) begin
+      end else if (differs) begin
         int unsigned block;
         block = engine_block(engine_pointer);
         $display("error: tag %h engine beat %0d of %0d differs", dec_desc[block][63:48],
                  engine_pointer - engine_start(block), engine_count(block));
         for (int unsigned e = 0; e < NUM_ENGINES && engine_errors < DETAIL_ERRORS; e++) begin
-          if (u_dut.engine_out[e] !== engine_expect[engine_pointer][56*e+:56]) begin
+          if (expected_valid[e] && u_dut.engine_out[e] !== engine_expect[engine_pointer][56*e+:56]) begin
             $display("  engine %0d: decision %b ext %h, expected decision %b ext %h", e,
                      u_dut.engine_out[e].decision, u_dut.engine_out[e].ext,
                      engine_expect[engine_pointer][56*e+48+:8],
@@ -1322,6 +1393,19 @@ module tb_tpc;
   end
 
   // encoder sink and read channel model
+  int unsigned enc_line_beat;
+
+  initial enc_line_beat = 0;
+
+  function automatic int unsigned enc_out_index();
+    return (reset_taken ? enc_first_after_reset : 0) + enc_blocks_done;
+  endfunction
+
+  function automatic int unsigned enc_line_length(int unsigned block);
+    if (block >= num_enc_blocks) return AXIS_OUT_W;
+    return line_n(code_e'(enc_desc[block][1:0]), short_t'(enc_desc[block][24:20]));
+  endfunction
+
   function automatic logic [6:0] channel_value(logic bit_value, logic [7:0] sample);
     int value;
     value = (bit_value ? -int'(CHANNEL_SCALE) : int'(CHANNEL_SCALE)) + int'($signed(sample));
@@ -1333,6 +1417,7 @@ module tb_tpc;
   always @(posedge clk) begin
     if (!tb_rst_n) begin
       m_enc_tready <= 1'b0;
+      enc_line_beat <= 0;
       if (reset_taken && !enc_jumped) begin
         enc_jumped <= 1'b1;
         enc_out_pointer <= enc_post_out;
@@ -1356,22 +1441,38 @@ module tb_tpc;
         if (m_enc_tlast) enc_blocks_done <= enc_blocks_done + 1;
         enc_out_pointer <= enc_out_pointer + 1;
         if (loop_mode) begin
+          int unsigned length;
+          int unsigned base;
+          int unsigned made;
+          length = enc_line_length(enc_out_index());
+          base = AXIS_OUT_W * enc_line_beat;
+          made = 0;
+
+          // Lanes past the end of the line get random values and erasure
+          // flags, which the formatter must ignore.
           for (int unsigned quarter = 0; quarter < 4; quarter++) begin
             logic [135:0] beat;
+            if (base + 16 * quarter >= length) continue;
             beat = '0;
             for (int unsigned lane = 0; lane < 16; lane++) begin
               int unsigned position;
               position = 16 * quarter + lane;
-              beat[8*lane+:8] = {
-                1'b0, channel_value(m_enc_tdata[position], noise[noise_pointer+position])
-              };
+              if (base + position < length) begin
+                beat[8*lane+:8] = {
+                  1'b0, channel_value(m_enc_tdata[position], noise[noise_pointer+position])
+                };
+              end else begin
+                beat[8*lane+:8] = 8'($urandom);
+              end
             end
             beat[128+KIND_USER] = m_enc_tuser && quarter == 0;
-            beat[128+KIND_LAST] = m_enc_tlast && quarter == 3;
-            llr_in[llr_available+quarter] = beat;
+            beat[128+KIND_LAST] = m_enc_tlast && base + 16 * (quarter + 1) >= length;
+            llr_in[llr_available+made] = beat;
+            made++;
           end
-          llr_available <= llr_available + 4;
+          llr_available <= llr_available + made;
           noise_pointer <= noise_pointer + AXIS_OUT_W;
+          enc_line_beat <= base + AXIS_OUT_W >= length ? 0 : enc_line_beat + 1;
         end
       end
     end
@@ -1925,6 +2026,7 @@ module tb_tpc;
     after_release();
     apb_check(ADDR_CONFIG, CONFIG_VALUE, "CONFIG");
     if (plan[PLAN_REGISTER_CHECKS][0]) register_checks();
+    if (num_refused != 0) short_refusals();
     forever begin
       dec_limit = dec_section_end;
       enc_limit_blocks = enc_section_end;
@@ -2005,7 +2107,7 @@ module tb_tpc;
   end
 
   // cover points of the test plan
-  localparam int unsigned NUM_COVERS = 42;
+  localparam int unsigned NUM_COVERS = 51;
   localparam int unsigned COVER_CODES = 0;
   localparam int unsigned COVER_EARLY_EXIT = 9;
   localparam int unsigned COVER_ZERO_EXIT = 10;
@@ -2037,13 +2139,27 @@ module tb_tpc;
   localparam int unsigned COVER_ENGINE_BEAT = 39;
   localparam int unsigned COVER_ENC_FRAMING = 40;
   localparam int unsigned COVER_ENABLE_READ = 41;
+  localparam int unsigned COVER_ROW_SHORT = 42;
+  localparam int unsigned COVER_COL_SHORT = 43;
+  localparam int unsigned COVER_ROW_ODD = 44;
+  localparam int unsigned COVER_COL_ODD = 45;
+  localparam int unsigned COVER_HALF_ROW_GROUP = 46;
+  localparam int unsigned COVER_HALF_COL_GROUP = 47;
+  localparam int unsigned COVER_REFUSED_SHORTENING = 48;
+  localparam int unsigned COVER_REFUSED_STRIDE = 49;
+  localparam int unsigned COVER_SIZE_CHANGE = 50;
 
   logic [NUM_COVERS-1:0] cover_hit;
   int unsigned cover_count[NUM_COVERS];
   string cover_name[NUM_COVERS];
   logic first_cycle_after_reset;
   logic first_dec_beat_after_reset;
+  logic half_group_beat;
+  int unsigned llr_block_index;
 
+  assign half_group_beat = tb_rst_n && u_dut.engine_out_valid == 16'h00ff &&
+      engine_pointer < num_engine;
+  assign llr_block_index = section_start() + llr_blocks_started;
   assign first_cycle_after_reset = tb_rst_n && reset_taken && release_edges == 0;
 
   always_comb begin
@@ -2087,6 +2203,20 @@ module tb_tpc;
     cover_hit[COVER_ENC_FRAMING] = enc_framing_event;
     cover_hit[COVER_ENABLE_READ] = psel && penable && pready && !pwrite &&
         paddr == ADDR_STAT + 12'(4 * STAT_ENABLE_LO) && u_dut.engine_out_valid != '0;
+    cover_hit[COVER_ROW_SHORT] = block_done_pulse && block_done_flags[FLAG_ROW_SHORT];
+    cover_hit[COVER_COL_SHORT] = block_done_pulse && block_done_flags[FLAG_COL_SHORT];
+    cover_hit[COVER_ROW_ODD] = block_done_pulse && block_done_flags[FLAG_ROW_ODD];
+    cover_hit[COVER_COL_ODD] = block_done_pulse && block_done_flags[FLAG_COL_ODD];
+    cover_hit[COVER_HALF_ROW_GROUP] = half_group_beat &&
+        !engine_expect[engine_pointer][ENGINE_COLUMN];
+    cover_hit[COVER_HALF_COL_GROUP] = half_group_beat &&
+        engine_expect[engine_pointer][ENGINE_COLUMN];
+    cover_hit[COVER_REFUSED_SHORTENING] = counter_moved[4];
+    cover_hit[COVER_REFUSED_STRIDE] = counter_moved[5];
+
+    // a block of another size starts while the one before it is still in flight
+    cover_hit[COVER_SIZE_CHANGE] = llr_first_taken && llr_block_index < num_dec_blocks &&
+        dec_flags[llr_block_index][FLAG_SIZE_CHANGE] && out_block < llr_block_index;
   end
 
   for (genvar i = 0; i < NUM_COVERS; i++) begin : g_cover
@@ -2133,6 +2263,15 @@ module tb_tpc;
     cover_name[COVER_ENGINE_BEAT] = "engine output beat";
     cover_name[COVER_ENC_FRAMING] = "encoder framing case";
     cover_name[COVER_ENABLE_READ] = "STAT_ENABLE_LO read while the engines run";
+    cover_name[COVER_ROW_SHORT] = "shortened rows decoded";
+    cover_name[COVER_COL_SHORT] = "shortened columns decoded";
+    cover_name[COVER_ROW_ODD] = "odd word count of a row decoded";
+    cover_name[COVER_COL_ODD] = "odd word count of a column decoded";
+    cover_name[COVER_HALF_ROW_GROUP] = "half-empty last group, row half-iteration";
+    cover_name[COVER_HALF_COL_GROUP] = "half-empty last group, column half-iteration";
+    cover_name[COVER_REFUSED_SHORTENING] = "push refused, shortening out of range";
+    cover_name[COVER_REFUSED_STRIDE] = "push refused, stride not coprime with the rows";
+    cover_name[COVER_SIZE_CHANGE] = "block size change between back-to-back blocks";
   end
 
   // The counters move in the driver tasks at a rising edge, so their change
@@ -2143,6 +2282,10 @@ module tb_tpc;
     counter_moved[1]   <= enc_full_refusals != refusals_seen[1];
     counter_moved[2]   <= invalid_refusals != refusals_seen[2];
     counter_moved[3]   <= races_reached != races_reached_seen;
+    counter_moved[4]   <= shortening_refusals != refusals_seen[3];
+    counter_moved[5]   <= stride_refusals != refusals_seen[4];
+    refusals_seen[3]   <= shortening_refusals;
+    refusals_seen[4]   <= stride_refusals;
     refusals_seen[0]   <= dec_full_refusals;
     refusals_seen[1]   <= enc_full_refusals;
     refusals_seen[2]   <= invalid_refusals;
@@ -2305,6 +2448,38 @@ module tb_tpc;
     return average <= plan[PLAN_BLOCK_BUDGET];
   endfunction
 
+  // cycles per block of each rate group, beside the model's figures
+  function automatic logic rate_table();
+    logic measured;
+    measured = 1'b1;
+    $display("rate: code row x column, shortening in units of 8, p, user bits, cycles per block, MB/s at 425 MHz, schedule estimate, model enable count");
+    for (int unsigned g = 0; g < num_rate_groups; g++) begin
+      int unsigned first;
+      int unsigned count;
+      int unsigned cycles;
+      int unsigned bits;
+      logic [159:0] words;
+      first = int'(rate_rows[g][15:0]);
+      count = int'(rate_rows[g][31:16]);
+      bits = int'(rate_rows[g][63:32]);
+      words = dec_desc[first];
+      if (out_block < first + count || count < 2) begin
+        $display("rate: group %0d has only %0d of %0d blocks, no figure", g, out_block, first + count);
+        measured = 1'b0;
+        continue;
+      end
+      cycles = (first_beat_cycle[first+count-1] - first_beat_cycle[first]) / (count - 1);
+      $display("rate: (%0d,%0d) x (%0d,%0d) short %0d x %0d p %0d: %0d bits, %0d cycles, %0.1f MB/s, estimate %0d, enable %0d",
+               line_n(code_e'(words[1:0]), short_t'(words[24:20])),
+               line_k(code_e'(words[1:0]), short_t'(words[24:20])),
+               line_n(code_e'(words[3:2]), short_t'(words[29:25])),
+               line_k(code_e'(words[3:2]), short_t'(words[29:25])), words[24:20], words[29:25],
+               words[10:8], bits, cycles, real'(bits) * 425.0 / (8.0 * real'(cycles)),
+               rate_rows[g][95:64], dec_out[status_start(first)+2][31:0]);
+    end
+    return measured;
+  endfunction
+
   // enable counts of the power test against the model
   function automatic logic power_matched();
     real ratio;
@@ -2347,6 +2522,13 @@ module tb_tpc;
         all_checks++;
         if (!throughput_met()) begin
           $display("error: throughput target missed");
+          all_errors++;
+        end
+      end
+      if (num_rate_groups != 0) begin
+        all_checks++;
+        if (!rate_table()) begin
+          $display("error: cycles per block not measured for every rate group");
           all_errors++;
         end
       end
