@@ -5,6 +5,7 @@ Array conventions: a block is an (n_c, n_r) array in row order, element
 Maps of failing lines are Python ints, bit i standing for line i.
 """
 
+import math
 from dataclasses import dataclass, field
 from typing import Optional
 
@@ -37,10 +38,12 @@ STATUS_FIELDS = tuple(name for name, _, _, _ in STATUS_LAYOUT)
 STATUS_BEATS = 11
 OUT_BEAT_BITS = 64
 IN_LANES = 16
+SHORT_UNIT = 8
 
 
 class Code:
-    """Extended BCH component code with its field tables."""
+    """Extended BCH component code with its field tables. A shortened code
+    shares the field tables of its parent and keeps the parent's d."""
 
     def __init__(self, field_code, n, k, m, t, d, poly):
         self.field_code = field_code
@@ -51,6 +54,9 @@ class Code:
         self.d = d
         self.poly = poly
         self.q = (1 << m) - 1
+        self.shortening = 0
+        self.parent = self
+        self._shortened = {0: self}
 
         # field tables
         self.exp = np.zeros(2 * self.q, dtype=np.int64)
@@ -83,6 +89,22 @@ class Code:
         # generator and systematic parity rows
         self.generator = self._generator()
         self.parity_matrix = self._parity_matrix()
+
+    @property
+    def short_max(self):
+        return self.n // (2 * SHORT_UNIT)
+
+    def shortened(self, shortening):
+        """The code with the first 8 * shortening data positions dropped."""
+        shortening = int(shortening)
+        parent = self.parent
+        if self is not parent:
+            return parent.shortened(self.shortening + shortening)
+        if not 0 <= shortening <= parent.short_max:
+            raise ValueError("shortening {} outside 0..{} for n={}".format(shortening, parent.short_max, parent.n))
+        if shortening not in parent._shortened:
+            parent._shortened[shortening] = ShortenedCode(parent, shortening)
+        return parent._shortened[shortening]
 
     def mul(self, a, b):
         a = np.asarray(a, dtype=np.int64)
@@ -156,6 +178,35 @@ class Code:
         return matrix
 
 
+class ShortenedCode(Code):
+    """Parent code without its first s = 8 * shortening positions. Position j
+    keeps the element of parent position j + s, so X(j) = alpha^(n'-2-j)."""
+
+    def __init__(self, parent, shortening):
+        dropped = SHORT_UNIT * shortening
+        self.field_code = parent.field_code
+        self.n = parent.n - dropped
+        self.k = parent.k - dropped
+        self.m = parent.m
+        self.t = parent.t
+        self.d = parent.d
+        self.poly = parent.poly
+        self.q = parent.q
+        self.shortening = shortening
+        self.parent = parent
+        self.exp = parent.exp
+        self.log = parent.log
+        self.trace = parent.trace
+        self.quadratic_root = parent.quadratic_root
+        self.generator = parent.generator
+        self.element = parent.element[dropped:].copy()
+        self.element_cubed = parent.element_cubed[dropped:].copy()
+        self.parity_matrix = parent.parity_matrix[dropped:].copy()
+
+        # elements of dropped positions name no position
+        self.position_of = np.where(parent.position_of >= dropped, parent.position_of - dropped, -1)
+
+
 CODES = {
     0: Code(0, 64, 57, 6, 1, 4, 0b1000011),
     1: Code(1, 128, 120, 7, 1, 4, 0b10001001),
@@ -163,16 +214,25 @@ CODES = {
 }
 
 
-def _code(code):
-    return code if isinstance(code, Code) else CODES[int(code)]
+def _code(code, shortening=0):
+    code = code if isinstance(code, Code) else CODES[int(code)]
+    return code.shortened(shortening) if shortening else code
+
+
+def line_n(code, shortening=0):
+    return _code(code, shortening).n
+
+
+def line_k(code, shortening=0):
+    return _code(code, shortening).k
 
 
 # component encoding and syndromes
 
 
-def encode_lines(data_bits, code):
+def encode_lines(data_bits, code, shortening=0):
     """Systematic encoding of an (L, k) array of data bits into (L, n)."""
-    code = _code(code)
+    code = _code(code, shortening)
     data = np.asarray(data_bits, dtype=np.uint8) & 1
     parity = (data.astype(np.int64) @ code.parity_matrix.astype(np.int64)) & 1
     body = np.concatenate([data, parity.astype(np.uint8)], axis=-1)
@@ -180,13 +240,13 @@ def encode_lines(data_bits, code):
     return np.concatenate([body, extension.astype(np.uint8)], axis=-1)
 
 
-def encode_line(data_bits, code):
-    return encode_lines(np.asarray(data_bits)[None, :], code)[0]
+def encode_line(data_bits, code, shortening=0):
+    return encode_lines(np.asarray(data_bits)[None, :], code, shortening)[0]
 
 
-def syndromes_lines(bits, code):
+def syndromes_lines(bits, code, shortening=0):
     """S1, S3 (zero for t=1) and parity of an (L, n) array of hard lines."""
-    code = _code(code)
+    code = _code(code, shortening)
     bits = np.asarray(bits, dtype=np.uint8)
     body = bits[..., : code.n - 1].astype(bool)
     s1 = np.bitwise_xor.reduce(np.where(body, code.element, 0), axis=-1)
@@ -198,33 +258,36 @@ def syndromes_lines(bits, code):
     return s1, s3, parity
 
 
-def syndromes(bits, code):
-    s1, s3, parity = syndromes_lines(np.asarray(bits)[None, :], code)
+def syndromes(bits, code, shortening=0):
+    s1, s3, parity = syndromes_lines(np.asarray(bits)[None, :], code, shortening)
     return int(s1[0]), int(s3[0]), int(parity[0])
 
 
-def is_codeword_lines(bits, code):
-    s1, s3, parity = syndromes_lines(bits, code)
+def is_codeword_lines(bits, code, shortening=0):
+    s1, s3, parity = syndromes_lines(bits, code, shortening)
     return (s1 == 0) & (s3 == 0) & (parity == 0)
 
 
-def solve(s1, s3, code):
+def solve(s1, s3, code, shortening=0):
     """Solver over arrays of syndromes.
 
-    Returns (ok, first, second), the positions -1 where absent.
+    Returns (ok, first, second), the positions -1 where absent. A locator
+    that names a dropped position of a shortened code fails the pattern.
     """
-    code = _code(code)
+    code = _code(code, shortening)
     s1 = np.asarray(s1, dtype=np.int64)
     s3 = np.asarray(s3, dtype=np.int64)
     first = np.where(s1 != 0, code.position_of[s1], -1)
     second = np.full_like(s1, -1)
-    ok = np.ones(s1.shape, dtype=bool)
     if code.t == 1:
-        return ok, first, second
+        ok = (s1 == 0) | (first >= 0)
+        return ok, np.where(ok, first, -1), second
 
+    ok = np.ones(s1.shape, dtype=bool)
     s1_cubed = code.cube(s1)
     two_errors = (s1 != 0) & (s3 != s1_cubed)
     ok &= ~((s1 == 0) & (s3 != 0))
+    ok &= ~((s1 != 0) & ~two_errors & (first < 0))
     c = code.div(s3, np.where(s1 == 0, 1, s1_cubed)) ^ 1
     c = np.where(two_errors, c, 0)
     solvable = code.trace[c] == 0
@@ -235,15 +298,16 @@ def solve(s1, s3, code):
     use_two = two_errors & solvable
     first = np.where(use_two, code.position_of[locator0], first)
     second = np.where(use_two, code.position_of[locator1], second)
+    ok &= ~(use_two & ((first < 0) | (second < 0)))
     first = np.where(ok, first, -1)
     second = np.where(ok, second, -1)
     return ok, first, second
 
 
-def hard_decode_lines(bits, code):
+def hard_decode_lines(bits, code, shortening=0):
     """Algebraic decoding of hard lines: corrections below n-1, then the
     extension bit recomputed. Returns (decoded, ok)."""
-    code = _code(code)
+    code = _code(code, shortening)
     bits = np.array(bits, dtype=np.uint8)
     s1, s3, _ = syndromes_lines(bits, code)
     ok, first, second = solve(s1, s3, code)
@@ -267,12 +331,16 @@ class LineConfig:
     alpha: int = 0
     beta: int = 0
     first_half: bool = False
+    shortening: int = 0
 
 
-def _config_value(cfg, name):
+_NO_DEFAULT = object()
+
+
+def _config_value(cfg, name, default=_NO_DEFAULT):
     if isinstance(cfg, dict):
-        return cfg[name]
-    return getattr(cfg, name)
+        return cfg[name] if default is _NO_DEFAULT else cfg.get(name, default)
+    return getattr(cfg, name) if default is _NO_DEFAULT else getattr(cfg, name, default)
 
 
 def saturate(value):
@@ -302,9 +370,9 @@ class LineBatch:
     competitor: np.ndarray
 
 
-def decode_lines(R, E, code, p, skip_en=False, skip_threshold=0, alpha=0, beta=0, first_half=False):
+def decode_lines(R, E, code, p, skip_en=False, skip_threshold=0, alpha=0, beta=0, first_half=False, shortening=0):
     """Decode an (L, n) set of lines of one half-iteration."""
-    code = _code(code)
+    code = _code(code, shortening)
     n = code.n
     R = np.asarray(R, dtype=np.int64)
     E = np.zeros_like(R) if first_half else np.asarray(E, dtype=np.int64)
@@ -456,7 +524,7 @@ def line_result(batch, line):
 
 def decode_line(R, E, cfg):
     """Decode one line. cfg holds code, p, skip_en, skip_threshold, alpha,
-    beta and first_half (a dict or an object)."""
+    beta, first_half and optionally shortening (a dict or an object)."""
     batch = decode_lines(
         np.asarray(R)[None, :],
         np.asarray(E)[None, :],
@@ -467,6 +535,7 @@ def decode_line(R, E, cfg):
         alpha=int(_config_value(cfg, "alpha")),
         beta=int(_config_value(cfg, "beta")),
         first_half=bool(_config_value(cfg, "first_half")),
+        shortening=int(_config_value(cfg, "shortening", 0)),
     )
     return line_result(batch, 0)
 
@@ -491,15 +560,17 @@ def stage_enable_cycles(used, slot, window):
 
 
 def half_enable_cycles(num_lines, n, p, skipped):
-    """Enable count of one half-iteration over every engine and stage."""
+    """Enable count of one half-iteration over every engine and stage. When
+    num_lines is an odd multiple of 8, engines 8 to 15 have no line in the
+    last slot and count nothing there."""
     slot = max(n // LANES, 1 << p)
-    slots = num_lines // NUM_ENGINES
     skipped = np.asarray(skipped, dtype=bool)
+    assert skipped.size == num_lines and num_lines % LANES == 0
     window_a, window_b, window_c, window_d = stage_windows(n, p)
     total = 0
     for engine in range(NUM_ENGINES):
-        every = np.ones(slots, dtype=bool)
         working = ~skipped[engine::NUM_ENGINES]
+        every = np.ones(working.size, dtype=bool)
         total += stage_enable_cycles(every, slot, window_a)
         total += stage_enable_cycles(working, slot, window_b)
         total += stage_enable_cycles(working, slot, window_c)
@@ -526,6 +597,17 @@ DEFAULT_DESCRIPTOR = {
     "alpha_table": [0] * MAX_HALF_ITERS,
     "beta_table": [0] * MAX_HALF_ITERS,
 }
+
+# descriptor fields that older descriptors leave out, with their values
+OPTIONAL_FIELDS = {"row_short": 0, "col_short": 0}
+
+
+def row_code_of(desc):
+    return _code(desc["row_code"], desc.get("row_short", 0))
+
+
+def col_code_of(desc):
+    return _code(desc["col_code"], desc.get("col_short", 0))
 
 
 @dataclass
@@ -622,8 +704,8 @@ def decode_block(llr, erased, desc, details=False):
     missing = [name for name in DEFAULT_DESCRIPTOR if name not in desc]
     if missing:
         raise KeyError("descriptor fields missing: " + ", ".join(missing))
-    row_code = CODES[int(desc["row_code"])]
-    col_code = CODES[int(desc["col_code"])]
+    row_code = row_code_of(desc)
+    col_code = col_code_of(desc)
     llr = np.asarray(llr, dtype=np.int64)
     erased = np.asarray(erased, dtype=bool)
     assert llr.shape == (col_code.n, row_code.n)
@@ -757,8 +839,8 @@ def baseline_descriptor(desc):
 
 def encode_block(user_bits, enc_desc):
     """Product encoding of a (k_c, k_r) array of user bits into (n_c, n_r)."""
-    row_code = CODES[int(enc_desc["row_code"])]
-    col_code = CODES[int(enc_desc["col_code"])]
+    row_code = row_code_of(enc_desc)
+    col_code = col_code_of(enc_desc)
     user_bits = np.asarray(user_bits, dtype=np.uint8)
     assert user_bits.shape == (col_code.k, row_code.k)
     rows = encode_lines(user_bits, row_code)
@@ -771,10 +853,46 @@ def encode_block(user_bits, enc_desc):
 
 def interleave_rows(desc, n_c):
     """Row of every line on a stream, in stream order."""
-    stride = int(desc["stride"])
-    offset = int(desc["offset"])
-    assert stride % 2 == 1
+    stride, offset = int(desc["stride"]) % n_c, int(desc["offset"]) % n_c
+    assert math.gcd(stride, n_c) == 1
     return [(offset + stride * i) % n_c for i in range(n_c)]
+
+
+def queued_interleave(desc):
+    """Stride and offset as the register block writes them into a queue."""
+    n_c = col_code_of(desc).n
+    return int(desc["stride"]) % n_c, int(desc["offset"]) % n_c
+
+
+def push_refusals(desc, decoder=True):
+    """Reasons for which a push of desc is refused, empty when it is taken.
+    A full queue is not judged here."""
+    reasons = []
+    codes = {}
+    for dimension in ("row", "col"):
+        code = int(desc[dimension + "_code"])
+        shortening = int(desc.get(dimension + "_short", 0))
+        if code not in CODES:
+            reasons.append(dimension + "_code")
+        elif not 0 <= shortening <= CODES[code].short_max:
+            reasons.append(dimension + "_short")
+        else:
+            codes[dimension] = CODES[code].shortened(shortening)
+    if decoder:
+        p = int(desc["p"])
+        if not 3 <= p <= MAX_LRP:
+            reasons.append("p")
+        if not 3 <= int(desc["reduced_p"]) <= p:
+            reasons.append("reduced_p")
+        if int(desc["max_half_iters"]) > MAX_HALF_ITERS:
+            reasons.append("max_half_iters")
+
+    # without a valid column code only the odd stride can be checked
+    stride = int(desc["stride"])
+    n_c = codes["col"].n if "col" in codes else 2
+    if math.gcd(stride, n_c) != 1:
+        reasons.append("stride")
+    return reasons
 
 
 def _beat(data, user, last):
@@ -787,17 +905,28 @@ def formatter_llr(soft, erased):
     return np.where(np.asarray(erased, dtype=bool), 0, saturate(soft))
 
 
-def llr_stream_beats(soft, erased, desc):
+def llr_beats_per_line(n_r):
+    return (n_r + IN_LANES - 1) // IN_LANES
+
+
+def llr_stream_beats(soft, erased, desc, filler=None):
     """LLR input beats of one block. soft is (n_c, n_r) in row order with
-    7-bit signed values (-64..63), erased a boolean array of the same shape."""
+    7-bit signed values (-64..63), erased a boolean array of the same shape.
+    Every line starts on a new beat. When n_r/8 is odd, lanes 8 to 15 of the
+    last beat of each line carry filler (raw lane bytes, (n_c, 8) in row
+    order, zero when None), which the formatter ignores."""
     soft = np.asarray(soft, dtype=np.int64)
     erased = np.asarray(erased, dtype=bool)
     n_c, n_r = soft.shape
     assert np.all((soft >= -64) & (soft <= 63))
     order = interleave_rows(desc, n_c)
-    lanes = ((soft[order] & 0x7F) | np.where(erased[order], 0x80, 0)).astype(np.uint8)
-    raw = lanes.reshape(-1, IN_LANES).tobytes()
-    count = n_c * n_r // IN_LANES
+    line_lanes = IN_LANES * llr_beats_per_line(n_r)
+    lanes = np.zeros((n_c, line_lanes), dtype=np.uint8)
+    lanes[:, :n_r] = (soft[order] & 0x7F) | np.where(erased[order], 0x80, 0)
+    if filler is not None and line_lanes > n_r:
+        lanes[:, n_r:] = np.asarray(filler, dtype=np.uint8)[order]
+    raw = lanes.tobytes()
+    count = lanes.size // IN_LANES
     beats = []
     for index in range(count):
         data = int.from_bytes(raw[IN_LANES * index : IN_LANES * (index + 1)], "little")
@@ -831,14 +960,11 @@ def _take_block(beats, expected):
 
 
 def llr_block_from_beats(beats, desc):
-    """Formatter view of one block: (llr, erased, framing_error) in row order."""
-    row_code = CODES[int(desc["row_code"])]
-    col_code = CODES[int(desc["col_code"])]
-    n_r, n_c = row_code.n, col_code.n
-    beats_per_line = n_r // IN_LANES
-    taken, framing_error = _take_block(beats, n_c * beats_per_line)
-    llr = np.zeros((n_c, n_r), dtype=np.int64)
-    erased = np.ones((n_c, n_r), dtype=bool)
+    """Formatter view of one block: (llr, erased, framing_error) in row order.
+    Positions that a short block did not bring are erased."""
+    n_r, n_c = row_code_of(desc).n, col_code_of(desc).n
+    line_lanes = IN_LANES * llr_beats_per_line(n_r)
+    taken, framing_error = _take_block(beats, n_c * line_lanes // IN_LANES)
     order = np.array(interleave_rows(desc, n_c))
     raw = b"".join((beat["tdata"] & ((1 << (8 * IN_LANES)) - 1)).to_bytes(IN_LANES, "little") for beat in taken)
     lanes = np.frombuffer(raw, dtype=np.uint8).astype(np.int64)
@@ -847,20 +973,26 @@ def llr_block_from_beats(beats, desc):
     value = np.where(value & 0x40, value - 0x80, value)
     value = np.where(flagged, 0, saturate(value))
 
-    # whole lines first, then the part of a cut line
-    whole = lanes.size // n_r
-    rows = order[:whole]
-    llr[rows] = value[: whole * n_r].reshape(whole, n_r)
-    erased[rows] = flagged[: whole * n_r].reshape(whole, n_r)
-    rest = lanes.size - whole * n_r
-    if rest:
-        llr[order[whole], :rest] = value[whole * n_r :]
-        erased[order[whole], :rest] = flagged[whole * n_r :]
+    # lanes in stream order, lanes past the line's n_r dropped
+    received = np.zeros(n_c * line_lanes, dtype=bool)
+    received[: lanes.size] = True
+    stream_value = np.zeros(n_c * line_lanes, dtype=np.int64)
+    stream_value[: lanes.size] = value
+    stream_flag = np.zeros(n_c * line_lanes, dtype=bool)
+    stream_flag[: lanes.size] = flagged
+    received = received.reshape(n_c, line_lanes)[:, :n_r]
+    stream_value = stream_value.reshape(n_c, line_lanes)[:, :n_r]
+    stream_flag = stream_flag.reshape(n_c, line_lanes)[:, :n_r]
+
+    llr = np.zeros((n_c, n_r), dtype=np.int64)
+    erased = np.ones((n_c, n_r), dtype=bool)
+    llr[order] = np.where(received, stream_value, 0)
+    erased[order] = np.where(received, stream_flag, True)
     return llr, erased, framing_error
 
 
-def user_beat_count(row_code, col_code):
-    bits = CODES[int(row_code)].k * CODES[int(col_code)].k
+def user_beat_count(row_code, col_code, row_short=0, col_short=0):
+    bits = line_k(row_code, row_short) * line_k(col_code, col_short)
     return (bits + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS
 
 
@@ -934,12 +1066,13 @@ def encoder_input_beats(user_bits):
 def encoder_user_bits_from_beats(beats, enc_desc):
     """Encoder view of one block: (user_bits, framing_error). Missing user
     bits are zero."""
-    row_code = CODES[int(enc_desc["row_code"])]
-    col_code = CODES[int(enc_desc["col_code"])]
+    row_code = row_code_of(enc_desc)
+    col_code = col_code_of(enc_desc)
     count = row_code.k * col_code.k
-    taken, framing_error = _take_block(beats, user_beat_count(row_code.field_code, col_code.field_code))
+    expected = (count + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS
+    taken, framing_error = _take_block(beats, expected)
     words = [beat["tdata"] for beat in taken]
-    words += [0] * (user_beat_count(row_code.field_code, col_code.field_code) - len(words))
+    words += [0] * (expected - len(words))
     bits = unpack_bits(words, count).reshape(col_code.k, row_code.k)
     return bits, framing_error
 
