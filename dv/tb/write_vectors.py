@@ -530,7 +530,9 @@ class Case:
         self.enc_in_blocks.append((len(self.enc_in), len(beats)))
         self.enc_in.extend(beats)
         codeword = model.encode_block(user, desc)
-        self.enc_out.extend(encoder_out_beats(codeword, desc))
+        beats = encoder_out_beats(codeword, desc)
+        assert beats == model.encoder_output_beats(codeword, desc), (self.name, desc["tag"])
+        self.enc_out.extend(beats)
         return codeword
 
     def encode_stream(self, beats, descs):
@@ -1591,7 +1593,7 @@ def case_short_refused():
     for index, desc in enumerate(decoder):
         desc = dict(desc, tag=0x1A00 + index)
         reasons = refusal(desc)
-        assert reasons in (REASON_SHORTENING, REASON_STRIDE), (desc, reasons)
+        assert reasons in (REASON_SHORTENING, REASON_STRIDE) and model.push_refusals(desc), (desc, reasons)
         case.refused.append((REFUSED_DECODER, desc, reasons))
     encoder = [
         (0, 1, 1, 0, 5, 0),
@@ -1607,7 +1609,7 @@ def case_short_refused():
         desc = {"row_code": row_code, "col_code": col_code, "tag": 0x1A40 + index, "stride": stride,
                 "offset": offset, "row_short": row_short, "col_short": col_short}
         reasons = refusal(desc, decoder=False)
-        assert reasons in (REASON_SHORTENING, REASON_STRIDE), (desc, reasons)
+        assert reasons in (REASON_SHORTENING, REASON_STRIDE) and model.push_refusals(desc, decoder=False), (desc, reasons)
         case.refused.append((REFUSED_ENCODER, desc, reasons))
 
     # accepted at the limits of the rules
@@ -1620,7 +1622,7 @@ def case_short_refused():
     ]
     for index, (row_code, col_code, row_short, col_short, fields) in enumerate(accepted):
         desc = dec_descriptor(row_code, col_code, 0x1A80 + index, row_short=row_short, col_short=col_short, **fields)
-        assert refusal(desc) == 0, desc
+        assert refusal(desc) == 0 and not model.push_refusals(desc), desc
         add_noisy(case, desc, 4.5, rng)
     for index, (row_code, col_code, row_short, col_short, fields) in enumerate(accepted[:3]):
         enc_desc = enc_descriptor(row_code, col_code, 0x1AC0 + index, fields["stride"], fields["offset"], row_short, col_short)
