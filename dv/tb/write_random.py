@@ -41,6 +41,8 @@ EBN0_CHOICES = (None, 7.0, 5.5, 4.5, 4.0, 3.5, 3.0, 2.0, 1.0)
 EBN0_WEIGHTS = (0.15, 0.1, 0.15, 0.2, 0.15, 0.1, 0.07, 0.05, 0.03)
 HALF_ITER_WEIGHTS = np.array([1, 1, 1, 1, 1, 2, 2, 2, 5]) / 16
 STRIDE_CHOICES = (1, 3, 5, 255)
+# share of blocks with shortened codes, which take the place of unshortened ones within the cycle budget
+SHORT_PROBABILITY = 0.3
 EARLY = 1 << 31
 LLR_GATE = 1 << 30
 
@@ -55,15 +57,14 @@ STRAY_PROBABILITY = 0.15
 
 def estimate_cycles(desc, rates):
     """Rough simulated cycles of one decoder block, for sizing a test."""
-    n_r = vectors.code_length(desc["row_code"])
-    n_c = vectors.code_length(desc["col_code"])
-    load = n_r * n_c // 16 * 100 // max(rates[0], 1)
+    n_c, n_r = vectors.block_shape(desc)
+    load = vectors.llr_block_beats(desc) * 100 // max(rates[0], 1)
     decode = 0
     for half in range(desc["max_half_iters"]):
         n, lines = (n_r, n_c) if half % 2 == 0 else (n_c, n_r)
         slot = max(n // model.LANES, 1 << desc["p"])
-        decode += lines // model.NUM_ENGINES * slot + 3 * (slot + 16)
-    unload = (model.user_beat_count(desc["row_code"], desc["col_code"]) + 11) * 100 // max(rates[1], 1)
+        decode += -(-lines // model.NUM_ENGINES) * slot + 3 * (slot + 16)
+    unload = (vectors.user_beats(desc) + 11) * 100 // max(rates[1], 1)
     return max(load, decode, unload) + 200
 
 
@@ -76,8 +77,35 @@ def random_tables(rng):
     }
 
 
+def random_shortening(rng, row_code, col_code):
+    """Shortening of both dimensions on a share of blocks, at least one of them shortened."""
+    if rng.random() >= SHORT_PROBABILITY:
+        return {"row_short": 0, "col_short": 0}
+    row_short = int(rng.integers(0, vectors.short_max(row_code) + 1))
+    col_short = int(rng.integers(0 if row_short else 1, vectors.short_max(col_code) + 1))
+    if vectors.shortening_off:
+        return {"row_short": 0, "col_short": 0}
+    return {"row_short": row_short, "col_short": col_short}
+
+
+def mode_name(desc):
+    name = f"{desc['row_code']}{desc['col_code']}"
+    if vectors.shortened(desc):
+        name += f"/{desc['row_short']}.{desc['col_short']}"
+    return name
+
+
+def allowed_stride(rng, stride, n_c):
+    """The drawn stride, or an odd one drawn again until it is coprime with n_c'."""
+    while not vectors.stride_allowed(stride, n_c):
+        stride = 2 * int(rng.integers(0, 128)) + 1
+    return stride
+
+
 def random_descriptor(rng, tag):
     row_code, col_code = (int(code) for code in rng.choice(3, 2, p=[0.45, 0.35, 0.2]))
+    shortening = random_shortening(rng, row_code, col_code)
+    n_c = vectors.line_length(col_code, shortening["col_short"])
     p = int(rng.integers(3, 6))
     fields = dict(
         max_half_iters=int(rng.choice(9, p=HALF_ITER_WEIGHTS)),
@@ -86,11 +114,14 @@ def random_descriptor(rng, tag):
         early_term_en=int(rng.random() < 0.7),
         skip_en=int(rng.random() < 0.6),
         reduce_en=int(rng.random() < 0.6),
-        stride=int(rng.choice(STRIDE_CHOICES)) if rng.random() < 0.3 else 2 * int(rng.integers(0, 128)) + 1,
+        stride=allowed_stride(
+            rng, int(rng.choice(STRIDE_CHOICES)) if rng.random() < 0.3 else 2 * int(rng.integers(0, 128)) + 1, n_c
+        ),
         offset=int(rng.integers(0, 256)),
         reduce_threshold=int(rng.choice([0, 1, 4, 8, 20, 1023])) if rng.random() < 0.5 else int(rng.integers(0, 1024)),
         skip_threshold=int(rng.integers(0, 8)) if rng.random() < 0.8 else int(rng.integers(0, 32)),
         **random_tables(rng),
+        **shortening,
     )
     return vectors.dec_descriptor(row_code, col_code, tag, **fields)
 
@@ -99,31 +130,32 @@ def random_erasures(rng, desc):
     """No erasures, scattered ones, dead rows or columns, or an overload."""
     row = model.CODES[desc["row_code"]]
     col = model.CODES[desc["col_code"]]
-    erased = np.zeros((col.n, row.n), dtype=bool)
+    n_c, n_r = vectors.block_shape(desc)
+    erased = np.zeros((n_c, n_r), dtype=bool)
     kind = rng.choice(["none", "scattered", "rows", "columns", "overload"], p=[0.45, 0.2, 0.15, 0.1, 0.1])
     if kind == "scattered":
         erased = rng.random(erased.shape) < rng.uniform(0.002, 0.05)
     elif kind == "rows":
-        erased[rng.choice(col.n, int(rng.integers(1, 2 * col.d + 1)), replace=False)] = True
+        erased[rng.choice(n_c, int(rng.integers(1, 2 * col.d + 1)), replace=False)] = True
     elif kind == "columns":
-        erased[:, rng.choice(row.n, int(rng.integers(1, row.d)), replace=False)] = True
+        erased[:, rng.choice(n_r, int(rng.integers(1, row.d)), replace=False)] = True
     elif kind == "overload":
         if rng.random() < 0.5:
-            erased[:, rng.choice(row.n, int(rng.integers(row.d, 2 * row.d + 1)), replace=False)] = True
+            erased[:, rng.choice(n_r, int(rng.integers(row.d, 2 * row.d + 1)), replace=False)] = True
         else:
-            rows = rng.choice(col.n, int(rng.integers(col.d, 3 * col.d)), replace=False)
-            columns = rng.choice(row.n, int(rng.integers(row.d, 3 * row.d)), replace=False)
+            rows = rng.choice(n_c, int(rng.integers(col.d, 3 * col.d)), replace=False)
+            columns = rng.choice(n_r, int(rng.integers(row.d, 3 * row.d)), replace=False)
             erased[np.ix_(rows, columns)] = True
             erased |= rng.random(erased.shape) < 0.01
     return erased, str(kind)
 
 
 def random_channel(rng, desc):
-    _, codeword = vectors.random_codeword(desc["row_code"], desc["col_code"], rng)
+    _, codeword = vectors.desc_codeword(desc, rng)
     ebn0_db = EBN0_CHOICES[int(rng.choice(len(EBN0_CHOICES), p=EBN0_WEIGHTS))]
     if ebn0_db is None:
         return vectors.clean_soft(codeword, rng)
-    sigma = vectors.sigma_for(desc["row_code"], desc["col_code"], ebn0_db)
+    sigma = vectors.desc_sigma(desc, ebn0_db)
     return vectors.noisy_soft(codeword, sigma, rng)
 
 
@@ -174,14 +206,14 @@ def reset_point(events, case, dec_blocks, enc_blocks):
             starts = case.block_llr_start + [len(case.llr)]
             count = starts[block + 1] - starts[block]
         else:
-            count = model.user_beat_count(desc["row_code"], desc["col_code"]) + model.STATUS_BEATS
+            count = vectors.user_beats(desc) + model.STATUS_BEATS
     else:
         block = enc_blocks[-1 - int(events.integers(min(2, len(enc_blocks))))]
         desc = case.enc_descs[block]
         if stream == vectors.STREAM_ENC_IN:
             count = case.enc_in_blocks[block][1]
         else:
-            count = vectors.code_length(desc["row_code"]) * vectors.code_length(desc["col_code"]) // model.OUT_BEAT_BITS
+            count = vectors.enc_out_beat_count(desc)
     return stream, block, int(events.integers(count))
 
 
@@ -207,10 +239,13 @@ def case_random(name, seed, budget, registered=False):
     encoders = []
     for index in range(encoder_blocks):
         row_code, col_code = (int(code) for code in rng.choice(3, 2, p=[0.5, 0.3, 0.2]))
-        user, _ = vectors.random_codeword(row_code, col_code, rng)
-        stride = 2 * int(rng.integers(0, 128)) + 1
+        shortening = random_shortening(rng, row_code, col_code)
+        user, _ = vectors.random_codeword(row_code, col_code, rng, shortening["row_short"], shortening["col_short"])
+        n_c = vectors.line_length(col_code, shortening["col_short"])
+        stride = allowed_stride(rng, 2 * int(rng.integers(0, 128)) + 1, n_c)
         tag = int(tags[63 - index])
-        encoders.append((user, vectors.enc_descriptor(row_code, col_code, tag, stride, int(rng.integers(0, 256)))))
+        enc_desc = vectors.enc_descriptor(row_code, col_code, tag, stride, int(rng.integers(0, 256)), **shortening)
+        encoders.append((user, enc_desc))
 
     # sections between resets, each with at least two decoder blocks
     draws = events.random(len(blocks))
@@ -230,7 +265,7 @@ def case_random(name, seed, budget, registered=False):
         held = False
         for index in range(first, end):
             soft, erased, desc, kind = blocks[index]
-            beats = model.llr_stream_beats(soft, erased, desc)
+            beats = vectors.llr_beats(soft, erased, desc, case.garbage)
             framing = None
             if events.random() < FRAMING_PROBABILITY:
                 # the last block of a section must end without the next start marker
@@ -238,7 +273,7 @@ def case_random(name, seed, budget, registered=False):
                 if index + 1 == end:
                     choices = ("early tlast", "missing tlast")
                 framing = choices[int(events.integers(len(choices)))]
-                line_beats = vectors.code_length(desc["row_code"]) // model.IN_LANES
+                line_beats = vectors.line_in_beats(desc)
                 beats = framed_beats(events, beats, framing, line_beats, held)
                 kind += "/" + framing.replace(" ", "_")
             held = framing == "start marker"
@@ -284,7 +319,7 @@ def case_random(name, seed, budget, registered=False):
         case.enc_push_delays[block] = LLR_GATE | beat
     results = case.dec_results
     summary = " ".join(
-        f"{desc['row_code']}{desc['col_code']}:{result.half_iters}{'s' if result.success else 'f'}:{kind}"
+        f"{mode_name(desc)}:{result.half_iters}{'s' if result.success else 'f'}:{kind}"
         for desc, result, kind in zip(case.dec_descs, results, kinds)
     )
     framing = sum(1 for result in results if result.framing_error)
@@ -348,7 +383,8 @@ def write_case(case, folder):
     model.write_memh(os.path.join(path, "enc_push.hex"), case.enc_push_delays or [NONE], 32, header)
 
 
-def write_random(folder, name, seed, budget, registered):
+def write_random(folder, name, seed, budget, registered, shortening_off=False):
+    vectors.shortening_off = shortening_off
     case, markers = case_random(name, seed, budget, registered)
     write_case(case, folder)
     return markers
@@ -362,7 +398,9 @@ def main():
     parser.add_argument("--tests", help="test list to write for --seeds")
     parser.add_argument("--budget", type=int, help="simulated cycles of one seed")
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--no-shortening", action="store_true", help="write every descriptor unshortened")
     args = parser.parse_args()
+    vectors.shortening_off = args.no_shortening
     if args.seeds is not None:
         jobs = [(f"random_{seed}", seed) for seed in range(args.first_seed, args.first_seed + args.seeds)]
         budget = args.budget or REGRESSION_BUDGET
@@ -372,7 +410,7 @@ def main():
         write_case(case_encoder_stall(), args.folder)
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         registered = args.seeds is None
-        work = [(args.folder, name, seed, budget, registered) for name, seed in jobs]
+        work = [(args.folder, name, seed, budget, registered, args.no_shortening) for name, seed in jobs]
         markers = list(pool.map(write_random, *zip(*work)))
     if registered:
         assert sum(markers), "no registered seed has a start marker inside a block that is sure to be sent"
