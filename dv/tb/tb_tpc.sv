@@ -6,7 +6,7 @@ module tb_tpc;
   localparam int unsigned MAX_ENGINE = 131072;
   localparam int unsigned MAX_BLOCKS = 416;
   localparam int unsigned MAX_ENC = 16384;
-  localparam int unsigned MAX_NOISE = 131072;
+  localparam int unsigned MAX_NOISE = 524288;
   localparam int unsigned PLAN_WORDS = 37;
   localparam int unsigned ENGINE_W = NUM_ENGINES * $bits(engine_out_t);
   localparam int unsigned ENGINE_ROW_W = ENGINE_W + 32;
