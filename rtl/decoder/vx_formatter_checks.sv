@@ -1,25 +1,27 @@
 module vx_formatter_checks (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  vx_pkg::code_e                             row_code,
-    input  vx_pkg::code_e                             col_code,
-    input  logic                                      beat_valid,
-    input  logic          [                      3:0] beat_index,
-    input  vx_pkg::pos_t                              beat_row,
-    input  logic                                      beat_first_line,
-    input  logic                                      beat_line_first,
-    input  logic                                      beat_line_last,
-    input  logic                                      beat_block_first,
-    input  logic                                      beat_block_last,
-    input  logic          [                     15:0] beat_hard,
-    input  logic          [                     15:0] beat_erased,
-    output logic                                      checks_done,
-    output logic          [vx_pkg::BLOCK_COUNT_W-1:0] erasure_count,
-    output logic                                      erasure_overload,
-    output logic          [        vx_pkg::MAX_N-1:0] row_valid,
-    output logic          [        vx_pkg::MAX_N-1:0] col_valid,
-    output logic          [        vx_pkg::MAX_N-1:0] dead_rows,
-    output logic          [        vx_pkg::MAX_N-1:0] dead_cols
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  vx_pkg::code_e                              row_code,
+    input  vx_pkg::code_e                              col_code,
+    input  vx_pkg::short_t                             row_short,
+    input  vx_pkg::short_t                             col_short,
+    input  logic                                       beat_valid,
+    input  logic           [                      3:0] beat_index,
+    input  vx_pkg::pos_t                               beat_row,
+    input  logic                                       beat_first_line,
+    input  logic                                       beat_line_first,
+    input  logic                                       beat_line_last,
+    input  logic                                       beat_block_first,
+    input  logic                                       beat_block_last,
+    input  logic           [                     15:0] beat_hard,
+    input  logic           [                     15:0] beat_erased,
+    output logic                                       checks_done,
+    output logic           [vx_pkg::BLOCK_COUNT_W-1:0] erasure_count,
+    output logic                                       erasure_overload,
+    output logic           [        vx_pkg::MAX_N-1:0] row_valid,
+    output logic           [        vx_pkg::MAX_N-1:0] col_valid,
+    output logic           [        vx_pkg::MAX_N-1:0] dead_rows,
+    output logic           [        vx_pkg::MAX_N-1:0] dead_cols
 );
 
   import vx_pkg::*;
@@ -39,18 +41,22 @@ module vx_formatter_checks (
   // row syndrome constants
   // lane k of a beat adds alpha^(14-k) (cubed for s3), and the running sum is
   // multiplied by alpha^16 (alpha^48) per beat, so lane 15 of an inner beat
-  // takes alpha^-1
-  function automatic lane_table_t build_lane_table(int unsigned m, int unsigned power);
+  // takes alpha^-1. The last beat of a line with an odd word count holds
+  // eight lanes, which take alpha^(6-k) after a step of alpha^8 (alpha^24).
+  function automatic lane_table_t build_lane_table(int unsigned m, int unsigned power,
+                                                   int unsigned lanes);
     lane_table_t table_out;
     int unsigned order;
     order = (1 << m) - 1;
-    for (int unsigned k = 0; k < LANES_IN; k++) begin
-      table_out[k] = gf_alpha_pow(power * (14 + order - k), m);
+    table_out = '0;
+    for (int unsigned k = 0; k < lanes; k++) begin
+      table_out[k] = gf_alpha_pow(power * (lanes - 2 + order - k), m);
     end
     return table_out;
   endfunction
 
-  // X(r) and X(r)^3 of every row in the column code, zero for row n-1
+  // X(r) and X(r)^3 of every row in the parent column code, zero for row
+  // n-1. Row r of a column shortened by s is entry r + s.
   function automatic column_table_t build_column_table(code_e code);
     column_table_t table_out;
     element_t value;
@@ -65,28 +71,38 @@ module vx_formatter_checks (
     return table_out;
   endfunction
 
-  function automatic logic [MAX_N-1:0] line_mask(code_e code);
+  function automatic logic [MAX_N-1:0] line_mask(code_e code, short_t shortening);
     logic [MAX_N-1:0] mask;
     mask = '0;
     for (int unsigned i = 0; i < MAX_N; i++) begin
-      mask[i] = i < code_n(code);
+      mask[i] = i < line_n(code, shortening);
     end
     return mask;
   endfunction
 
-  localparam lane_table_t LaneS1M6 = build_lane_table(6, 1);
-  localparam lane_table_t LaneS1M7 = build_lane_table(7, 1);
-  localparam lane_table_t LaneS1M8 = build_lane_table(8, 1);
-  localparam lane_table_t LaneS3M8 = build_lane_table(8, 3);
+  localparam lane_table_t LaneS1M6 = build_lane_table(6, 1, LANES_IN);
+  localparam lane_table_t LaneS1M7 = build_lane_table(7, 1, LANES_IN);
+  localparam lane_table_t LaneS1M8 = build_lane_table(8, 1, LANES_IN);
+  localparam lane_table_t LaneS3M8 = build_lane_table(8, 3, LANES_IN);
+  localparam lane_table_t HalfS1M6 = build_lane_table(6, 1, LANES_IN / 2);
+  localparam lane_table_t HalfS1M7 = build_lane_table(7, 1, LANES_IN / 2);
+  localparam lane_table_t HalfS1M8 = build_lane_table(8, 1, LANES_IN / 2);
+  localparam lane_table_t HalfS3M8 = build_lane_table(8, 3, LANES_IN / 2);
   localparam element_t StepS1M6 = gf_alpha_pow(16, 6);
   localparam element_t StepS1M7 = gf_alpha_pow(16, 7);
   localparam element_t StepS1M8 = gf_alpha_pow(16, 8);
   localparam element_t StepS3M8 = gf_alpha_pow(48, 8);
+  localparam element_t HalfStepS1M6 = gf_alpha_pow(8, 6);
+  localparam element_t HalfStepS1M7 = gf_alpha_pow(8, 7);
+  localparam element_t HalfStepS1M8 = gf_alpha_pow(8, 8);
+  localparam element_t HalfStepS3M8 = gf_alpha_pow(24, 8);
   localparam column_table_t ColumnN64 = build_column_table(CODE_N64);
   localparam column_table_t ColumnN128 = build_column_table(CODE_N128);
   localparam column_table_t ColumnN256 = build_column_table(CODE_N256);
 
   // row syndromes
+  // The formatter clears the ignored lanes of a half beat, so they add
+  // nothing to the syndromes, the parities or the erasure counts.
   lane_table_t lane_s1;
   lane_table_t lane_s3;
   element_t beat_s1;
@@ -96,29 +112,34 @@ module vx_formatter_checks (
   element_t row_s1_q;
   element_t row_s3_q;
   logic row_parity_q;
+  logic half_beat;
+  int unsigned extension_lane;
 
   always_comb begin
+    half_beat = beat_line_last && row_short[0];
+    extension_lane = half_beat ? LANES_IN / 2 - 1 : LANES_IN - 1;
+
     case (row_code)
       CODE_N64: begin
-        lane_s1 = LaneS1M6;
-        carried_s1 = gf_mul(row_s1_q, StepS1M6, 6);
+        lane_s1 = half_beat ? HalfS1M6 : LaneS1M6;
+        carried_s1 = half_beat ? gf_mul(row_s1_q, HalfStepS1M6, 6) : gf_mul(row_s1_q, StepS1M6, 6);
       end
       CODE_N128: begin
-        lane_s1 = LaneS1M7;
-        carried_s1 = gf_mul(row_s1_q, StepS1M7, 7);
+        lane_s1 = half_beat ? HalfS1M7 : LaneS1M7;
+        carried_s1 = half_beat ? gf_mul(row_s1_q, HalfStepS1M7, 7) : gf_mul(row_s1_q, StepS1M7, 7);
       end
       default: begin
-        lane_s1 = LaneS1M8;
-        carried_s1 = gf_mul(row_s1_q, StepS1M8, 8);
+        lane_s1 = half_beat ? HalfS1M8 : LaneS1M8;
+        carried_s1 = half_beat ? gf_mul(row_s1_q, HalfStepS1M8, 8) : gf_mul(row_s1_q, StepS1M8, 8);
       end
     endcase
-    lane_s3 = LaneS3M8;
-    carried_s3 = gf_mul(row_s3_q, StepS3M8, 8);
+    lane_s3 = half_beat ? HalfS3M8 : LaneS3M8;
+    carried_s3 = half_beat ? gf_mul(row_s3_q, HalfStepS3M8, 8) : gf_mul(row_s3_q, StepS3M8, 8);
 
     beat_s1 = '0;
     beat_s3 = '0;
     for (int k = 0; k < LANES_IN; k++) begin
-      if (beat_hard[k] && !(k == LANES_IN - 1 && beat_line_last)) begin
+      if (beat_hard[k] && !(beat_line_last && k == extension_lane)) begin
         beat_s1 = beat_s1 ^ lane_s1[k];
         beat_s3 = beat_s3 ^ lane_s3[k];
       end
@@ -155,13 +176,16 @@ module vx_formatter_checks (
   end
 
   // column syndromes
+  pos_t column_index;
   element_pair_t column_entry;
+
+  assign column_index = beat_row + (pos_t'(col_short) << 3);
 
   always_comb begin
     case (col_code)
-      CODE_N64:  column_entry = ColumnN64[beat_row];
-      CODE_N128: column_entry = ColumnN128[beat_row];
-      default:   column_entry = ColumnN256[beat_row];
+      CODE_N64:  column_entry = ColumnN64[column_index];
+      CODE_N128: column_entry = ColumnN128[column_index];
+      default:   column_entry = ColumnN256[column_index];
     endcase
   end
 
@@ -217,6 +241,7 @@ module vx_formatter_checks (
   logic [HEAVY_W-1:0] col_distance_q;
   logic [MAX_N-1:0] row_mask_q;
   logic [MAX_N-1:0] column_mask_q;
+  pos_t last_row_q;
   logic line_heavy;
   logic line_codeword;
 
@@ -225,8 +250,9 @@ module vx_formatter_checks (
     col_code_t2_q <= col_code == CODE_N256;
     row_distance_q <= COUNT_W'(code_d(row_code));
     col_distance_q <= HEAVY_W'(code_d(col_code));
-    row_mask_q <= line_mask(col_code);
-    column_mask_q <= line_mask(row_code);
+    row_mask_q <= line_mask(col_code, col_short);
+    column_mask_q <= line_mask(row_code, row_short);
+    last_row_q <= pos_t'(line_n(col_code, col_short) - 1);
   end
 
   assign line_heavy = line_erasures_q >= row_distance_q;
@@ -394,7 +420,7 @@ module vx_formatter_checks (
   logic column_end_q;
 
   assign pass_start = sum_q && pass_needed;
-  assign pass_last  = pass_row_q == pos_t'(code_n(col_code) - 1);
+  assign pass_last  = pass_row_q == last_row_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -526,7 +552,7 @@ module vx_formatter_checks (
 
   logic [3:0] last_beat_index;
 
-  assign last_beat_index = 4'(code_n(row_code) / LANES_IN - 1);
+  assign last_beat_index = 4'((line_words(row_code, row_short) - 1) / 2);
 
   a_beat_in_line :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -540,9 +566,11 @@ module vx_formatter_checks (
   )) && col_distance_q == HEAVY_W'(code_d(
       col_code
   )) && row_mask_q == line_mask(
-      col_code
+      col_code, col_short
   ) && column_mask_q == line_mask(
-      row_code
+      row_code, row_short
+  ) && 32'(last_row_q) + 1 == line_n(
+      col_code, col_short
   ) && row_code_t2_q == (row_code == CODE_N256) && col_code_t2_q == (col_code == CODE_N256));
 
   a_no_beat_while_finishing :

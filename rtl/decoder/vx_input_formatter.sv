@@ -19,6 +19,7 @@ module vx_input_formatter #(
     output logic                            array_load_valid,
     output logic               [  1:0]      array_load_buffer,
     output vx_pkg::code_e                   array_load_row_code,
+    output vx_pkg::short_t                  array_load_row_short,
     output vx_pkg::pos_t                    array_load_row,
     output logic               [  3:0]      array_load_beat,
     output logic               [ 15:0][5:0] array_load_llr,
@@ -141,46 +142,57 @@ module vx_input_formatter #(
   assign desc_pop   = pop_held_q || (pop_port_q && s_llr_tvalid && s_llr_tuser);
   assign load_start = load_start_q;
 
+  // block geometry
+  pos_t parent_row_mask;
+  pos_t stride_q;
+  pos_t last_row_q;
+  logic [COUNT_W-1:0] row_count_q;
+  logic [BEAT_W-1:0] last_beat_q;
+  logic odd_words_q;
+
+  assign parent_row_mask = pos_t'(code_n(desc.col_code) - 1);
+
   // position of the beat
-  code_e current_row_code;
-  code_e current_col_code;
-  pos_t current_stride;
-  pos_t current_row_limit;
+  // Every line has at least two beats, so the start beat never ends a line
+  // and the block geometry can come from registers alone.
   logic [BEAT_W-1:0] current_beat;
   pos_t current_line;
   pos_t current_row;
+  logic [COUNT_W-1:0] row_step;
+  pos_t next_row;
   logic line_last;
   logic block_last;
+  logic half_beat;
 
   always_comb begin
-    if (start_beat) begin
-      current_row_code = desc.row_code;
-      current_col_code = desc.col_code;
-      current_stride   = desc.stride;
-    end else begin
-      current_row_code = block_desc_q.row_code;
-      current_col_code = block_desc_q.col_code;
-      current_stride   = block_desc_q.stride;
-    end
-    current_row_limit = pos_t'(code_n(current_col_code) - 1);
-
     current_beat = start_beat ? '0 : beat_q;
     current_line = start_beat ? '0 : line_q;
-    current_row = start_beat ? (desc.offset & current_row_limit) : row_q;
-    line_last = current_beat == BEAT_W'(code_n(current_row_code) / LANES_IN - 1);
-    block_last = line_last && current_line == current_row_limit;
+    current_row = start_beat ? (desc.offset & parent_row_mask) : row_q;
+    line_last = !start_beat && beat_q == last_beat_q;
+    block_last = line_last && line_q == last_row_q;
+    half_beat = line_last && odd_words_q;
+
+    row_step = COUNT_W'(row_q) + COUNT_W'(stride_q);
+    next_row = row_step >= row_count_q ? pos_t'(row_step - row_count_q) : pos_t'(row_step);
   end
 
+  // The mask reduces an unshortened offset or stride exactly, and leaves the
+  // reduced values of a shortened block as they are.
   always_ff @(posedge clk) begin
     if (start_beat) begin
       block_desc_q <= desc;
       buffer_q <= load_buffer;
+      stride_q <= desc.stride & parent_row_mask;
+      last_row_q <= pos_t'(line_n(desc.col_code, desc.col_short) - 1);
+      row_count_q <= COUNT_W'(line_n(desc.col_code, desc.col_short));
+      last_beat_q <= BEAT_W'((line_words(desc.row_code, desc.row_short) - 1) >> 1);
+      odd_words_q <= desc.row_short[0];
     end
     if (advance) begin
       if (line_last) begin
         beat_q <= '0;
         line_q <= current_line + 1'b1;
-        row_q  <= (current_row + current_stride) & current_row_limit;
+        row_q  <= next_row;
       end else begin
         beat_q <= current_beat + 1'b1;
         line_q <= current_line;
@@ -243,10 +255,14 @@ module vx_input_formatter #(
   logic [LANES_IN-1:0] beat_erased;
   logic [LANES_IN-1:0] beat_hard;
 
+  // upper lanes past the end of an odd line are dropped with their flags
+  logic [LANES_IN-1:0] lane_ignored;
+
   always_comb begin
     for (int k = 0; k < LANES_IN; k++) begin
-      beat_erased[k] = fill_beat || beat_data[IN_LANE_W*k+IN_SOFT_W];
-      beat_llr[k] = lane_llr(beat_erased[k], beat_data[IN_LANE_W*k+:IN_SOFT_W]);
+      lane_ignored[k] = half_beat && k >= LANES_IN / 2;
+      beat_erased[k] = !lane_ignored[k] && (fill_beat || beat_data[IN_LANE_W*k+IN_SOFT_W]);
+      beat_llr[k] = lane_llr(beat_erased[k] || lane_ignored[k], beat_data[IN_LANE_W*k+:IN_SOFT_W]);
       beat_hard[k] = beat_llr[k][LLR_W-1];
     end
   end
@@ -293,6 +309,7 @@ module vx_input_formatter #(
   assign array_load_valid = write_valid_q;
   assign array_load_buffer = buffer_q;
   assign array_load_row_code = block_desc_q.row_code;
+  assign array_load_row_short = block_desc_q.row_short;
   assign array_load_row = array_row_q;
   assign array_load_beat = write_beat_q;
   assign array_load_llr = write_llr_q;
@@ -304,6 +321,8 @@ module vx_input_formatter #(
       .rst_n(rst_n),
       .row_code(block_desc_q.row_code),
       .col_code(block_desc_q.col_code),
+      .row_short(block_desc_q.row_short),
+      .col_short(block_desc_q.col_short),
       .beat_valid(write_valid_q),
       .beat_index(write_beat_q),
       .beat_row(write_row_q),
@@ -392,7 +411,33 @@ module vx_input_formatter #(
   a_descriptor_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_pop |-> desc.stride[0] && desc.row_code != CODE_RESERVED
-      && desc.col_code != CODE_RESERVED);
+      && desc.col_code != CODE_RESERVED && 32'(desc.row_short) <= short_max(
+      desc.row_code
+  ) && 32'(desc.col_short) <= short_max(
+      desc.col_code
+  ));
+
+  // unshortened descriptors may still hold any offset and stride, which the
+  // parent mask reduces
+  a_descriptor_reduced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_pop && desc.col_short != '0 |-> 32'(desc.offset) < line_n(
+      desc.col_code, desc.col_short
+  ) && 32'(desc.stride) < line_n(
+      desc.col_code, desc.col_short
+  ));
+
+  a_geometry_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_load_valid |-> 32'(row_count_q) == line_n(
+      block_desc_q.col_code, block_desc_q.col_short
+  ) && 32'(last_row_q) + 1 == line_n(
+      block_desc_q.col_code, block_desc_q.col_short
+  ) && 32'(last_beat_q) + 1 == (line_words(
+      block_desc_q.row_code, block_desc_q.row_short
+  ) + 1) / 2 && 32'(stride_q) < line_n(
+      block_desc_q.col_code, block_desc_q.col_short
+  ));
 
   a_start_with_first_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -403,24 +448,48 @@ module vx_input_formatter #(
 
   a_row_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_load_valid |-> 32'(array_load_row) < code_n(
-      block_desc_q.col_code
+      array_load_valid |-> 32'(array_load_row) < line_n(
+      block_desc_q.col_code, block_desc_q.col_short
   ));
 
+  // word 2b of every beat lies inside the line
   a_beat_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_load_valid |-> 32'(array_load_beat) < code_n(
-      array_load_row_code
-  ) / LANES_IN);
+      array_load_valid |-> 2 * 32'(array_load_beat) < line_words(
+      array_load_row_code, array_load_row_short
+  ));
+
+  a_ignored_lanes_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_load_valid && write_line_last_q && array_load_row_short[0]
+      |-> write_hard_q[LANES_IN-1:LANES_IN/2] == '0
+      && write_erased_q[LANES_IN-1:LANES_IN/2] == '0);
+
+  // a row loaded twice would mean that the stride is not coprime with n_c'
+  logic [MAX_N-1:0] rows_loaded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_loaded_q <= '0;
+    end else if (array_load_valid && write_line_first_q) begin
+      rows_loaded_q <= (write_block_first_q ? '0 : rows_loaded_q) | (MAX_N'(1) << array_load_row);
+    end
+  end
+
+  a_row_loaded_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_load_valid && write_line_first_q && !write_block_first_q
+      |-> !rows_loaded_q[array_load_row])
+  else $error("vx_input_formatter: row %0d loaded twice", array_load_row);
 
   a_block_fully_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid_q && write_block_last_q
-      |-> 32'(written_q) + 1 == code_n(
-      block_desc_q.row_code
-  ) * code_n(
-      block_desc_q.col_code
-  ) / LANES_IN)
+      |-> 32'(written_q) + 1 == (line_words(
+      block_desc_q.row_code, block_desc_q.row_short
+  ) + 1) / 2 * line_n(
+      block_desc_q.col_code, block_desc_q.col_short
+  ))
   else $error("vx_input_formatter: block of %0d beats", written_q + 1'b1);
 
   a_done_follows_last_write :
