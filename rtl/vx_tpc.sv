@@ -147,6 +147,9 @@ module vx_tpc
   logic                              array_load_valid;
   logic       [        BUFFER_W-1:0] array_load_buffer;
   code_e                             array_load_row_code;
+  /* verilator lint_off UNUSEDSIGNAL */
+  short_t                            array_load_row_short;
+  /* verilator lint_on UNUSEDSIGNAL */
   pos_t                              array_load_row;
   logic       [                 3:0] array_load_beat;
   logic       [   NUM_BANKS-1:0][LLR_W-1:0] array_load_llr;
@@ -155,28 +158,29 @@ module vx_tpc
   vx_input_formatter #(
       .CFG(CFG)
   ) u_formatter (
-      .clk                (clk),
-      .rst_n              (core_rst_n),
-      .s_llr_tvalid       (s_llr_tvalid),
-      .s_llr_tready       (s_llr_tready),
-      .s_llr_tdata        (s_llr_tdata),
-      .s_llr_tuser        (s_llr_tuser),
-      .s_llr_tlast        (s_llr_tlast),
-      .desc_valid         (dec_valid),
-      .desc               (dec_head),
-      .desc_pop           (dec_pop),
-      .load_ready         (load_ready),
-      .load_buffer        (load_buffer),
-      .load_start         (load_start),
-      .load_done          (load_done),
-      .load_info          (load_info),
-      .array_load_valid   (array_load_valid),
-      .array_load_buffer  (array_load_buffer),
-      .array_load_row_code(array_load_row_code),
-      .array_load_row     (array_load_row),
-      .array_load_beat    (array_load_beat),
-      .array_load_llr     (array_load_llr),
-      .array_load_hard    (array_load_hard)
+      .clk                 (clk),
+      .rst_n               (core_rst_n),
+      .s_llr_tvalid        (s_llr_tvalid),
+      .s_llr_tready        (s_llr_tready),
+      .s_llr_tdata         (s_llr_tdata),
+      .s_llr_tuser         (s_llr_tuser),
+      .s_llr_tlast         (s_llr_tlast),
+      .desc_valid          (dec_valid),
+      .desc                (dec_head),
+      .desc_pop            (dec_pop),
+      .load_ready          (load_ready),
+      .load_buffer         (load_buffer),
+      .load_start          (load_start),
+      .load_done           (load_done),
+      .load_info           (load_info),
+      .array_load_valid    (array_load_valid),
+      .array_load_buffer   (array_load_buffer),
+      .array_load_row_code (array_load_row_code),
+      .array_load_row_short(array_load_row_short),
+      .array_load_row      (array_load_row),
+      .array_load_beat     (array_load_beat),
+      .array_load_llr      (array_load_llr),
+      .array_load_hard     (array_load_hard)
   );
 
   // decode control
