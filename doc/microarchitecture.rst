@@ -105,6 +105,50 @@ erased beats at one beat per cycle while s_llr_tready is low. The load
 checks in vx_formatter_checks follow the array writes and work out the load
 results of the block while it arrives.
 
+A block has n_c' lines of ceil(n_r'/16) beats, and every line starts on a
+new beat. Line i is row (offset + stride i) mod n_c'. At the start beat the
+unit masks the offset and the stride with n_c - 1 of the parent column code
+and registers them with n_c', the index of the last row and the index of the
+last beat of a line. The mask reduces the values of an unshortened block
+exactly and leaves those of a shortened block unchanged, because the
+register block has already reduced them below n_c'. At the end of each line
+the row is stepped by an addition and at most one subtraction of n_c'.
+Every line has at least two beats, so the start beat never ends a line and
+the line and block ends depend on registers only.
+
+When n_r'/8 is odd, the last beat of a line holds eight positions. Lanes 8
+to 15 of that beat are cleared before the array write and the checks, with
+their erasure flags, so they are not counted as erasures and do not change
+any syndrome, parity or erasure mask. The framing checks count the beats of
+the shortened block (n_c' ceil(n_r'/16)), and the fill of a short block
+erases only the lanes that lie inside a line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array load port
+     - content
+   * - array_load_valid
+     - one beat is written
+   * - array_load_buffer
+     - buffer in the LOAD role
+   * - array_load_row_code
+     - row code of the block
+   * - array_load_row_short
+     - row shortening of the block, in units of eight positions
+   * - array_load_row
+     - row of the beat, below n_c'
+   * - array_load_beat
+     - beat b of the line, which holds words 2b and 2b+1
+   * - array_load_llr
+     - sixteen LLRs, zero in ignored lanes
+   * - array_load_hard
+     - sixteen hard decisions, zero in ignored lanes
+
+Word 2b of every beat lies inside the line. On the last beat of a line with
+an odd word count, the array drops word 2b+1 itself, using
+array_load_row_short.
+
 .. list-table::
    :header-rows: 1
 
@@ -112,10 +156,10 @@ results of the block while it arrives.
      - formed by
    * - row_valid
      - the syndromes and parity of each line, from its hard decisions, at
-       the end of the line
+       the end of the line, one bit for each of the n_c' rows
    * - col_valid
      - syndrome and parity accumulators of all 256 columns, which take the
-       sixteen columns of each beat
+       sixteen columns of each beat, one bit for each of the n_r' columns
    * - erasure_count
      - the erased lanes of every beat, the fill included
    * - erasure_overload
@@ -126,6 +170,14 @@ results of the block while it arrives.
    * - dead_cols
      - e(c) for every column, counted in the pass and saturated at 7, zero
        for a block without the pass
+
+Bits of row_valid, col_valid, dead_rows and dead_cols at and above n_c' or
+n_r' are 0. Position j of a line takes X(j) = alpha^(n'-2-j). The row
+syndromes are summed beat by beat with a step of alpha^16 (alpha^48 for
+S3), which does not depend on n'. The half beat at the end of an odd line
+takes its own lane constants and a step of alpha^8 (alpha^24), and lane 7
+is its extension bit. Row r of a column code shortened by s positions takes
+the constant of row r + s of the parent's column table.
 
 h(c) is counted for every column at the end of each heavy line and
 saturated at 7, and the stuck columns are formed from it after the last
@@ -159,10 +211,13 @@ one row per cycle in five stages:
 The block is in erasure overload when at least d_r columns are dead. The
 dead rows of a block that is not in overload are left in dead_rows, and the
 convergence controller takes dead_rows and dead_cols into the failing maps
-only with erasure_overload. load_done follows the last array write by 5
-cycles, or by n_c + 10 cycles when the pass runs. The unit takes the next
-block only after load_done. The time that s_llr_tready stays low after a
-block is given in the interface description, section LLR input.
+only with erasure_overload. The heavy, stuck and dead rules count over the
+n_c' rows and n_r' columns of the block, with d_r and d_c of the parent
+codes, and the pass takes n_c' rows. load_done follows the last array write
+by 5 cycles, or by n_c' + 10 cycles when the pass runs. The unit takes the
+next block only after load_done, so s_llr_tready stays low for 6 cycles
+after the last beat of a block, or for n_c' + 11 cycles with the pass
+(227 cycles for n_c' = 216).
 
 The start of a block is armed one edge ahead. The unit is armed in a cycle
 when, in the cycle before, it was about to wait for a block, desc_valid and
