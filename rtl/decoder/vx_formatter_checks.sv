@@ -550,6 +550,14 @@ module vx_formatter_checks (
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid && beat_block_last |-> beat_line_last);
 
+  // the column table is read at row + s, which stays inside the parent code
+  a_row_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> 32'(beat_row) < line_n(
+      col_code, col_short
+  ) && 32'(column_index) < code_n(
+      col_code
+  ));
+
   logic [3:0] last_beat_index;
 
   assign last_beat_index = 4'((line_words(row_code, row_short) - 1) / 2);
