@@ -176,17 +176,24 @@ module vx_input_formatter #(
     next_row = row_step >= row_count_q ? pos_t'(row_step - row_count_q) : pos_t'(row_step);
   end
 
-  // The mask reduces an unshortened offset or stride exactly, and leaves the
-  // reduced values of a shortened block as they are.
+  // The geometry follows the head descriptor while the unit waits, so that it
+  // holds the popped one after the start edge and adds no load to the start
+  // decision. The mask reduces an unshortened offset or stride exactly, and
+  // leaves the reduced values of a shortened block as they are.
   always_ff @(posedge clk) begin
-    if (start_beat) begin
-      block_desc_q <= desc;
-      buffer_q <= load_buffer;
+    if (state_q == INTAKE_WAIT_START) begin
       stride_q <= desc.stride & parent_row_mask;
       last_row_q <= pos_t'(line_n(desc.col_code, desc.col_short) - 1);
       row_count_q <= COUNT_W'(line_n(desc.col_code, desc.col_short));
       last_beat_q <= BEAT_W'((line_words(desc.row_code, desc.row_short) - 1) >> 1);
       odd_words_q <= desc.row_short[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_beat) begin
+      block_desc_q <= desc;
+      buffer_q <= load_buffer;
     end
     if (advance) begin
       if (line_last) begin
@@ -271,8 +278,10 @@ module vx_input_formatter #(
   logic write_valid_q;
   logic [BEAT_W-1:0] write_beat_q;
   pos_t write_row_q;
-  // the array port has a row register of its own, away from the load checks
+  // the array port has row and decision registers of its own, away from the
+  // load checks
   (* keep *) pos_t array_row_q;
+  (* keep *) logic [LANES_IN-1:0] array_hard_q;
   llr_t [LANES_IN-1:0] write_llr_q;
   logic [LANES_IN-1:0] write_hard_q;
   logic [LANES_IN-1:0] write_erased_q;
@@ -297,6 +306,7 @@ module vx_input_formatter #(
       array_row_q <= current_row;
       write_llr_q <= beat_llr;
       write_hard_q <= beat_hard;
+      array_hard_q <= beat_hard;
       write_erased_q <= beat_erased;
       write_first_line_q <= current_line == '0;
       write_line_first_q <= current_beat == '0;
@@ -313,7 +323,7 @@ module vx_input_formatter #(
   assign array_load_row = array_row_q;
   assign array_load_beat = write_beat_q;
   assign array_load_llr = write_llr_q;
-  assign array_load_hard = write_hard_q;
+  assign array_load_hard = array_hard_q;
 
   // load-time checks
   vx_formatter_checks u_checks (
