@@ -299,7 +299,7 @@ package vx_pkg;
   endfunction
 
   function automatic int unsigned line_words(code_e code, short_t shortening);
-    return line_n(code, shortening) / LANES;
+    return line_n(code, shortening) >> $clog2(LANES);
   endfunction
 
   function automatic int unsigned slot_cycles(code_e code, short_t shortening, logic [P_W-1:0] p);

@@ -143,14 +143,12 @@ module vx_input_formatter #(
   assign load_start = load_start_q;
 
   // block geometry
-  pos_t parent_row_mask;
   pos_t stride_q;
   pos_t last_row_q;
   logic [COUNT_W-1:0] row_count_q;
   logic [BEAT_W-1:0] last_beat_q;
   logic odd_words_q;
 
-  assign parent_row_mask = pos_t'(code_n(desc.col_code) - 1);
 
   // position of the beat
   // Every line has at least two beats, so the start beat never ends a line
@@ -167,7 +165,7 @@ module vx_input_formatter #(
   always_comb begin
     current_beat = start_beat ? '0 : beat_q;
     current_line = start_beat ? '0 : line_q;
-    current_row = start_beat ? (desc.offset & parent_row_mask) : row_q;
+    current_row = start_beat ? desc.offset : row_q;
     line_last = !start_beat && beat_q == last_beat_q;
     block_last = line_last && line_q == last_row_q;
     half_beat = line_last && odd_words_q;
@@ -178,11 +176,10 @@ module vx_input_formatter #(
 
   // The geometry follows the head descriptor while the unit waits, so that it
   // holds the popped one after the start edge and adds no load to the start
-  // decision. The mask reduces an unshortened offset or stride exactly, and
-  // leaves the reduced values of a shortened block as they are.
+  // decision.
   always_ff @(posedge clk) begin
     if (state_q == INTAKE_WAIT_START) begin
-      stride_q <= desc.stride & parent_row_mask;
+      stride_q <= desc.stride;
       last_row_q <= pos_t'(line_n(desc.col_code, desc.col_short) - 1);
       row_count_q <= COUNT_W'(line_n(desc.col_code, desc.col_short));
       last_beat_q <= BEAT_W'((line_words(desc.row_code, desc.row_short) - 1) >> 1);
@@ -427,11 +424,9 @@ module vx_input_formatter #(
       desc.col_code
   ));
 
-  // unshortened descriptors may still hold any offset and stride, which the
-  // parent mask reduces
   a_descriptor_reduced :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_pop && desc.col_short != '0 |-> 32'(desc.offset) < line_n(
+      desc_pop |-> 32'(desc.offset) < line_n(
       desc.col_code, desc.col_short
   ) && 32'(desc.stride) < line_n(
       desc.col_code, desc.col_short
