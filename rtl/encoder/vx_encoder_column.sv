@@ -3,7 +3,9 @@ module vx_encoder_column (
     input  logic             rst_n,
     input  logic             start,
     input  vx_pkg::code_e    row_code,
+    input  vx_pkg::short_t   row_short,
     input  vx_pkg::code_e    col_code,
+    input  vx_pkg::short_t   col_short,
     output vx_pkg::bit_req_t req,
     input  vx_pkg::bit_rsp_t rsp,
     output logic             done
@@ -27,6 +29,7 @@ module vx_encoder_column (
   column_state_e state_q;
   logic [GROUP_W-1:0] group_q;
   logic [STEP_W-1:0] step_q;
+  vx_pkg::bank_addr_t region_base_q;
   logic read_valid_q;
   logic [STEP_W-1:0] read_step_q;
   logic read_first_q;
@@ -34,7 +37,9 @@ module vx_encoder_column (
   logic [NUM_LANES-1:0][15:0] remainder_q;
   logic [NUM_LANES-1:0] data_parity_q;
 
+  logic [5:0] line_words;
   logic [GROUP_W-1:0] last_group;
+  logic half_group;
   logic [STEP_W-1:0] last_read_step;
   logic [STEP_W-1:0] first_write_step;
   logic [STEP_W-1:0] last_write_step;
@@ -44,15 +49,21 @@ module vx_encoder_column (
   logic [NUM_LANES-1:0][ROWS-1:0] lane_bits;
   logic [NUM_LANES-1:0][15:0] remainder_next;
   logic [NUM_LANES-1:0][31:0] tail;
-  vx_pkg::bank_addr_t region_base;
+  logic [1:0] tail_step;
 
   // region s holds rows 8s to 8s+7 of columns 16g to 16g+15
+  // Shortening drops whole regions, so the column steps are those of the
+  // parent less the column shortening, and the last region keeps the
+  // parent's count of user rows. With an odd n_r'/8 the last group holds
+  // one word of columns.
   always_comb begin
     case (row_code)
-      vx_pkg::CODE_N64: last_group = GROUP_W'(3);
-      vx_pkg::CODE_N128: last_group = GROUP_W'(7);
-      default: last_group = GROUP_W'(15);
+      vx_pkg::CODE_N64: line_words = 6'd8 - 6'(row_short);
+      vx_pkg::CODE_N128: line_words = 6'd16 - 6'(row_short);
+      default: line_words = 6'd32 - 6'(row_short);
     endcase
+    last_group = GROUP_W'((line_words - 6'd1) >> 1);
+    half_group = line_words[0];
     case (col_code)
       vx_pkg::CODE_N64: begin
         code_k = vx_pkg::POS_W'(57);
@@ -73,6 +84,10 @@ module vx_encoder_column (
         last_write_step = STEP_W'(31);
       end
     endcase
+    code_k = code_k - {col_short, 3'b000};
+    last_read_step = last_read_step - STEP_W'(col_short);
+    first_write_step = first_write_step - STEP_W'(col_short);
+    last_write_step = last_write_step - STEP_W'(col_short);
   end
 
   // sequence
@@ -81,6 +96,7 @@ module vx_encoder_column (
       state_q <= IDLE;
       group_q <= '0;
       step_q <= '0;
+      region_base_q <= '0;
       read_valid_q <= 1'b0;
       read_step_q <= '0;
       read_first_q <= 1'b0;
@@ -95,7 +111,8 @@ module vx_encoder_column (
           if (start) begin
             state_q <= READ;
             group_q <= '0;
-            step_q  <= '0;
+            step_q <= '0;
+            region_base_q <= '0;
           end
         end
         READ: begin
@@ -103,15 +120,22 @@ module vx_encoder_column (
             state_q <= DRAIN;
           end else begin
             step_q <= step_q + 1'b1;
+            if (step_q[0]) begin
+              region_base_q <= region_base_q + vx_pkg::bank_addr_t'(line_words);
+            end
           end
         end
         DRAIN: begin
           state_q <= WRITE;
           step_q  <= first_write_step;
+          if (first_write_step != step_q && step_q[0]) begin
+            region_base_q <= region_base_q + vx_pkg::bank_addr_t'(line_words);
+          end
         end
         default: begin
           if (step_q == last_write_step) begin
             step_q <= '0;
+            region_base_q <= '0;
             if (group_q == last_group) begin
               state_q <= IDLE;
             end else begin
@@ -120,6 +144,9 @@ module vx_encoder_column (
             end
           end else begin
             step_q <= step_q + 1'b1;
+            if (step_q[0]) begin
+              region_base_q <= region_base_q + vx_pkg::bank_addr_t'(line_words);
+            end
           end
         end
       endcase
@@ -198,12 +225,11 @@ module vx_encoder_column (
   end
 
   // region requests
+  // Row 8s+i is parent position 8(s+b)+i of its column, which selects the
+  // parity tail bit. The second word of a half group lies outside the block.
+  assign tail_step = step_q[1:0] + col_short[1:0];
+
   always_comb begin
-    case (row_code)
-      vx_pkg::CODE_N64: region_base = vx_pkg::bank_addr_t'({step_q[4:1], 3'b000});
-      vx_pkg::CODE_N128: region_base = vx_pkg::bank_addr_t'({step_q[4:1], 4'b0000});
-      default: region_base = vx_pkg::bank_addr_t'({step_q[4:1], 5'b00000});
-    endcase
     req = '0;
     req.write = state_q == WRITE;
     for (int unsigned b = 0; b < vx_pkg::NUM_BANKS; b++) begin
@@ -213,14 +239,15 @@ module vx_encoder_column (
       row = 3'(b);
       word = 1'(b >> 3) ^ step_q[0];
       line_row = {step_q, row};
-      req.addr[b] = region_base + vx_pkg::bank_addr_t'({group_q, word});
+      req.addr[b] = region_base_q + vx_pkg::bank_addr_t'({group_q, word});
       case (state_q)
-        READ: req.enable[b] = 1'b1;
-        WRITE: req.enable[b] = line_row >= code_k;
+        READ: req.enable[b] = !(half_group && (group_q == last_group) && word);
+        WRITE:
+        req.enable[b] = (line_row >= code_k) && !(half_group && (group_q == last_group) && word);
         default: req.enable[b] = 1'b0;
       endcase
       for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
-        req.wdata[b][bit_index] = tail[8*word+bit_index][{step_q[1:0], row}];
+        req.wdata[b][bit_index] = tail[8*word+bit_index][{tail_step, row}];
       end
     end
   end
@@ -235,6 +262,28 @@ module vx_encoder_column (
     assert property (@(posedge clk) disable iff (!rst_n)
       read_valid_q |-> row_valid[i] == ({1'b0, read_step_q, 3'(i)} < {1'b0, code_k}))
     else $error("vx_encoder_column: row %0d of step %0d taken wrongly", i, read_step_q);
+  end
+
+  region_base_follows_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q != IDLE |-> region_base_q == vx_pkg::bank_addr_t'(32'(step_q >> 1) * 32'(line_words)))
+  else $error("vx_encoder_column: region base %0d at step %0d", region_base_q, step_q);
+
+  for (genvar b = 0; b < vx_pkg::NUM_BANKS; b++) begin : g_bank_checks
+    // shortened row and word of each request, which must lie in the block
+    logic [vx_pkg::POS_W:0] request_row;
+    logic [6:0] request_word;
+
+    assign request_row  = {1'b0, step_q, 3'(b)};
+    assign request_word = 7'({group_q, 1'b0}) + 7'(((b >> 3) & 1) ^ 32'(step_q[0]));
+
+    requests_within_block :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      req.enable[b] |-> request_row < 9'(vx_pkg::line_n(
+        col_code, col_short
+    )) && request_word < 7'(line_words))
+    else
+      $error("vx_encoder_column: bank %0d requests row %0d word %0d", b, request_row, request_word);
   end
 
   parity_rows_only :

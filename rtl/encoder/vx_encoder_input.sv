@@ -1,24 +1,26 @@
 module vx_encoder_input (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 s_enc_tvalid,
-    output logic                 s_enc_tready,
-    input  logic          [63:0] s_enc_tdata,
-    input  logic                 s_enc_tuser,
-    input  logic                 s_enc_tlast,
-    input  logic                 desc_valid,
-    input  vx_pkg::code_e        row_code,
-    input  vx_pkg::code_e        col_code,
-    input  vx_pkg::tag_t         tag,
-    output logic                 desc_pop,
-    input  logic                 buffer_free,
-    input  logic                 buffer_free_next,
-    output logic          [15:0] fifo_bits,
-    output logic          [ 6:0] fifo_count,
-    input  logic                 take_valid,
-    input  logic          [ 4:0] need,
-    output logic                 framing_error,
-    output vx_pkg::tag_t         framing_tag
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  s_enc_tvalid,
+    output logic                  s_enc_tready,
+    input  logic           [63:0] s_enc_tdata,
+    input  logic                  s_enc_tuser,
+    input  logic                  s_enc_tlast,
+    input  logic                  desc_valid,
+    input  vx_pkg::code_e         row_code,
+    input  vx_pkg::short_t        row_short,
+    input  vx_pkg::code_e         col_code,
+    input  vx_pkg::short_t        col_short,
+    input  vx_pkg::tag_t          tag,
+    output logic                  desc_pop,
+    input  logic                  buffer_free,
+    input  logic                  buffer_free_next,
+    output logic           [15:0] fifo_bits,
+    output logic           [ 6:0] fifo_count,
+    input  logic                  take_valid,
+    input  logic           [ 4:0] need,
+    output logic                  framing_error,
+    output vx_pkg::tag_t          framing_tag
 );
 
   localparam int unsigned BEAT_W = 64;
@@ -33,32 +35,14 @@ module vx_encoder_input (
     FILL
   } input_state_e;
 
-  function automatic logic [BITS_W-1:0] block_bits(vx_pkg::code_e row, vx_pkg::code_e column);
-    case ({
-      row, column
-    })
-      {vx_pkg::CODE_N64, vx_pkg::CODE_N64} : return BITS_W'(57 * 57);
-      {
-        vx_pkg::CODE_N64, vx_pkg::CODE_N128
-      }, {
-        vx_pkg::CODE_N128, vx_pkg::CODE_N64
-      } :
-      return BITS_W'(57 * 120);
-      {vx_pkg::CODE_N128, vx_pkg::CODE_N128} : return BITS_W'(120 * 120);
-      {
-        vx_pkg::CODE_N64, vx_pkg::CODE_N256
-      }, {
-        vx_pkg::CODE_N256, vx_pkg::CODE_N64
-      } :
-      return BITS_W'(57 * 239);
-      {
-        vx_pkg::CODE_N128, vx_pkg::CODE_N256
-      }, {
-        vx_pkg::CODE_N256, vx_pkg::CODE_N128
-      } :
-      return BITS_W'(120 * 239);
-      default: return BITS_W'(239 * 239);
-    endcase
+  function automatic logic [BITS_W-1:0] block_bits(
+      vx_pkg::code_e row, vx_pkg::short_t row_shortening, vx_pkg::code_e column,
+      vx_pkg::short_t column_shortening);
+    logic [vx_pkg::POS_W-1:0] row_k;
+    logic [vx_pkg::POS_W-1:0] column_k;
+    row_k = vx_pkg::POS_W'(vx_pkg::code_k(row)) - {row_shortening, 3'b000};
+    column_k = vx_pkg::POS_W'(vx_pkg::code_k(column)) - {column_shortening, 3'b000};
+    return BITS_W'(row_k) * BITS_W'(column_k);
   endfunction
 
   input_state_e state_q;
@@ -72,6 +56,7 @@ module vx_encoder_input (
   logic [BEAT_W-1:0] pending_data_q;
   logic pending_last_q;
   logic [BITS_W-1:0] remaining_q;
+  logic [BITS_W-1:0] head_bits_q;
   vx_pkg::tag_t tag_q;
   logic [FIFO_W-1:0] bits_q;
   logic [COUNT_W-1:0] count_q;
@@ -173,6 +158,7 @@ module vx_encoder_input (
       pending_last_q <= 1'b0;
       pending_data_q <= '0;
       remaining_q <= '0;
+      head_bits_q <= '0;
       tag_q <= '0;
       framing_error <= 1'b0;
       framing_tag <= '0;
@@ -192,8 +178,12 @@ module vx_encoder_input (
         pending_last_q <= s_enc_tlast;
       end
 
+      // The block length comes from a flop that follows the queue head, to keep
+      // the multiply off the descriptor port. Because tready is registered, a
+      // start always had the same head queued in the cycle before.
+      head_bits_q <= block_bits(row_code, row_short, col_code, col_short);
       if (start) begin
-        remaining_q <= block_bits(row_code, col_code) - BITS_W'(BEAT_W);
+        remaining_q <= head_bits_q - BITS_W'(BEAT_W);
       end else if (append) begin
         remaining_q <= remaining_next;
       end
@@ -340,6 +330,23 @@ module vx_encoder_input (
   pop_with_descriptor :
   assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> desc_valid && buffer_free)
   else $error("vx_encoder_input: block started without a descriptor or buffer");
+
+  start_after_stable_head :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> $past(
+      desc_valid
+  ) && $stable(
+      {row_code, row_short, col_code, col_short}
+  ))
+  else $error("vx_encoder_input: block started on a descriptor that was not queued before");
+
+  shortening_within_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_valid |-> 32'(row_short) <= vx_pkg::short_max(
+      row_code
+  ) && 32'(col_short) <= vx_pkg::short_max(
+      col_code
+  ))
+  else $error("vx_encoder_input: shortening beyond n/16 queued");
 
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_enc_tready)

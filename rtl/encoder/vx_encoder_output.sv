@@ -3,7 +3,9 @@ module vx_encoder_output (
     input  logic                    rst_n,
     input  logic                    start,
     input  vx_pkg::code_e           row_code,
+    input  vx_pkg::short_t          row_short,
     input  vx_pkg::code_e           col_code,
+    input  vx_pkg::short_t          col_short,
     input  logic             [ 7:0] stride,
     input  logic             [ 7:0] offset,
     output vx_pkg::bit_req_t        req,
@@ -30,22 +32,29 @@ module vx_encoder_output (
   logic active_q;
   logic [vx_pkg::POS_W-1:0] line_q;
   logic [vx_pkg::POS_W-1:0] row_q;
+  vx_pkg::bank_addr_t row_base_q;
   logic [CHUNK_INDEX_W-1:0] chunk_q;
-  vx_pkg::code_e row_code_q;
-  vx_pkg::code_e col_code_q;
+  logic [5:0] line_words_q;
+  logic [CHUNK_INDEX_W-1:0] last_chunk_q;
+  logic [vx_pkg::POS_W-1:0] last_line_q;
+  logic [vx_pkg::POS_W:0] col_n_q;
   logic [vx_pkg::POS_W-1:0] stride_q;
 
   logic read_valid_q;
   logic [3:0] read_row_q;
+  logic [1:0] read_words_q;
   logic [1:0] read_slot_q;
   logic read_first_q;
   logic read_last_q;
   logic [47:0] assembly_q;
   logic assembly_user_q;
 
-  logic [CHUNK_INDEX_W-1:0] last_chunk;
+  logic [5:0] line_words;
   logic [vx_pkg::POS_W-1:0] row_mask;
-  logic [vx_pkg::POS_W-1:0] last_line;
+  logic [vx_pkg::POS_W-1:0] first_row;
+  logic [vx_pkg::POS_W:0] row_sum;
+  logic [vx_pkg::POS_W-1:0] next_row;
+  logic [1:0] chunk_words;
   logic push;
   logic issue;
   logic block_end;
@@ -55,53 +64,65 @@ module vx_encoder_output (
   logic fifo_ready;
   logic [LEVEL_W-1:0] fifo_level;
 
+  // geometry of the block, taken at the start
+  // Every beat is four chunk reads. The chunks of the last beat of a line
+  // that lie past n_r' read nothing and give zeros, so that each line starts
+  // on a new beat and keeps the rate of four cycles a beat.
   always_comb begin
-    case (row_code_q)
-      vx_pkg::CODE_N64: last_chunk = CHUNK_INDEX_W'(3);
-      vx_pkg::CODE_N128: last_chunk = CHUNK_INDEX_W'(7);
-      default: last_chunk = CHUNK_INDEX_W'(15);
+    case (row_code)
+      vx_pkg::CODE_N64: line_words = 6'd8 - 6'(row_short);
+      vx_pkg::CODE_N128: line_words = 6'd16 - 6'(row_short);
+      default: line_words = 6'd32 - 6'(row_short);
     endcase
-    case (col_code_q)
+    case (col_code)
       vx_pkg::CODE_N64: row_mask = vx_pkg::POS_W'(63);
       vx_pkg::CODE_N128: row_mask = vx_pkg::POS_W'(127);
       default: row_mask = vx_pkg::POS_W'(255);
     endcase
-    last_line = row_mask;
+    first_row = offset & row_mask;
   end
 
   // a beat is four reads, so its fifo entry is reserved before its first read
   assign push = read_valid_q && (read_slot_q == 2'd3);
   assign issue = active_q && ((chunk_q[1:0] != 2'd0) || (32'(fifo_level) + 32'(push) < FIFO_DEPTH));
-  assign block_end = issue && (chunk_q == last_chunk) && (line_q == last_line);
+  assign block_end = issue && (chunk_q == last_chunk_q) && (line_q == last_line_q);
 
-  // line i is row (offset + stride i) mod n_c
+  // line i is row (offset + stride i) mod n_c'
+  // The stride and offset are masked to the parent n_c as before, which
+  // leaves queued values below n_c' as they are, so one subtract wraps a row.
+  assign row_sum = {1'b0, row_q} + {1'b0, stride_q};
+  assign next_row = (row_sum >= col_n_q) ? vx_pkg::POS_W'(row_sum - col_n_q) : row_sum[vx_pkg::POS_W-1:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
       line_q <= '0;
       row_q <= '0;
+      row_base_q <= '0;
       chunk_q <= '0;
-      row_code_q <= vx_pkg::CODE_N64;
-      col_code_q <= vx_pkg::CODE_N64;
+      line_words_q <= '0;
+      last_chunk_q <= '0;
+      last_line_q <= '0;
+      col_n_q <= '0;
       stride_q <= '0;
     end else if (start) begin
       active_q <= 1'b1;
       line_q <= '0;
       chunk_q <= '0;
-      row_code_q <= row_code;
-      col_code_q <= col_code;
-      stride_q <= stride;
-      case (col_code)
-        vx_pkg::CODE_N64: row_q <= offset & vx_pkg::POS_W'(63);
-        vx_pkg::CODE_N128: row_q <= offset & vx_pkg::POS_W'(127);
-        default: row_q <= offset;
-      endcase
+      line_words_q <= line_words;
+      last_chunk_q <= CHUNK_INDEX_W'({(line_words + 6'd7) >> 3, 2'b00} - 8'd1);
+      last_line_q <= vx_pkg::POS_W'(vx_pkg::line_n(col_code, col_short) - 1);
+      col_n_q <= (vx_pkg::POS_W + 1)'(vx_pkg::line_n(col_code, col_short));
+      stride_q <= stride & row_mask;
+      row_q <= first_row;
+      row_base_q <= vx_pkg::bank_addr_t'(first_row[7:4]) * vx_pkg::bank_addr_t'(line_words);
     end else if (issue) begin
-      if (chunk_q == last_chunk) begin
+      if (chunk_q == last_chunk_q) begin
         chunk_q <= '0;
-        line_q  <= line_q + 1'b1;
-        row_q   <= (row_q + stride_q) & row_mask;
-        if (line_q == last_line) begin
+        line_q <= line_q + 1'b1;
+        row_q <= next_row;
+        row_base_q <= vx_pkg::bank_addr_t'(next_row[7:4]) * vx_pkg::bank_addr_t'(line_words_q);
+        if (line_q == last_line_q) begin
           active_q <= 1'b0;
         end
       end else begin
@@ -111,31 +132,32 @@ module vx_encoder_output (
   end
 
   // words 2c and 2c+1 of the row sit in banks r and r+8
+  // Words at or past n_r'/8 are never requested, because their addresses
+  // belong to the next row group.
   always_comb begin
     logic [3:0] even_bank;
     logic [3:0] odd_bank;
-    vx_pkg::bank_addr_t base;
     even_bank = row_q[3:0];
-    odd_bank  = row_q[3:0] + 4'd8;
-    case (row_code_q)
-      vx_pkg::CODE_N64: base = vx_pkg::bank_addr_t'({row_q[7:4], 3'b000});
-      vx_pkg::CODE_N128: base = vx_pkg::bank_addr_t'({row_q[7:4], 4'b0000});
-      default: base = vx_pkg::bank_addr_t'({row_q[7:4], 5'b00000});
-    endcase
+    odd_bank = row_q[3:0] + 4'd8;
+    chunk_words[0] = 6'({chunk_q, 1'b0}) < line_words_q;
+    chunk_words[1] = 6'({chunk_q, 1'b1}) < line_words_q;
     req = '0;
-    req.enable[even_bank] = issue;
-    req.enable[odd_bank] = issue;
-    req.addr[even_bank] = base + vx_pkg::bank_addr_t'({chunk_q, 1'b0});
-    req.addr[odd_bank] = base + vx_pkg::bank_addr_t'({chunk_q, 1'b1});
+    req.enable[even_bank] = issue && chunk_words[0];
+    req.enable[odd_bank] = issue && chunk_words[1];
+    req.addr[even_bank] = row_base_q + vx_pkg::bank_addr_t'({chunk_q, 1'b0});
+    req.addr[odd_bank] = row_base_q + vx_pkg::bank_addr_t'({chunk_q, 1'b1});
   end
 
   // beat assembly
-  assign read_bits = {rsp.rdata[read_row_q+4'd8], rsp.rdata[read_row_q]};
+  assign read_bits = {
+    rsp.rdata[read_row_q+4'd8] & {8{read_words_q[1]}}, rsp.rdata[read_row_q] & {8{read_words_q[0]}}
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
       read_row_q <= '0;
+      read_words_q <= '0;
       read_slot_q <= '0;
       read_first_q <= 1'b0;
       read_last_q <= 1'b0;
@@ -146,6 +168,7 @@ module vx_encoder_output (
       read_last_q  <= block_end;
       if (issue) begin
         read_row_q   <= row_q[3:0];
+        read_words_q <= chunk_words;
         read_slot_q  <= chunk_q[1:0];
         read_first_q <= (line_q == '0) && (chunk_q == '0);
       end
@@ -195,6 +218,21 @@ module vx_encoder_output (
   reserved_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> fifo_ready)
   else $error("vx_encoder_output: beat pushed into a full fifo");
+
+  rows_within_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active_q |-> 9'(row_q) < col_n_q && 9'(stride_q) < col_n_q
+    && row_base_q == vx_pkg::bank_addr_t'(32'(row_q >> 4) * 32'(line_words_q)))
+  else $error("vx_encoder_output: row %0d or stride %0d outside the block", row_q, stride_q);
+
+  queued_interleave_reduced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start && (col_short != '0) |-> 32'(stride) < vx_pkg::line_n(
+      col_code, col_short
+  ) && 32'(offset) < vx_pkg::line_n(
+      col_code, col_short
+  ))
+  else $error("vx_encoder_output: stride %0d or offset %0d not below n_c'", stride, offset);
 
   start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !active_q)

@@ -4,7 +4,10 @@ module vx_encoder_row (
     input  logic                    active,
     input  logic                    buffer,
     input  vx_pkg::code_e           row_code,
+    input  vx_pkg::short_t          row_short,
+    input  vx_pkg::short_t          next_row_short,
     input  vx_pkg::code_e           col_code,
+    input  vx_pkg::short_t          col_short,
     input  logic             [15:0] fifo_bits,
     input  logic             [ 6:0] fifo_count,
     output logic                    take_valid,
@@ -23,11 +26,13 @@ module vx_encoder_row (
 
   typedef enum logic [1:0] {
     CHUNK_FULL,
+    CHUNK_HALF,
     CHUNK_PARTIAL,
     CHUNK_PARITY
   } chunk_kind_e;
 
   logic [vx_pkg::POS_W-1:0] row_q;
+  vx_pkg::bank_addr_t row_base_q;
   logic [CHUNK_INDEX_W-1:0] chunk_q;
   chunk_kind_e kind_q;
   logic first_chunk_q;
@@ -35,6 +40,13 @@ module vx_encoder_row (
   logic data_parity_q;
 
   logic [CHUNK_INDEX_W-1:0] last_chunk;
+  logic [CHUNK_INDEX_W-1:0] first_chunk;
+  logic [CHUNK_INDEX_W-1:0] restart_chunk;
+  chunk_kind_e restart_kind;
+  logic [4:0] restart_need;
+  logic [CHUNK_W-1:0] restart_mask;
+  logic [5:0] line_words;
+  logic restart;
   logic [CHUNK_INDEX_W-1:0] partial_chunk;
   logic [4:0] partial_need;
   logic [CHUNK_W-1:0] partial_mask;
@@ -50,22 +62,29 @@ module vx_encoder_row (
   logic [15:0] remainder_in;
   logic [15:0] full_remainder;
   logic [15:0] partial_remainder;
+  logic [15:0] half_remainder;
   logic [15:0] remainder_next;
 
   // write stage
   logic write_valid_q;
   logic write_last_q;
-  logic [vx_pkg::POS_W-1:0] write_row_q;
+  logic [3:0] write_row_q;
   logic [CHUNK_INDEX_W-1:0] write_chunk_q;
+  logic write_half_q;
+  vx_pkg::short_t write_row_short_q;
+  vx_pkg::bank_addr_t write_addr_q;
   logic [CHUNK_W-1:0] write_data_q;
   vx_pkg::code_e write_code_q;
   logic write_buffer_q;
   logic [31:0] tail;
   logic [CHUNK_W-1:0] line_bits;
 
-  // chunk c holds line positions 16c to 16c+15
-  // Chunks before partial_chunk hold 16 user bits, partial_chunk holds the
-  // last partial_need user bits and any chunk after it parity only.
+  // chunk c holds positions 16c to 16c+15 of the parent line
+  // A shortened line is the parent line without its first 8s positions, which
+  // are zero data. Chunks start at s/2, and for an odd s that first chunk is
+  // a half chunk of 8 user bits. Chunks before partial_chunk hold 16 user
+  // bits, partial_chunk holds the last partial_need user bits and any chunk
+  // after it parity only.
   always_comb begin
     case (row_code)
       vx_pkg::CODE_N64: begin
@@ -85,10 +104,26 @@ module vx_encoder_row (
       end
     endcase
     case (col_code)
-      vx_pkg::CODE_N64: last_row = vx_pkg::POS_W'(56);
-      vx_pkg::CODE_N128: last_row = vx_pkg::POS_W'(119);
-      default: last_row = vx_pkg::POS_W'(238);
+      vx_pkg::CODE_N64: last_row = vx_pkg::POS_W'(56) - {col_short, 3'b000};
+      vx_pkg::CODE_N128: last_row = vx_pkg::POS_W'(119) - {col_short, 3'b000};
+      default: last_row = vx_pkg::POS_W'(238) - {col_short, 3'b000};
     endcase
+    first_chunk = CHUNK_INDEX_W'(row_short >> 1);
+    line_words  = 6'({last_chunk, 1'b1}) + 6'd1 - 6'(row_short);
+  end
+
+  // first chunk of the next block, loaded between blocks
+  always_comb begin
+    restart_chunk = CHUNK_INDEX_W'(next_row_short >> 1);
+    if (next_row_short[0]) begin
+      restart_kind = CHUNK_HALF;
+      restart_need = 5'(CHUNK_W / 2);
+      restart_mask = CHUNK_W'({(CHUNK_W / 2) {1'b1}});
+    end else begin
+      restart_kind = CHUNK_FULL;
+      restart_need = 5'(CHUNK_W);
+      restart_mask = '1;
+    end
   end
 
   assign partial_mask = CHUNK_W'((17'd1 << partial_need) - 17'd1);
@@ -99,6 +134,10 @@ module vx_encoder_row (
       CHUNK_FULL: begin
         next_need = 5'(CHUNK_W);
         next_mask = '1;
+      end
+      CHUNK_HALF: begin
+        next_need = 5'(CHUNK_W / 2);
+        next_mask = CHUNK_W'({(CHUNK_W / 2) {1'b1}});
       end
       CHUNK_PARTIAL: begin
         next_need = partial_need;
@@ -114,13 +153,16 @@ module vx_encoder_row (
   assign need = need_q;
   assign step = active && (fifo_count >= 7'(need));
   assign take_valid = step;
-  assign chunk_data = fifo_bits & need_mask_q;
+  assign chunk_data = (kind_q == CHUNK_HALF) ? {fifo_bits[7:0], 8'h00} : fifo_bits & need_mask_q;
   assign block_issued = step && (chunk_q == last_chunk) && (row_q == last_row);
+  assign restart = !active || block_issued;
 
-  // kind of the next chunk, which is 0 of the next row after the last chunk
+  // kind of the next chunk, which is the first of the next row after the last chunk
   always_comb begin
-    next_chunk = (chunk_q == last_chunk) ? '0 : chunk_q + 1'b1;
-    if (next_chunk < partial_chunk) begin
+    next_chunk = (chunk_q == last_chunk) ? first_chunk : chunk_q + 1'b1;
+    if ((next_chunk == first_chunk) && row_short[0]) begin
+      next_kind = CHUNK_HALF;
+    end else if (next_chunk < partial_chunk) begin
       next_kind = CHUNK_FULL;
     end else if (next_chunk == partial_chunk) begin
       next_kind = CHUNK_PARTIAL;
@@ -155,9 +197,21 @@ module vx_encoder_row (
       .state_out(partial_remainder)
   );
 
+  // the zeros ahead of a half chunk leave the remainder at zero
+  vx_encoder_divider #(
+      .DATA_W(CHUNK_W / 2)
+  ) half_divider (
+      .code(row_code),
+      .state_in('0),
+      .data(fifo_bits[7:0]),
+      .data_valid('1),
+      .state_out(half_remainder)
+  );
+
   always_comb begin
     case (kind_q)
       CHUNK_FULL: remainder_next = full_remainder;
+      CHUNK_HALF: remainder_next = half_remainder;
       CHUNK_PARTIAL: remainder_next = partial_remainder;
       default: remainder_next = remainder_in;
     endcase
@@ -166,6 +220,7 @@ module vx_encoder_row (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_q <= '0;
+      row_base_q <= '0;
       chunk_q <= '0;
       kind_q <= CHUNK_FULL;
       need_q <= 5'(CHUNK_W);
@@ -173,16 +228,34 @@ module vx_encoder_row (
       first_chunk_q <= 1'b1;
       remainder_q <= '0;
       data_parity_q <= 1'b0;
-    end else if (step) begin
-      remainder_q <= remainder_next;
-      data_parity_q <= (first_chunk_q ? 1'b0 : data_parity_q) ^ (^chunk_data);
-      chunk_q <= next_chunk;
-      kind_q <= next_kind;
-      need_q <= next_need;
-      need_mask_q <= next_mask;
-      first_chunk_q <= next_chunk == '0;
-      if (chunk_q == last_chunk) begin
-        row_q <= (row_q == last_row) ? '0 : row_q + 1'b1;
+    end else begin
+      if (step) begin
+        remainder_q   <= remainder_next;
+        data_parity_q <= (first_chunk_q ? 1'b0 : data_parity_q) ^ (^chunk_data);
+        if (chunk_q == last_chunk) begin
+          row_q <= (row_q == last_row) ? '0 : row_q + 1'b1;
+          if (row_q == last_row) begin
+            row_base_q <= '0;
+          end else if (row_q[3:0] == 4'd15) begin
+            row_base_q <= row_base_q + vx_pkg::bank_addr_t'(line_words);
+          end
+        end
+      end
+
+      // the next block may have another shortening, so its first chunk is
+      // loaded from the ring while the pass waits and at the end of a block
+      if (restart) begin
+        chunk_q <= restart_chunk;
+        kind_q <= restart_kind;
+        need_q <= restart_need;
+        need_mask_q <= restart_mask;
+        first_chunk_q <= 1'b1;
+      end else if (step) begin
+        chunk_q <= next_chunk;
+        kind_q <= next_kind;
+        need_q <= next_need;
+        need_mask_q <= next_mask;
+        first_chunk_q <= next_chunk == first_chunk;
       end
     end
   end
@@ -194,6 +267,9 @@ module vx_encoder_row (
       write_last_q <= 1'b0;
       write_row_q <= '0;
       write_chunk_q <= '0;
+      write_half_q <= 1'b0;
+      write_row_short_q <= '0;
+      write_addr_q <= '0;
       write_data_q <= '0;
       write_code_q <= vx_pkg::CODE_N64;
       write_buffer_q <= 1'b0;
@@ -201,8 +277,12 @@ module vx_encoder_row (
       write_valid_q <= step;
       write_last_q  <= block_issued;
       if (step) begin
-        write_row_q <= row_q;
+        write_row_q <= row_q[3:0];
         write_chunk_q <= chunk_q;
+        write_half_q <= kind_q == CHUNK_HALF;
+        write_row_short_q <= row_short;
+        write_addr_q <= row_base_q + vx_pkg::bank_addr_t'({chunk_q, 1'b0}) -
+            vx_pkg::bank_addr_t'(row_short);
         write_data_q <= chunk_data;
         write_code_q <= row_code;
         write_buffer_q <= buffer;
@@ -231,24 +311,21 @@ module vx_encoder_row (
     end
   end
 
-  // words 2c and 2c+1 of the row sit in banks r and r+8
+  // parent words 2c and 2c+1 are words 2c-s and 2c+1-s of the line
+  // For an odd s they sit in banks r+8 and r. The half chunk writes only its
+  // odd word, because word 2c-s is dropped and its address would alias the
+  // last word of the row before.
   always_comb begin
     logic [3:0] even_bank;
     logic [3:0] odd_bank;
-    vx_pkg::bank_addr_t base;
-    even_bank = write_row_q[3:0];
-    odd_bank  = write_row_q[3:0] + 4'd8;
-    case (write_code_q)
-      vx_pkg::CODE_N64: base = vx_pkg::bank_addr_t'({write_row_q[7:4], 3'b000});
-      vx_pkg::CODE_N128: base = vx_pkg::bank_addr_t'({write_row_q[7:4], 4'b0000});
-      default: base = vx_pkg::bank_addr_t'({write_row_q[7:4], 5'b00000});
-    endcase
+    even_bank = {write_row_q[3] ^ write_row_short_q[0], write_row_q[2:0]};
+    odd_bank = even_bank ^ 4'd8;
     write_req = '0;
     write_req.write = 1'b1;
-    write_req.enable[even_bank] = write_valid_q;
+    write_req.enable[even_bank] = write_valid_q && !write_half_q;
     write_req.enable[odd_bank] = write_valid_q;
-    write_req.addr[even_bank] = base + vx_pkg::bank_addr_t'({write_chunk_q, 1'b0});
-    write_req.addr[odd_bank] = base + vx_pkg::bank_addr_t'({write_chunk_q, 1'b1});
+    write_req.addr[even_bank] = write_addr_q;
+    write_req.addr[odd_bank] = write_addr_q + 1'b1;
     write_req.wdata[even_bank] = line_bits[7:0];
     write_req.wdata[odd_bank] = line_bits[15:8];
   end
@@ -261,31 +338,43 @@ module vx_encoder_row (
   assert property (@(posedge clk) disable iff (!rst_n) step |-> 7'(need) <= fifo_count)
   else $error("vx_encoder_row: take beyond the bit fifo");
 
-  // user bits of the chunk counted from k
-  logic [9:0] data_left;
+  // user bits of the chunk counted from 8s and k
+  logic [9:0] data_end;
+  logic [9:0] data_begin;
   logic [4:0] expected_need;
 
   always_comb begin
-    case (row_code)
-      vx_pkg::CODE_N64: data_left = 10'(57) - 10'({chunk_q, 4'b0000});
-      vx_pkg::CODE_N128: data_left = 10'(120) - 10'({chunk_q, 4'b0000});
-      default: data_left = 10'(239) - 10'({chunk_q, 4'b0000});
-    endcase
-    if (data_left[9]) begin
-      expected_need = '0;
-    end else if (data_left >= 10'(CHUNK_W)) begin
-      expected_need = 5'(CHUNK_W);
-    end else begin
-      expected_need = data_left[4:0];
+    data_end = 10'(vx_pkg::code_k(row_code));
+    if (data_end > 10'({chunk_q, 4'b0000}) + 10'(CHUNK_W)) begin
+      data_end = 10'({chunk_q, 4'b0000}) + 10'(CHUNK_W);
     end
+    data_begin = 10'({chunk_q, 4'b0000});
+    if (data_begin < 10'({row_short, 3'b000})) begin
+      data_begin = 10'({row_short, 3'b000});
+    end
+    expected_need = (data_end > data_begin) ? 5'(data_end - data_begin) : '0;
   end
 
   chunk_flops_consistent :
   assert property (@(posedge clk) disable iff (!rst_n)
-    active |-> first_chunk_q == (chunk_q == '0) && need == expected_need
+    active |-> first_chunk_q == (chunk_q == first_chunk) && chunk_q >= first_chunk
+    && need == expected_need && (kind_q == CHUNK_HALF) == (first_chunk_q && row_short[0])
     && need_mask_q == CHUNK_W'((17'd1 << expected_need) - 17'd1))
   else
     $error("vx_encoder_row: need of %0d at chunk %0d, expected %0d", need, chunk_q, expected_need);
+
+  // shortened word index of each written word, which must lie in the row
+  logic [6:0] written_word;
+
+  assign written_word = 7'({write_chunk_q, 1'b0}) - 7'(write_row_short_q);
+
+  words_within_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_valid_q |-> (write_half_q || !written_word[6])
+    && 7'(written_word + 7'd1) < 7'(vx_pkg::line_words(
+      write_code_q, write_row_short_q
+  )))
+  else $error("vx_encoder_row: word %0d written outside the row", written_word);
 
   row_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) active |-> row_q <= last_row)

@@ -63,16 +63,23 @@ module vx_product_encoder #(
   vx_pkg::bit_rsp_t back_rsp;
   vx_pkg::code_e row_code_q;
   vx_pkg::code_e col_code_q;
+  vx_pkg::short_t row_short_q;
+  vx_pkg::short_t col_short_q;
+  vx_pkg::short_t next_row_short;
   vx_pkg::code_e back_row_code;
   vx_pkg::code_e back_col_code;
+  vx_pkg::short_t back_row_short;
+  vx_pkg::short_t back_col_short;
   logic [vx_pkg::POS_W-1:0] back_stride;
   logic [vx_pkg::POS_W-1:0] back_offset;
 
-  assign buffer_free   = buffer_state_q[alloc_pointer_q] == BUFFER_FREE;
+  assign buffer_free = buffer_state_q[alloc_pointer_q] == BUFFER_FREE;
   assign back_row_code = buffer_desc_q[back_pointer_q].row_code;
   assign back_col_code = buffer_desc_q[back_pointer_q].col_code;
-  assign back_stride   = buffer_desc_q[back_pointer_q].stride;
-  assign back_offset   = buffer_desc_q[back_pointer_q].offset;
+  assign back_row_short = buffer_desc_q[back_pointer_q].row_short;
+  assign back_col_short = buffer_desc_q[back_pointer_q].col_short;
+  assign back_stride = buffer_desc_q[back_pointer_q].stride;
+  assign back_offset = buffer_desc_q[back_pointer_q].offset;
 
   vx_encoder_input input_stage (
       .clk(clk),
@@ -84,7 +91,9 @@ module vx_product_encoder #(
       .s_enc_tlast(s_enc_tlast),
       .desc_valid(desc_valid),
       .row_code(desc.row_code),
+      .row_short(desc.row_short),
       .col_code(desc.col_code),
+      .col_short(desc.col_short),
       .tag(desc.tag),
       .desc_pop(desc_pop),
       .buffer_free(buffer_free),
@@ -103,7 +112,10 @@ module vx_product_encoder #(
       .active(row_active_q),
       .buffer(row_pointer_q),
       .row_code(row_code_q),
+      .row_short(row_short_q),
+      .next_row_short(next_row_short),
       .col_code(col_code_q),
+      .col_short(col_short_q),
       .fifo_bits(fifo_bits),
       .fifo_count(fifo_count),
       .take_valid(take_valid),
@@ -119,7 +131,9 @@ module vx_product_encoder #(
       .rst_n(rst_n),
       .start(column_start),
       .row_code(back_row_code),
+      .row_short(back_row_short),
       .col_code(back_col_code),
+      .col_short(back_col_short),
       .req(column_req),
       .rsp(back_rsp),
       .done(column_done)
@@ -130,7 +144,9 @@ module vx_product_encoder #(
       .rst_n(rst_n),
       .start(output_start),
       .row_code(back_row_code),
+      .row_short(back_row_short),
       .col_code(back_col_code),
+      .col_short(back_col_short),
       .stride(back_stride),
       .offset(back_offset),
       .req(output_req),
@@ -215,6 +231,8 @@ module vx_product_encoder #(
     end
   end
 
+  assign next_row_short = buffer_desc_next[row_pointer_next].row_short;
+
   // the input stage reads this only in cycles without a start, so a start is
   // left out
   assign buffer_free_next = (buffer_state_q[alloc_pointer_q] == BUFFER_FREE) ||
@@ -228,6 +246,8 @@ module vx_product_encoder #(
       row_active_q <= 1'b0;
       row_code_q <= vx_pkg::code_e'('0);
       col_code_q <= vx_pkg::code_e'('0);
+      row_short_q <= '0;
+      col_short_q <= '0;
       for (int unsigned b = 0; b < NUM_TRANSPOSE_BUFFERS; b++) begin
         buffer_state_q[b] <= BUFFER_FREE;
         buffer_desc_q[b]  <= '0;
@@ -243,6 +263,8 @@ module vx_product_encoder #(
       row_active_q <= buffer_state_next[row_pointer_next] == BUFFER_FILL;
       row_code_q <= buffer_desc_next[row_pointer_next].row_code;
       col_code_q <= buffer_desc_next[row_pointer_next].col_code;
+      row_short_q <= next_row_short;
+      col_short_q <= buffer_desc_next[row_pointer_next].col_short;
     end
   end
 
@@ -270,7 +292,9 @@ module vx_product_encoder #(
   assert property (@(posedge clk) disable iff (!rst_n)
     row_active_q == (buffer_state_q[row_pointer_q] == BUFFER_FILL)
     && row_code_q == buffer_desc_q[row_pointer_q].row_code
-    && col_code_q == buffer_desc_q[row_pointer_q].col_code)
+    && col_code_q == buffer_desc_q[row_pointer_q].col_code
+    && row_short_q == buffer_desc_q[row_pointer_q].row_short
+    && col_short_q == buffer_desc_q[row_pointer_q].col_short)
   else $error("vx_product_encoder: row pass flops differ from the buffer ring");
 
   output_handshake_held :
