@@ -318,6 +318,67 @@ writes the coded rows into one of two transposition buffers. The column
 pass and then the output pass work on the other buffer. A buffer is taken
 when a block starts at the input and freed when its output pass ends.
 
+The transposition buffers have the layout of the soft array. Word j of row
+r is placed in bank (r + 8j) mod 16 at address (r div 16)(n_r'/8) + j. The
+row pass and the column pass keep the address of the first word of the
+current row group in a register that is advanced by n_r'/8, and the output
+pass forms it once per line from the upper four bits of the row, because
+the interleave does not visit the rows in order. No pass requests a word
+past n_r'/8 - 1 of a row or a row past n_c' - 1, because such an address
+holds a word of the next row group.
+
+A shortened line is coded as its parent line with the first 8s positions
+set to zero (s is the shortening field of the descriptor). Leading zeros
+leave the remainder of the division unchanged, so every pass uses the
+divider and the parity tail of the parent code, and the row pass counts its
+chunks in positions of the parent line. A row starts at chunk s div 2. When
+s is odd, that chunk is a half chunk of eight user bits, which are placed in
+the upper half of the chunk and write only its upper word. The row pass
+loads the first chunk of the next block from the descriptor ring while it
+waits and in the cycle that ends a block, so that blocks with different
+shortenings can follow each other without a gap.
+
+The column pass works on regions of eight rows and sixteen columns, one
+word pair of every row. Column shortening removes whole regions, so the
+read and write steps of a column group are those of the parent code less
+the column shortening, and the last read step holds k_c mod 8 user rows as
+in the parent code. Rows at or beyond k_c' are left out of the division and
+are the only rows written. When n_r'/8 is odd, the last column group holds a
+single word, and only the eight banks of that word are requested.
+
+The output pass sends each line in ceil(n_r'/64) beats and reads one word
+pair per cycle. Every beat takes four reads, and a read past the end of the
+line requests no bank and returns zero bits, so every line starts on a new
+beat and the bits past position n_r' - 1 are zero. Line i is row
+(offset + stride i) mod n_c'. The stride and offset are masked to the parent
+n_c at the start, as in an unshortened block, and the row is stepped by an
+add and one conditional subtract of n_c'. For a shortened column code the
+queued stride and offset must already be below n_c', which an assertion
+checks.
+
+The block length at the input is ceil(k_r' k_c'/64) beats. It is computed
+from a register that follows the head of the descriptor queue in every
+cycle, to keep the multiply off the descriptor port. Because s_enc_tready is
+a flop, a block start always has the same descriptor at the head of the
+queue in the cycle before.
+
+The passes take the cycles below per block. The back end runs the column
+pass and then the output pass, and the row pass of the next block overlaps
+both. A (256,239)-squared block takes 4642 cycles between blocks in steady
+state (make test-one T=encoder).
+
+.. list-table::
+   :header-rows: 1
+
+   * - pass
+     - cycles
+   * - row pass
+     - k_c' (n_r/16 - floor(s_r/2)), when the input keeps up
+   * - column pass
+     - ceil(n_r'/16) (ceil(k_c'/8) + 1 + n_c'/8 - floor(k_c'/8))
+   * - output pass
+     - 4 n_c' ceil(n_r'/64), with m_enc_tready high
+
 s_enc_tready is a flop. Its value for the next cycle is formed from the
 next state of the input stage: between blocks it needs a queued descriptor
 and a free buffer, and in every case room for a whole beat in the FIFO even
