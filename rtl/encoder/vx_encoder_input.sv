@@ -35,14 +35,9 @@ module vx_encoder_input (
     FILL
   } input_state_e;
 
-  function automatic logic [BITS_W-1:0] block_bits(
-      vx_pkg::code_e row, vx_pkg::short_t row_shortening, vx_pkg::code_e column,
-      vx_pkg::short_t column_shortening);
-    logic [vx_pkg::POS_W-1:0] row_k;
-    logic [vx_pkg::POS_W-1:0] column_k;
-    row_k = vx_pkg::POS_W'(vx_pkg::code_k(row)) - {row_shortening, 3'b000};
-    column_k = vx_pkg::POS_W'(vx_pkg::code_k(column)) - {column_shortening, 3'b000};
-    return BITS_W'(row_k) * BITS_W'(column_k);
+  function automatic logic [vx_pkg::POS_W-1:0] user_count(vx_pkg::code_e code,
+                                                          vx_pkg::short_t shortening);
+    return vx_pkg::POS_W'(vx_pkg::code_k(code)) - {shortening, 3'b000};
   endfunction
 
   input_state_e state_q;
@@ -56,7 +51,8 @@ module vx_encoder_input (
   logic [BEAT_W-1:0] pending_data_q;
   logic pending_last_q;
   logic [BITS_W-1:0] remaining_q;
-  logic [BITS_W-1:0] head_bits_q;
+  logic [vx_pkg::POS_W-1:0] head_row_k_q;
+  logic [vx_pkg::POS_W-1:0] head_col_k_q;
   vx_pkg::tag_t tag_q;
   logic [FIFO_W-1:0] bits_q;
   logic [COUNT_W-1:0] count_q;
@@ -158,7 +154,8 @@ module vx_encoder_input (
       pending_last_q <= 1'b0;
       pending_data_q <= '0;
       remaining_q <= '0;
-      head_bits_q <= '0;
+      head_row_k_q <= '0;
+      head_col_k_q <= '0;
       tag_q <= '0;
       framing_error <= 1'b0;
       framing_tag <= '0;
@@ -178,12 +175,13 @@ module vx_encoder_input (
         pending_last_q <= s_enc_tlast;
       end
 
-      // The block length comes from a flop that follows the queue head, to keep
-      // the multiply off the descriptor port. Because tready is registered, a
-      // start always had the same head queued in the cycle before.
-      head_bits_q <= block_bits(row_code, row_short, col_code, col_short);
+      // The block length is multiplied out from flops that follow the queue
+      // head, to keep the multiply off the descriptor port. Because tready is
+      // registered, a start always had the same head queued in the cycle before.
+      head_row_k_q <= user_count(row_code, row_short);
+      head_col_k_q <= user_count(col_code, col_short);
       if (start) begin
-        remaining_q <= head_bits_q - BITS_W'(BEAT_W);
+        remaining_q <= BITS_W'(head_row_k_q) * BITS_W'(head_col_k_q) - BITS_W'(BEAT_W);
       end else if (append) begin
         remaining_q <= remaining_next;
       end

@@ -52,6 +52,9 @@ module vx_encoder_output (
   logic [5:0] line_words;
   logic [vx_pkg::POS_W-1:0] row_mask;
   logic [vx_pkg::POS_W-1:0] first_row;
+  logic [5:0] setup_words_q;
+  logic [3:0] setup_group_q;
+  vx_pkg::bank_addr_t setup_base_q;
   logic [vx_pkg::POS_W:0] row_sum;
   logic [vx_pkg::POS_W-1:0] next_row;
   logic [1:0] chunk_words;
@@ -64,7 +67,7 @@ module vx_encoder_output (
   logic fifo_ready;
   logic [LEVEL_W-1:0] fifo_level;
 
-  // geometry of the block, taken at the start
+  // geometry of the block
   // Every beat is four chunk reads. The chunks of the last beat of a line
   // that lie past n_r' read nothing and give zeros, so that each line starts
   // on a new beat and keeps the rate of four cycles a beat.
@@ -80,6 +83,21 @@ module vx_encoder_output (
       default: row_mask = vx_pkg::POS_W'(255);
     endcase
     first_row = offset & row_mask;
+  end
+
+  // The base of the first row is multiplied out in the idle cycles, because
+  // the descriptor comes through the ring mux. It is steady for the whole
+  // column pass, which takes more than two cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_words_q <= '0;
+      setup_group_q <= '0;
+      setup_base_q  <= '0;
+    end else if (!active_q) begin
+      setup_words_q <= line_words;
+      setup_group_q <= first_row[7:4];
+      setup_base_q  <= vx_pkg::bank_addr_t'(setup_group_q) * vx_pkg::bank_addr_t'(setup_words_q);
+    end
   end
 
   // a beat is four reads, so its fifo entry is reserved before its first read
@@ -115,7 +133,7 @@ module vx_encoder_output (
       col_n_q <= (vx_pkg::POS_W + 1)'(vx_pkg::line_n(col_code, col_short));
       stride_q <= stride & row_mask;
       row_q <= first_row;
-      row_base_q <= vx_pkg::bank_addr_t'(first_row[7:4]) * vx_pkg::bank_addr_t'(line_words);
+      row_base_q <= setup_base_q;
     end else if (issue) begin
       if (chunk_q == last_chunk_q) begin
         chunk_q <= '0;
@@ -224,6 +242,11 @@ module vx_encoder_output (
     active_q |-> 9'(row_q) < col_n_q && 9'(stride_q) < col_n_q
     && row_base_q == vx_pkg::bank_addr_t'(32'(row_q >> 4) * 32'(line_words_q)))
   else $error("vx_encoder_output: row %0d or stride %0d outside the block", row_q, stride_q);
+
+  first_row_set_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start |-> setup_base_q == vx_pkg::bank_addr_t'(32'(first_row >> 4) * 32'(line_words)))
+  else $error("vx_encoder_output: started before the first row base was formed");
 
   queued_interleave_reduced :
   assert property (@(posedge clk) disable iff (!rst_n)
