@@ -356,11 +356,14 @@ add and one conditional subtract of n_c'. For a shortened column code the
 queued stride and offset must already be below n_c', which an assertion
 checks.
 
-The block length at the input is ceil(k_r' k_c'/64) beats. It is computed
-from a register that follows the head of the descriptor queue in every
-cycle, to keep the multiply off the descriptor port. Because s_enc_tready is
-a flop, a block start always has the same descriptor at the head of the
-queue in the cycle before.
+The block length at the input is ceil(k_r' k_c'/64) beats. It is
+multiplied out at the start beat from registers that hold k_r' and k_c' of
+the head of the descriptor queue, to keep the multiply off the descriptor
+port. Because s_enc_tready is a flop, a block start always has the same
+descriptor at the head of the queue in the cycle before. In the same way,
+the output pass forms the base address of its first row while it is idle,
+from the descriptor of the back end, which does not change during the
+column pass.
 
 The passes take the cycles below per block. The back end runs the column
 pass and then the output pass, and the row pass of the next block overlaps
