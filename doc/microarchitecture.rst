@@ -318,6 +318,15 @@ writes the coded rows into one of two transposition buffers. The column
 pass and then the output pass work on the other buffer. A buffer is taken
 when a block starts at the input and freed when its output pass ends.
 
+s_enc_tready is a flop. Its value for the next cycle is formed from the
+next state of the input stage: between blocks it needs a queued descriptor
+and a free buffer, and in every case room for a whole beat in the FIFO even
+if the row pass takes nothing in that cycle. It is never high when the
+stage cannot take a beat, and it rises one cycle after a descriptor is
+queued or a buffer is freed. The start beat held back from a cut block is
+taken under a second flop formed the same way, and s_enc_tready stays low
+while that beat is held.
+
 The transposition buffers have the layout of the soft array. Word j of row
 r is placed in bank (r + 8j) mod 16 at address (r div 16)(n_r'/8) + j. The
 row pass and the column pass keep the address of the first word of the
@@ -376,20 +385,12 @@ state (make test-one T=encoder).
    * - pass
      - cycles
    * - row pass
-     - k_c' (n_r/16 - floor(s_r/2)), when the input keeps up
+     - k_c' (n_r/16 - floor(s/2)) for a row shortening s, when the input
+       keeps up
    * - column pass
      - ceil(n_r'/16) (ceil(k_c'/8) + 1 + n_c'/8 - floor(k_c'/8))
    * - output pass
      - 4 n_c' ceil(n_r'/64), with m_enc_tready high
-
-s_enc_tready is a flop. Its value for the next cycle is formed from the
-next state of the input stage: between blocks it needs a queued descriptor
-and a free buffer, and in every case room for a whole beat in the FIFO even
-if the row pass takes nothing in that cycle. It is never high when the
-stage cannot take a beat, and it rises one cycle after a descriptor is
-queued or a buffer is freed. The start beat held back from a cut block is
-taken under a second flop formed the same way, and s_enc_tready stays low
-while that beat is held.
 
 Output unit
 -----------
