@@ -99,6 +99,8 @@ module tb_encoder;
       if (kind == KIND_END) break;
       if (kind == KIND_DESC) begin
         desc_list[num_descs] = '{
+            col_short: '0,
+            row_short: '0,
             tag: data[39:24],
             offset: data[23:16],
             stride: data[15:8],
