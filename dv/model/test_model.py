@@ -16,6 +16,9 @@ except ImportError:
 GALOIS_LENGTHS = {0: (63, 57), 1: (127, 120), 2: (255, 239)}
 _bch_cache = {}
 
+# none, one unit, an odd number of words and the maximum for each parent code
+SHORTENINGS = {0: (0, 1, 3, 4), 1: (0, 1, 5, 8), 2: (0, 1, 7, 16)}
+
 
 def bch_of(code):
     if code not in _bch_cache:
@@ -30,11 +33,11 @@ def clamp(value):
     return max(-31, min(31, value))
 
 
-def reference_line(R, E, code, p, skip_en, skip_threshold, alpha, beta, first_half):
+def reference_line(R, E, code, p, skip_en, skip_threshold, alpha, beta, first_half, shortening=0):
     """Chase-II line decoding written directly from the rules, with galois
-    as the algebraic decoder."""
+    as the algebraic decoder. galois takes a shortened word by its length."""
     _, bch = bch_of(code)
-    n = model.CODES[code].n
+    n = model.CODES[code].n - 8 * shortening
     soft = [clamp(int(R[j]) + (0 if first_half else int(E[j]))) for j in range(n)]
     y = [1 if s < 0 else 0 for s in soft]
     r = [abs(s) for s in soft]
@@ -98,8 +101,8 @@ def codeword_soft(bits, magnitude=20):
     return np.where(np.asarray(bits) == 1, -magnitude, magnitude).astype(np.int64)
 
 
-def line_cfg(code, p=4, skip_en=0, skip_threshold=0, alpha=8, beta=3, first_half=1):
-    return dict(code=code, p=p, skip_en=skip_en, skip_threshold=skip_threshold, alpha=alpha, beta=beta, first_half=first_half)
+def line_cfg(code, p=4, skip_en=0, skip_threshold=0, alpha=8, beta=3, first_half=1, shortening=0):
+    return dict(code=code, p=p, skip_en=skip_en, skip_threshold=skip_threshold, alpha=alpha, beta=beta, first_half=first_half, shortening=shortening)
 
 
 def block_desc(code, **fields):
@@ -123,11 +126,19 @@ def block_desc(code, **fields):
     return desc
 
 
-def random_codeword_block(code, rng, row_code=None):
+def random_codeword_block(code, rng, row_code=None, row_short=0, col_short=0):
     row_code = code if row_code is None else row_code
-    enc = dict(row_code=row_code, col_code=code, stride=1, offset=0)
-    user = rng.integers(0, 2, (model.CODES[code].k, model.CODES[row_code].k))
+    enc = dict(row_code=row_code, col_code=code, stride=1, offset=0, row_short=row_short, col_short=col_short)
+    user = rng.integers(0, 2, (model.line_k(code, col_short), model.line_k(row_code, row_short)))
     return user, model.encode_block(user, enc)
+
+
+def shortened_errors(rng, n, count, lines):
+    """lines rows of n zeros with count ones each, below the extension bit."""
+    errors = np.zeros((lines, n), dtype=np.uint8)
+    for row in range(lines):
+        errors[row, rng.choice(n - 1, count, replace=False)] = 1
+    return errors
 
 
 @unittest.skipIf(galois is None, "galois is required")
@@ -193,6 +204,97 @@ class GaloisChecks(unittest.TestCase):
                 self.assertTrue(np.array_equal(ours[ok, : c.n - 1], theirs[ok]), (code, errors))
                 if errors <= c.t:
                     self.assertTrue(np.array_equal(ours, words), (code, errors))
+
+    def test_shortened_encoding(self):
+        rng = np.random.default_rng(30)
+        field_checked = 0
+        for code, shortenings in SHORTENINGS.items():
+            field, bch = bch_of(code)
+            c = model.CODES[code]
+            for shortening in shortenings:
+                short = c.shortened(shortening)
+                self.assertEqual((short.n, short.k, short.d), (c.n - 8 * shortening, c.k - 8 * shortening, c.d))
+                data = rng.integers(0, 2, (40, short.k))
+                ours = model.encode_lines(data, code, shortening)
+                theirs = np.array(bch.encode(galois.GF2(data)), dtype=np.uint8)
+                self.assertEqual(theirs.shape[1], short.n - 1)
+                self.assertTrue(np.array_equal(ours[:, : short.n - 1], theirs), (code, shortening))
+                self.assertTrue(np.all(ours.sum(axis=1) % 2 == 0), (code, shortening))
+                self.assertTrue(model.is_codeword_lines(ours, code, shortening).all())
+
+                # X(j) = alpha^(n'-2-j) and syndromes against the polynomial
+                alpha = field(2)
+                for j in range(0, short.n - 1, 5):
+                    self.assertEqual(int(short.element[j]), int(alpha ** (short.n - 2 - j)))
+                    field_checked += 1
+                bits = rng.integers(0, 2, short.n)
+                poly = galois.Poly(field(bits[: short.n - 1]))
+                s1, s3, _ = model.syndromes(bits, code, shortening)
+                self.assertEqual(s1, int(poly(alpha)))
+                self.assertEqual(s3, int(poly(alpha**3)) if c.t == 2 else 0)
+        self.assertGreater(field_checked, 0)
+
+    def test_shortened_hard_decoding(self):
+        rng = np.random.default_rng(31)
+        dropped_failures = 0
+        for code, shortenings in SHORTENINGS.items():
+            _, bch = bch_of(code)
+            c = model.CODES[code]
+            for shortening in shortenings:
+                short = c.shortened(shortening)
+                for errors in range(c.t + 3):
+                    data = rng.integers(0, 2, (80, short.k))
+                    words = model.encode_lines(data, code, shortening)
+                    received = words ^ shortened_errors(rng, short.n, errors, words.shape[0])
+                    ours, ok = model.hard_decode_lines(received, code, shortening)
+                    theirs, count = bch.decode(galois.GF2(received[:, : short.n - 1]), output="codeword", errors=True)
+                    theirs = np.array(theirs, dtype=np.uint8)
+                    label = (code, shortening, errors)
+                    self.assertTrue(np.array_equal(ok, np.asarray(count) >= 0), label)
+                    self.assertTrue(np.array_equal(ours[ok, : short.n - 1], theirs[ok]), label)
+                    self.assertTrue(model.is_codeword_lines(ours[ok], code, shortening).all(), label)
+                    if errors <= c.t:
+                        self.assertTrue(ok.all(), label)
+                        self.assertTrue(np.array_equal(ours, words), label)
+
+                    # the parent decoder corrects these in the dropped zeros instead
+                    padded = np.concatenate([np.zeros((received.shape[0], 8 * shortening), dtype=np.uint8), received], axis=1)
+                    parent, parent_ok = model.hard_decode_lines(padded, code)
+                    in_dropped = parent_ok & parent[:, : 8 * shortening].any(axis=1)
+                    self.assertTrue(np.all(~ok[in_dropped]), label)
+                    self.assertTrue(np.array_equal(ok, parent_ok & ~in_dropped), label)
+                    dropped_failures += int(in_dropped.sum())
+        self.assertGreater(dropped_failures, 0)
+
+    def test_shortened_lines_against_reference(self):
+        rng = np.random.default_rng(32)
+        checked = 0
+        for code, shortenings in SHORTENINGS.items():
+            for shortening in shortenings[1:]:
+                n = model.line_n(code, shortening)
+                for trial in range(6):
+                    p = 3 + trial % 3
+                    _, word = random_codeword_block(code, rng, row_short=shortening, col_short=0)
+                    bits = word[0]
+                    spread = 4 if trial % 2 else 31
+                    R = codeword_soft(bits, 1) * rng.integers(0, spread + 1, n)
+                    R[rng.random(n) < 0.05] *= -1
+                    E = rng.integers(-12, 13, n)
+                    cfg = line_cfg(code, p=p, skip_en=trial % 4 == 0, skip_threshold=int(rng.integers(0, 4)), alpha=int(rng.integers(0, 16)), beta=int(rng.integers(0, 16)), first_half=trial % 3 == 0, shortening=shortening)
+                    ours = model.decode_line(R, E, cfg)
+                    theirs = reference_line(R, E, code, p, cfg["skip_en"], cfg["skip_threshold"], cfg["alpha"], cfg["beta"], cfg["first_half"], shortening)
+                    label = (code, shortening, trial)
+                    self.assertEqual(ours.decision.tolist(), theirs["decision"], label)
+                    self.assertEqual(ours.ext.tolist(), theirs["ext"], label)
+                    self.assertEqual(ours.codeword, theirs["codeword"], label)
+                    self.assertEqual(ours.skip_eligible, theirs["eligible"], label)
+                    self.assertEqual(ours.decision_index, theirs["index"], label)
+                    if theirs["metrics"] is not None:
+                        self.assertEqual([cand.metric for cand in ours.candidates], theirs["metrics"], label)
+                    if theirs["index"] is not None:
+                        self.assertEqual(ours.competitor, theirs["competitors"], label)
+                    checked += 1
+        self.assertEqual(checked, 54)
 
     def test_lines_against_reference(self):
         rng = np.random.default_rng(4)
@@ -379,13 +481,15 @@ def union_enable_cycles(num_lines, n, p, skipped):
     """Enable count by marking the enabled cycles of every stage, each line's
     stage X starting X (S + 16) + g S cycles into the half-iteration."""
     slot = max(n // 8, 1 << p)
-    slots = num_lines // 16
+    slots = (num_lines + 15) // 16
     windows = {"A": n // 8 + 5, "B": (1 << p) + 11, "C": max((1 << p) + 2, n // 8 + 1), "D": n // 8 + 5}
     total = 0
     for engine in range(16):
         for number, stage in enumerate("ABCD"):
             enabled = set()
             for g in range(slots):
+                if 16 * g + engine >= num_lines:
+                    continue
                 if stage in "BC" and skipped[16 * g + engine]:
                     continue
                 begin = number * (slot + 16) + g * slot
@@ -404,6 +508,22 @@ class BlockRules(unittest.TestCase):
         self.assertEqual(model.half_enable_cycles(256, 256, 4, np.zeros(256, dtype=bool)), 16 * (517 + 432 + 513 + 517))
         self.assertEqual(model.half_enable_cycles(256, 256, 3, np.zeros(256, dtype=bool)), 16 * (517 + 304 + 513 + 517))
         self.assertEqual(model.half_enable_cycles(64, 64, 5, np.zeros(64, dtype=bool)), 16 * (52 + 139 + 130 + 52))
+
+    def test_enable_count_shortened(self):
+        rng = np.random.default_rng(33)
+        for num_lines, n, p in ((56, 56, 3), (40, 64, 5), (88, 120, 4), (248, 136, 5), (200, 248, 3), (8, 128, 3)):
+            for density in (0.0, 0.4, 1.0):
+                skipped = rng.random(num_lines) < density
+                self.assertEqual(model.half_enable_cycles(num_lines, n, p, skipped), union_enable_cycles(num_lines, n, p, skipped))
+
+        # 56 lines of 56: S = 8, engines 0 to 7 take four lines, engines 8 to 15 three
+        windows = model.stage_windows(56, 3)
+        self.assertEqual(windows, (12, 19, 10, 12))
+        per_line = [sum(min(8, w) for w in windows)] * 2
+        four = sum(w + 3 * min(8, w) for w in windows)
+        three = sum(w + 2 * min(8, w) for w in windows)
+        self.assertLess(per_line[0], four)
+        self.assertEqual(model.half_enable_cycles(56, 56, 3, np.zeros(56, dtype=bool)), 8 * four + 8 * three)
 
     def test_stage_enable_gaps(self):
         used = np.array([1, 1, 0, 0, 1, 0, 1], dtype=bool)
@@ -490,6 +610,63 @@ class BlockRules(unittest.TestCase):
             self.assertTrue((result.fail_row_map >> row) & 1)
         self.assertEqual(result.fail_row_count, bin(result.fail_row_map).count("1"))
         self.assertEqual(result.erasure_count, 8 * 256)
+
+    def test_shortened_block(self):
+        rng = np.random.default_rng(34)
+        for row_code, col_code, row_short, col_short in ((2, 1, 3, 5), (0, 0, 1, 4), (1, 2, 8, 7)):
+            desc = block_desc(col_code, row_code=row_code, row_short=row_short, col_short=col_short, stride=5, offset=3)
+            n_r, n_c = model.line_n(row_code, row_short), model.line_n(col_code, col_short)
+            user, word = random_codeword_block(col_code, rng, row_code=row_code, row_short=row_short, col_short=col_short)
+            self.assertEqual(word.shape, (n_c, n_r))
+            self.assertTrue(model.is_codeword_lines(word, row_code, row_short).all())
+            self.assertTrue(model.is_codeword_lines(word.T, col_code, col_short).all())
+            llr = codeword_soft(word, 12)
+            flips = [(int(rng.integers(0, n_c)), int(rng.integers(0, n_r))) for _ in range(6)]
+            for row, column in flips:
+                llr[row, column] = -llr[row, column] // 4
+            result = model.decode_block(llr, np.zeros(word.shape, dtype=bool), desc)
+            self.assertTrue(result.success)
+            self.assertTrue(np.array_equal(result.user_bits, user))
+            self.assertEqual(result.fail_row_map | result.fail_col_map, 0)
+            self.assertEqual(result.corrected_bits, int(((llr < 0) != word).sum()))
+            expected = sum(model.half_enable_cycles(h.skipped.size, n_r if h.dimension == "row" else n_c, h.p, h.skipped) for h in result.halves)
+            self.assertEqual(result.enable_cycles, expected)
+
+            # a line that cannot decode is marked at its shortened index
+            broken = llr.copy()
+            broken[n_c - 1, :] = 0
+            broken[n_c - 1, 1 : 1 + 2 * model.CODES[row_code].t + 1] = -20
+            failing = model.decode_block(broken, np.zeros(word.shape, dtype=bool), block_desc(col_code, row_code=row_code, row_short=row_short, col_short=col_short, max_half_iters=0))
+            self.assertEqual(failing.fail_row_map >> n_c, 0)
+            self.assertEqual(failing.fail_col_map >> n_r, 0)
+            self.assertTrue((failing.fail_row_map >> (n_c - 1)) & 1)
+
+    def test_shortened_overload_uses_parent_distance(self):
+        # (256,239) rows shortened to 128 and (64,57) columns shortened to 40
+        erased = np.zeros((40, 128), dtype=bool)
+        erased[0:4, 0:6] = True
+        heavy, stuck, overload = model.erasure_state(erased, model.CODES[2].shortened(16), model.CODES[0].shortened(3))
+        self.assertEqual((int(heavy.sum()), int(stuck.sum()), overload), (4, 6, True))
+        erased[0:4, 5] = False
+        heavy, stuck, overload = model.erasure_state(erased, model.CODES[2].shortened(16), model.CODES[0].shortened(3))
+        self.assertEqual((int(heavy.sum()), overload), (0, False))
+
+    def test_dropped_locator_fails_pattern(self):
+        # one error whose t=1 locator names a dropped position: pattern 0 fails
+        c = model.CODES[0]
+        short = c.shortened(3)
+        word = model.encode_line(np.zeros(short.k, dtype=np.uint8), 0, 3)
+        other = next(j for j in range(7, short.n - 1) if c.position_of[int(short.element[6]) ^ int(short.element[j])] < 24)
+        received = word.copy()
+        received[[6, other]] ^= 1
+        s1, _, _ = model.syndromes(received, 0, 3)
+        self.assertEqual(int(short.position_of[s1]), -1)
+        self.assertFalse(model.hard_decode_lines(received[None, :], 0, 3)[1][0])
+        R = codeword_soft(received, 20)
+        R[6] = np.sign(R[6]) * 2
+        line = model.decode_line(R, np.zeros(short.n, dtype=np.int64), line_cfg(0, p=3, shortening=3))
+        self.assertFalse(line.candidates[0].valid)
+        self.assertTrue(line.candidates[1].valid)
 
     def test_descriptor_fields_required(self):
         desc = block_desc(0)
@@ -666,6 +843,89 @@ class Streams(unittest.TestCase):
                 rows = model.interleave_rows(dict(stride=stride, offset=offset), n_c)
                 self.assertEqual(sorted(rows), list(range(n_c)))
                 self.assertEqual(rows[1], (offset + stride) % n_c)
+
+    def test_shortened_interleave_and_refusals(self):
+        desc = block_desc(1, row_code=2, col_short=1, stride=169, offset=250)
+        rows = model.interleave_rows(desc, 120)
+        self.assertEqual(sorted(rows), list(range(120)))
+        self.assertEqual(rows[:2], [10, 59])
+        self.assertEqual(model.queued_interleave(desc), (49, 10))
+        self.assertEqual(model.push_refusals(desc), [])
+        self.assertEqual(model.push_refusals(dict(desc, stride=45)), ["stride"])
+        self.assertEqual(model.push_refusals(dict(desc, stride=3)), ["stride"])
+        self.assertEqual(model.push_refusals(block_desc(2, col_short=7, stride=5)), ["stride"])
+        self.assertEqual(model.push_refusals(block_desc(2, col_short=7, stride=3)), [])
+        self.assertEqual(model.push_refusals(block_desc(2, row_short=17)), ["row_short"])
+        self.assertEqual(model.push_refusals(block_desc(0, col_short=4)), [])
+        self.assertEqual(model.push_refusals(block_desc(0, col_short=5)), ["col_short"])
+        self.assertEqual(model.push_refusals(block_desc(0, stride=2)), ["stride"])
+        self.assertEqual(model.push_refusals(dict(row_code=3, col_code=1, col_short=8, stride=1), decoder=False), ["row_code"])
+        for code, c in model.CODES.items():
+            for col_short in range(c.short_max + 1):
+                n_c = c.n - 8 * col_short
+                primes = [q for q in (3, 5, 7, 11, 13, 17, 19, 23, 29, 31) if (n_c // 8) % q == 0]
+                for stride in range(256):
+                    refusals = model.push_refusals(dict(row_code=2, col_code=code, col_short=col_short, stride=stride), decoder=False)
+                    expected = stride % 2 == 0 or any(stride % q == 0 for q in primes)
+                    self.assertEqual(refusals, ["stride"] if expected else [], (n_c, stride))
+
+    def test_shortened_llr_stream(self):
+        rng = np.random.default_rng(35)
+        desc = block_desc(1, row_code=2, row_short=1, col_short=3, stride=7, offset=9)
+        n_c, n_r = 104, 248
+        soft = rng.integers(-64, 64, (n_c, n_r))
+        erased = rng.random(soft.shape) < 0.05
+        filler = rng.integers(0, 256, (n_c, 8))
+        beats = model.llr_stream_beats(soft, erased, desc, filler=filler)
+        self.assertEqual(len(beats), n_c * 16)
+        order = model.interleave_rows(desc, n_c)
+        last = beats[15]["tdata"]
+        self.assertEqual((last >> 64) & 0xFF, int(filler[order[0], 0]))
+        self.assertEqual(beats[16]["tdata"] & 0x7F, int(soft[order[1], 0]) & 0x7F)
+        llr, flags, framing = model.llr_block_from_beats(beats, desc)
+        self.assertFalse(framing)
+        self.assertTrue(np.array_equal(flags, erased))
+        self.assertEqual(int(flags.sum()), int(erased.sum()))
+        self.assertTrue(np.array_equal(llr, np.where(erased, 0, np.clip(soft, -31, 31))))
+
+        # cut in the second line, inside and past its last whole beat
+        for count, kept in ((16 + 3, 48), (16 + 16, 248)):
+            cut = [dict(b) for b in beats[:count]]
+            cut[-1]["tlast"] = 1
+            llr, flags, framing = model.llr_block_from_beats(cut, desc)
+            self.assertTrue(framing)
+            self.assertTrue(np.array_equal(flags[order[1], :kept], erased[order[1], :kept]))
+            self.assertTrue(flags[order[1], kept:].all())
+            self.assertTrue(flags[order[2:]].all())
+            self.assertEqual(int(flags.sum()), int(erased[order[:2]].sum()) - int(erased[order[1], kept:].sum()) + (n_r - kept) + (n_c - 2) * n_r)
+
+    def test_shortened_output_and_encoder_streams(self):
+        rng = np.random.default_rng(36)
+        enc = dict(row_code=2, col_code=0, row_short=1, col_short=1, stride=3, offset=60, tag=5)
+        user, word = random_codeword_block(0, rng, row_code=2, row_short=1, col_short=1)
+        self.assertEqual(user.shape, (49, 231))
+        count = (49 * 231 + 63) // 64
+        self.assertEqual(model.user_beat_count(2, 0, 1, 1), count)
+        beats = model.encoder_input_beats(user)
+        self.assertEqual(len(beats), count)
+        bits, framing = model.encoder_user_bits_from_beats(beats, enc)
+        self.assertFalse(framing)
+        self.assertTrue(np.array_equal(bits, user))
+        self.assertTrue(np.array_equal(model.encode_block(bits, enc), word))
+        out = model.encoder_output_beats(word, enc)
+        self.assertEqual(len(out), 56 * 4)
+        self.assertEqual((out[0]["tuser"], out[-1]["tlast"], sum(b["tuser"] for b in out)), (1, 1, 1))
+        order = model.interleave_rows(enc, 56)
+        self.assertEqual(order[:2], [4, 7])
+        line = model.unpack_bits([b["tdata"] for b in out[4:8]], 256)
+        self.assertTrue(np.array_equal(line[:248], word[7]))
+        self.assertEqual(out[7]["tdata"] >> 56, 0)
+
+        desc = block_desc(0, row_code=2, row_short=1, col_short=1)
+        result = model.decode_block(codeword_soft(word, 20), np.zeros(word.shape, dtype=bool), desc)
+        decoded = model.decoded_output_beats(result)
+        self.assertEqual(len(decoded), count + 11)
+        self.assertTrue(np.array_equal(model.unpack_bits([b["tdata"] for b in decoded[:count]], user.size).reshape(user.shape), user))
 
     def test_product_encoder(self):
         rng = np.random.default_rng(17)
