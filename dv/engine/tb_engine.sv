@@ -17,6 +17,7 @@ module tb_engine;
 
   // engine timing from line_start at the port
   localparam int unsigned BEAT_LANES = 8;
+  localparam int unsigned SHORT_UNIT = 8;
   localparam int unsigned STAGE_TAIL = 16;
   localparam int unsigned STAGE_DELAY = 1;
   localparam int unsigned OUTPUT_DELAY = 5;
@@ -163,10 +164,20 @@ module tb_engine;
     return 0;
   endfunction
 
+  // n' = n - 8s, with s at most n/16 units
+  function automatic int unsigned line_length(vx_pkg::half_cfg_t cfg);
+    int unsigned parent;
+    parent = code_length(cfg);
+    if (int'(cfg.shortening) > parent / (2 * SHORT_UNIT)) begin
+      fail($sformatf("shortening %0d is above the limit of n = %0d", int'(cfg.shortening), parent));
+    end
+    return parent - SHORT_UNIT * int'(cfg.shortening);
+  endfunction
+
   function automatic int unsigned slot_length(vx_pkg::half_cfg_t cfg);
     int unsigned beats;
     int unsigned patterns;
-    beats = code_length(cfg) / BEAT_LANES;
+    beats = line_length(cfg) / BEAT_LANES;
     patterns = 1 << cfg.p;
     return (beats > patterns) ? beats : patterns;
   endfunction
@@ -254,7 +265,7 @@ module tb_engine;
             fail("too many lines");
           end
           cfg_list[num_lines] = payload[DELTA_W+:CFG_W];
-          beats = code_length(cfg_list[num_lines]) / BEAT_LANES;
+          beats = line_length(cfg_list[num_lines]) / BEAT_LANES;
           start_list[num_lines] = previous_start + int'(payload[DELTA_W-1:0]);
           slot_list[num_lines] = slot_length(cfg_list[num_lines]);
           beats_list[num_lines] = beats;

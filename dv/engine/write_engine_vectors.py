@@ -28,17 +28,17 @@ LANES = model.LANES
 AMPLITUDE = 8
 
 
-def slot_cycles(code, p):
-    return max(model.CODES[code].n // LANES, 1 << p)
+def slot_cycles(code, p, shortening=0):
+    return max(model.line_n(code, shortening) // LANES, 1 << p)
 
 
 def engine_latency(slot):
     return 3 * (slot + TAIL) + ENGINE_OUT_DELAY
 
 
-def stage_windows(code, p):
+def stage_windows(code, p, shortening=0):
     # W_A to W_D of the engine enable count rule
-    beats = model.CODES[code].n // LANES
+    beats = model.line_n(code, shortening) // LANES
     patterns = 1 << p
     return [beats + 5, patterns + 11, max(patterns + 2, beats + 1), beats + 5]
 
@@ -47,7 +47,18 @@ def stage_windows(code, p):
 
 
 def line(
-    code, p, R, E, rng, first_half=None, skip_en=None, skip_threshold=None, alpha=None, beta=None, stale_ext=False
+    code,
+    p,
+    R,
+    E,
+    rng,
+    first_half=None,
+    skip_en=None,
+    skip_threshold=None,
+    alpha=None,
+    beta=None,
+    stale_ext=False,
+    shortening=0,
 ):
     if first_half is None:
         first_half = bool(rng.integers(0, 4) == 0)
@@ -62,14 +73,15 @@ def line(
         "alpha": int(rng.integers(0, 16)) if alpha is None else int(alpha),
         "beta": int(rng.integers(0, 16)) if beta is None else int(beta),
         "first_half": bool(first_half),
+        "shortening": int(shortening),
         "R": np.asarray(R, dtype=np.int64),
         "E": np.asarray(E, dtype=np.int64),
     }
 
 
-def codeword(rng, code):
-    k = model.CODES[code].k
-    return model.encode_line(rng.integers(0, 2, k), code).astype(np.int64)
+def codeword(rng, code, shortening=0):
+    k = model.line_k(code, shortening)
+    return model.encode_line(rng.integers(0, 2, k), code, shortening).astype(np.int64)
 
 
 def channel(rng, bits, sigma):
@@ -91,9 +103,9 @@ def extrinsic(rng, bits):
     return np.clip(value, -LLR_MAX, LLR_MAX)
 
 
-def noisy_line(rng, code, p, sigma, **settings):
-    bits = codeword(rng, code)
-    return line(code, p, channel(rng, bits, sigma), extrinsic(rng, bits), rng, **settings)
+def noisy_line(rng, code, p, sigma, shortening=0, **settings):
+    bits = codeword(rng, code, shortening)
+    return line(code, p, channel(rng, bits, sigma), extrinsic(rng, bits), rng, shortening=shortening, **settings)
 
 
 # cases
@@ -204,32 +216,41 @@ def case_same_correction(rng):
     return lines
 
 
-def case_equal_reliabilities(rng):
+def case_equal_reliabilities(rng, shortenings=None, ps=(3, 4, 5)):
     lines = []
     for code in (0, 1, 2):
-        n = model.CODES[code].n
-        for p in (3, 4, 5):
-            for mode in range(4):
-                bits = codeword(rng, code)
-                if mode == 0:
-                    magnitude = np.full(n, rng.integers(1, 8))
-                elif mode == 1:
-                    magnitude = rng.integers(2, 4, n)
-                elif mode == 2:
-                    magnitude = rng.integers(10, 30, n)
-                    magnitude[rng.choice(n, size=8, replace=False)] = 1
-                else:
-                    magnitude = rng.integers(10, 30, n)
-                    magnitude[rng.choice(n, size=4, replace=False)] = 2
-                    magnitude[rng.choice(n, size=4, replace=False)] = 3
-                R = (1 - 2 * bits) * magnitude
-                errors = rng.choice(n, size=rng.integers(1, 4), replace=False)
-                R[errors] *= -1
-                lines.append(line(code, p, R, np.zeros(n), rng, first_half=True, skip_en=False))
+        for shortening in (0,) if shortenings is None else shortenings[code]:
+            lines.extend(equal_reliability_lines(rng, code, shortening, ps))
+    return lines
+
+
+def equal_reliability_lines(rng, code, shortening, ps):
+    lines = []
+    n = model.line_n(code, shortening)
+    for p in ps:
+        for mode in range(4):
+            bits = codeword(rng, code, shortening)
+            if mode == 0:
+                magnitude = np.full(n, rng.integers(1, 8))
+            elif mode == 1:
+                magnitude = rng.integers(2, 4, n)
+            elif mode == 2:
+                magnitude = rng.integers(10, 30, n)
+                magnitude[rng.choice(n, size=8, replace=False)] = 1
+            else:
+                magnitude = rng.integers(10, 30, n)
+                magnitude[rng.choice(n, size=4, replace=False)] = 2
+                magnitude[rng.choice(n, size=4, replace=False)] = 3
+            R = (1 - 2 * bits) * magnitude
+            errors = rng.choice(n, size=rng.integers(1, 4), replace=False)
+            R[errors] *= -1
+            lines.append(line(code, p, R, np.zeros(n), rng, first_half=True, skip_en=False, shortening=shortening))
     return lines
 
 
 def syndrome_vector(code, position):
+    if code.t == 1:
+        return int(code.element[position])
     return int(code.element[position]) | (int(code.element_cubed[position]) << 8)
 
 
@@ -395,6 +416,123 @@ def case_reset(rng, earliest, latest):
     return lines
 
 
+# shortened lines
+
+# one unit, an odd number of words and the maximum of each parent code
+SHORTENINGS = {0: (1, 3, 4), 1: (1, 5, 8), 2: (1, 7, 16)}
+
+
+def case_short_random(rng, code, p, count):
+    sigmas = (0.0, 0.3, 0.45, 0.6, 0.8)
+    lines = []
+    for shortening in SHORTENINGS[code]:
+        n = model.line_n(code, shortening)
+        for i in range(count):
+            if i % 7 == 6:
+                R = rng.integers(-LLR_MAX, LLR_MAX + 1, n)
+                E = rng.integers(-LLR_MAX, LLR_MAX + 1, n)
+                lines.append(line(code, p, R, E, rng, shortening=shortening))
+            else:
+                sigma = sigmas[rng.integers(0, len(sigmas))]
+                lines.append(noisy_line(rng, code, p, sigma, shortening=shortening))
+    return lines
+
+
+def dropped_locator_line(rng, code, shortening, p, weak_errors):
+    # pattern 0 names a dropped position, which the parent code would have corrected
+    short = model.CODES[code].shortened(shortening)
+    n = short.n
+    for _ in range(4000):
+        bits = codeword(rng, code, shortening)
+        errors = rng.choice(n - 1, size=short.t + 1, replace=False)
+        hard = bits.copy()
+        hard[errors] ^= 1
+        s1, s3, _ = model.syndromes(hard, short)
+        parent_ok, _, _ = model.solve(s1, s3, short.parent)
+        short_ok, _, _ = model.solve(s1, s3, short)
+        if not parent_ok or short_ok:
+            continue
+        R = (1 - 2 * hard) * rng.integers(10, LLR_MAX + 1, n)
+        if weak_errors:
+            R[errors] = (1 - 2 * hard[errors]) * rng.integers(1, 4, errors.size)
+        else:
+            weak = rng.choice(np.setdiff1d(np.arange(n), errors), size=p, replace=False)
+            R[weak] = (1 - 2 * hard[weak]) * rng.integers(1, 4, p)
+        entry = line(code, p, R, np.zeros(n), rng, first_half=True, skip_en=False, shortening=shortening)
+        result = model.decode_line(R, np.zeros(n), entry)
+        assert not result.candidates[0].valid
+        return entry
+    raise AssertionError("no dropped locator for code {} shortening {}".format(code, shortening))
+
+
+def case_short_dropped_locator(rng):
+    lines = []
+    for code, shortenings in SHORTENINGS.items():
+        for shortening in shortenings:
+            for p in (3, 5):
+                for weak_errors in (True, False):
+                    lines.append(dropped_locator_line(rng, code, shortening, p, weak_errors))
+    return lines
+
+
+def case_short_beta(rng):
+    # every pattern fails, with the extension position among the least reliable
+    lines = []
+    for code_id, shortenings in SHORTENINGS.items():
+        found_code = 0
+        for shortening in shortenings:
+            code = model.CODES[code_id].shortened(shortening)
+            n = code.n
+            bases = np.arange(1 << 16) if code.t == 2 else np.arange(1 << code.m)
+            for p in (3, 4, 5):
+                found = 0
+                for _ in range(48):
+                    low = list(rng.choice(n - 1, size=p - 1, replace=False)) + [n - 1]
+                    patterns = np.arange(1 << p)
+                    s1 = np.repeat((bases & 0xFF)[:, None], patterns.size, axis=1)
+                    s3 = np.repeat((bases >> 8)[:, None], patterns.size, axis=1)
+                    for k, position in enumerate(low[:-1]):
+                        flip = ((patterns >> k) & 1).astype(bool)
+                        s1 = s1 ^ np.where(flip, int(code.element[position]), 0)[None, :]
+                        s3 = s3 ^ np.where(flip, int(code.element_cubed[position]), 0)[None, :]
+                    ok, _, _ = model.solve(s1, s3, code)
+                    failing = np.nonzero(~ok.any(axis=1))[0]
+                    if failing.size == 0:
+                        continue
+                    base = int(failing[rng.integers(0, failing.size)])
+                    errors = preimage(code, base, set(low))
+                    bits = codeword(rng, code_id, shortening)
+                    R = (1 - 2 * bits) * rng.integers(8, LLR_MAX + 1, n)
+                    R[errors] *= -1
+                    for k, position in enumerate(low):
+                        R[position] = (1 - 2 * bits[position]) * (k + 1)
+                    R[n - 1] = 0
+                    entry = line(code_id, p, R, np.zeros(n), rng, first_half=True, skip_en=False, shortening=shortening)
+                    result = model.decode_line(R, np.zeros(n), entry)
+                    assert result.decision_index is None
+                    lines.append(entry)
+                    found += 1
+                    if found == 2:
+                        break
+                found_code += found
+        assert found_code > 0, "no shortened line of code {} without a valid candidate".format(code_id)
+    return lines
+
+
+def case_short_mixed(rng):
+    lines = []
+    # equal S of 32, so the lines run back to back
+    for settings in (
+        ((2, 5, 0), (2, 5, 1), (2, 5, 7), (2, 5, 16), (1, 5, 1), (1, 5, 8), (0, 5, 3), (0, 5, 0)),
+        ((2, 3, 16), (1, 3, 0), (1, 3, 1), (1, 3, 5), (0, 3, 1), (2, 3, 1), (2, 4, 7)),
+    ):
+        for _ in range(32):
+            code, p, shortening = settings[rng.integers(0, len(settings))]
+            sigma = (0.3, 0.6, 0.9)[rng.integers(0, 3)]
+            lines.append(noisy_line(rng, code, p, sigma, shortening=shortening))
+    return lines
+
+
 CASES = {}
 for _code, _n in ((0, 64), (1, 128), (2, 256)):
     for _p in (3, 4, 5):
@@ -417,15 +555,23 @@ CASES.update(
         "reset_intake": lambda rng: case_reset(rng, 1, 16),
         "reset": lambda rng: case_reset(rng, 20, 60),
         "reset_output": lambda rng: case_reset(rng, engine_latency(16), engine_latency(16) + 17),
+        "short_dropped_locator": case_short_dropped_locator,
+        "short_beta": case_short_beta,
+        "short_equal_reliabilities": lambda rng: case_equal_reliabilities(rng, SHORTENINGS, (3, 5)),
+        "short_mixed": case_short_mixed,
     }
 )
+for _code, _n in ((0, 64), (1, 128), (2, 256)):
+    for _p in (3, 5):
+        CASES["short_random_n{}_p{}".format(_n, _p)] = lambda rng, code=_code, p=_p: case_short_random(rng, code, p, 16)
 
 
 # packing
 
 
 def pack_cfg(entry):
-    value = entry["code"]
+    value = entry["shortening"]
+    value = (value << 2) | entry["code"]
     value = (value << 3) | entry["p"]
     value = (value << 1) | int(entry["skip_en"])
     value = (value << 5) | entry["skip_threshold"]
@@ -463,7 +609,7 @@ def window_union(segment):
     slot = segment[0]["slot"]
     covered = [set() for _ in range(4)]
     for i, entry in enumerate(segment):
-        for stage, window in enumerate(stage_windows(entry["code"], entry["p"])):
+        for stage, window in enumerate(stage_windows(entry["code"], entry["p"], entry["shortening"])):
             if uses_stage(entry, stage):
                 covered[stage].update(range(i * slot, i * slot + window))
     return [len(stage_cycles) for stage_cycles in covered]
@@ -473,7 +619,8 @@ def closed_form(segment):
     # the sum over gaps of the engine enable count rule
     slot = segment[0]["slot"]
     counts = []
-    for stage, window in enumerate(stage_windows(segment[0]["code"], segment[0]["p"])):
+    first = segment[0]
+    for stage, window in enumerate(stage_windows(first["code"], first["p"], first["shortening"])):
         slots = [i for i, entry in enumerate(segment) if uses_stage(entry, stage)]
         counts.append(
             window + sum(min((after - before) * slot, window) for before, after in zip(slots, slots[1:]))
@@ -487,17 +634,19 @@ def add_segment(enables, segment):
     union = window_union(segment)
     code = segment[0]["code"]
     p = segment[0]["p"]
-    if all(entry["code"] == code and entry["p"] == p for entry in segment):
+    shortening = segment[0]["shortening"]
+    if all(entry["code"] == code and entry["p"] == p and entry["shortening"] == shortening for entry in segment):
         formula = closed_form(segment)
         assert formula == union, "closed form {} against window union {}".format(formula, union)
-        windows = list(model.stage_windows(model.CODES[code].n, p))
-        assert windows == stage_windows(code, p), "model windows {} against {}".format(
-            windows, stage_windows(code, p)
+        n = model.line_n(code, shortening)
+        windows = list(model.stage_windows(n, p))
+        assert windows == stage_windows(code, p, shortening), "model windows {} against {}".format(
+            windows, stage_windows(code, p, shortening)
         )
         # every engine of a half-iteration taking these lines
         skipped = np.array([entry["skipped"] for entry in segment])
         model_total = model.half_enable_cycles(
-            model.NUM_ENGINES * len(segment), model.CODES[code].n, p, np.repeat(skipped, model.NUM_ENGINES)
+            model.NUM_ENGINES * len(segment), n, p, np.repeat(skipped, model.NUM_ENGINES)
         )
         assert model_total == model.NUM_ENGINES * sum(union), "model enable count {} against {}".format(
             model_total, model.NUM_ENGINES * sum(union)
@@ -522,8 +671,9 @@ def build(entries, rng):
             previous = None
             continue
         code = entry["code"]
-        n = model.CODES[code].n
-        slot = slot_cycles(code, entry["p"])
+        n = model.line_n(code, entry["shortening"])
+        assert entry["R"].size == n and entry["E"].size == n
+        slot = slot_cycles(code, entry["p"], entry["shortening"])
         result = model.decode_line(entry["R"], entry["E"], entry)
         if previous is None:
             delta = 0
@@ -538,6 +688,7 @@ def build(entries, rng):
         info = {
             "code": code,
             "p": entry["p"],
+            "shortening": entry["shortening"],
             "slot": slot,
             "beats": n // LANES,
             "skipped": bool(result.skipped),
