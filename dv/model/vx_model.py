@@ -598,8 +598,7 @@ DEFAULT_DESCRIPTOR = {
     "beta_table": [0] * MAX_HALF_ITERS,
 }
 
-# descriptor fields that older descriptors leave out, with their values
-OPTIONAL_FIELDS = {"row_short": 0, "col_short": 0}
+# row_short and col_short are 0 when a descriptor leaves them out
 
 
 def row_code_of(desc):
