@@ -243,7 +243,8 @@ class GaloisChecks(unittest.TestCase):
             for shortening in shortenings:
                 short = c.shortened(shortening)
                 for errors in range(c.t + 3):
-                    data = rng.integers(0, 2, (80, short.k))
+                    # galois takes about 10 ms for a word it cannot decode
+                    data = rng.integers(0, 2, (60 if errors <= c.t else 24, short.k))
                     words = model.encode_lines(data, code, shortening)
                     received = words ^ shortened_errors(rng, short.n, errors, words.shape[0])
                     ours, ok = model.hard_decode_lines(received, code, shortening)
