@@ -560,7 +560,7 @@ module vx_formatter_checks (
 
   logic [3:0] last_beat_index;
 
-  assign last_beat_index = 4'((line_words(row_code, row_short) - 1) / 2);
+  assign last_beat_index = 4'((line_words(row_code, row_short) - 1) >> 1);
 
   a_beat_in_line :
   assert property (@(posedge clk) disable iff (!rst_n)
