@@ -187,6 +187,9 @@ module vx_tpc
   logic                                  unload_done;
   logic         [          BUFFER_W-1:0] decode_buffer;
   code_e                                 decode_row_code;
+  short_t                                decode_row_short;
+  code_e                                 decode_col_code;
+  short_t                                decode_col_short;
   logic                                  read_valid;
   region_t                               read_region;
   logic                                  read_ext_enable;
@@ -195,9 +198,9 @@ module vx_tpc
   region_t                               write_region;
   logic                                  write_ext_enable;
   logic                                  write_ext_copy;
-  logic                                  line_start;
+  logic         [       NUM_ENGINES-1:0] line_start;
   half_cfg_t                             line_cfg;
-  logic                                  engine_in_valid;
+  logic         [       NUM_ENGINES-1:0] engine_in_valid;
   logic         [       NUM_ENGINES-1:0] engine_out_valid;
   logic         [       NUM_ENGINES-1:0] report_valid;
   line_report_t [       NUM_ENGINES-1:0] report;
@@ -232,6 +235,9 @@ module vx_tpc
       .unload_done     (unload_done),
       .decode_buffer   (decode_buffer),
       .decode_row_code (decode_row_code),
+      .decode_row_short(decode_row_short),
+      .decode_col_code (decode_col_code),
+      .decode_col_short(decode_col_short),
       .read_valid      (read_valid),
       .read_region     (read_region),
       .read_ext_enable (read_ext_enable),
@@ -288,9 +294,9 @@ module vx_tpc
     ) u_engine (
         .clk         (clk),
         .rst_n       (core_rst_n),
-        .line_start  (line_start),
+        .line_start  (line_start[engine]),
         .line_cfg    (line_cfg),
-        .in_valid    (engine_in_valid),
+        .in_valid    (engine_in_valid[engine]),
         .in_beat     (engine_in[engine]),
         .out_valid   (engine_out_valid[engine]),
         .out_beat    (engine_out[engine]),
@@ -316,12 +322,16 @@ module vx_tpc
       .load_valid      (array_load_valid),
       .load_buffer     (array_load_buffer),
       .load_row_code   (array_load_row_code),
+      .load_row_short  ('0),
       .load_row        (array_load_row),
       .load_beat       (array_load_beat),
       .load_llr        (array_load_llr),
       .load_hard       (array_load_hard),
       .decode_buffer   (decode_buffer),
       .decode_row_code (decode_row_code),
+      .decode_row_short(decode_row_short),
+      .decode_col_code (decode_col_code),
+      .decode_col_short(decode_col_short),
       .read_valid      (read_valid),
       .read_region     (read_region),
       .read_ext_enable (read_ext_enable),
@@ -335,6 +345,7 @@ module vx_tpc
       .unload_valid    (array_unload_valid),
       .unload_buffer   (array_unload_buffer),
       .unload_row_code (array_unload_row_code),
+      .unload_row_short('0),
       .unload_row      (array_unload_row),
       .unload_beat     (array_unload_beat),
       .unload_data     (array_unload_data)
@@ -400,9 +411,10 @@ module vx_tpc
   assert property (@(posedge clk) !core_rst_n ##1 !core_rst_n |-> !pready)
   else $error("apb ready in reset");
 
-  // engines run in lockstep
+  // engines run in lockstep, engines 8 to 15 idle in a half-empty last group
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      engine_out_valid == '0 || engine_out_valid == '1)
+      engine_out_valid == '0 || engine_out_valid == '1
+      || engine_out_valid == {{(NUM_ENGINES / 2) {1'b0}}, {(NUM_ENGINES / 2) {1'b1}}})
   else $error("engines out of lockstep");
 `endif
 

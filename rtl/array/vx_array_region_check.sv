@@ -4,6 +4,10 @@ module vx_array_region_check (
     input logic                                       valid,
     input vx_pkg::region_t                            region,
     input vx_pkg::code_e                              row_code,
+    input vx_pkg::short_t                             row_short,
+    input vx_pkg::code_e                              col_code,
+    input vx_pkg::short_t                             col_short,
+    input logic               [vx_pkg::NUM_BANKS-1:0] bank_enable,
     input vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] bank_addr
 );
 
@@ -16,6 +20,15 @@ module vx_array_region_check (
     pos_t row;
     logic [4:0] word;
   } word_key_t;
+
+  // block shape
+  int unsigned row_words;
+  int unsigned block_rows;
+  int unsigned block_columns;
+
+  assign row_words = line_words(row_code, row_short);
+  assign block_rows = line_n(col_code, col_short);
+  assign block_columns = line_n(row_code, row_short);
 
   // expected map of the region, from the position of every engine lane
   logic region_in_range;
@@ -30,8 +43,11 @@ module vx_array_region_check (
     int unsigned bank;
     word_key_t   key;
 
-    region_in_range = region.column ? 32'(region.group) < code_n(row_code) / (2 * LANES) :
-        32'(region.step) < code_n(row_code) / LANES;
+    bank = 0;
+    key = '0;
+    region_in_range = region.column ?
+        32'(region.group) < (row_words + 1) / 2 && 32'(region.step) < block_rows / LANES :
+        32'(region.group) < (block_rows / LANES + 1) / 2 && 32'(region.step) < row_words;
     map_mismatch = 1'b0;
     bank_collision = 1'b0;
     bank_claimed = '0;
@@ -45,33 +61,38 @@ module vx_array_region_check (
           row = NUM_ENGINES * region.group + e;
           column = LANES * region.step + i;
         end
-        bank = 32'(word_bank(row, column / LANES));
-        key  = '{row: pos_t'(row), word: 5'(column / LANES)};
-        if (bank_addr[bank] != word_addr(row, column / LANES, row_code, '0)) begin
-          map_mismatch = 1'b1;
+        if (row < block_rows && column < block_columns) begin
+          bank = 32'(word_bank(row, column / LANES));
+          key  = '{row: pos_t'(row), word: 5'(column / LANES)};
+          if (bank_addr[bank] != word_addr(row, column / LANES, row_code, row_short)) begin
+            map_mismatch = 1'b1;
+          end
+          if (bank_claimed[bank] && bank_key[bank] != key) begin
+            bank_collision = 1'b1;
+          end
+          bank_claimed[bank] = 1'b1;
+          bank_key[bank] = key;
         end
-        if (bank_claimed[bank] && bank_key[bank] != key) begin
-          bank_collision = 1'b1;
-        end
-        bank_claimed[bank] = 1'b1;
-        bank_key[bank] = key;
       end
     end
   end
 
-  // words that the bank addresses reach
+  // words that the requested banks reach
   word_key_t [NUM_BANKS-1:0] reached;
+  logic outside;
 
   always_comb begin
-    int unsigned words_per_row;
     int unsigned word;
-    int unsigned row_block;
+    int unsigned row;
+    outside = 1'b0;
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      words_per_row = code_n(row_code) / LANES;
-      word = 32'(bank_addr[b]) % words_per_row;
+      word = 32'(bank_addr[b]) % row_words;
+      row = NUM_BANKS * (32'(bank_addr[b]) / row_words) + (b + NUM_BANKS - 8 * (word % 2)) % NUM_BANKS;
       reached[b].word = 5'(word);
-      row_block = 32'(bank_addr[b]) / words_per_row;
-      reached[b].row = pos_t'(NUM_BANKS * row_block + (b + NUM_BANKS - 8 * (word % 2)) % NUM_BANKS);
+      reached[b].row = pos_t'(row);
+      if (bank_enable[b] && row >= block_rows) begin
+        outside = 1'b1;
+      end
     end
   end
 
@@ -80,8 +101,9 @@ module vx_array_region_check (
   logic open_q;
   logic column_q;
   code_e code_q;
+  short_t short_q;
   int unsigned touched_count_q;
-  int unsigned row_limit_q;
+  int unsigned block_words_q;
   logic restart;
   logic duplicate;
   logic previous_complete;
@@ -91,16 +113,13 @@ module vx_array_region_check (
   always_comb begin
     duplicate = 1'b0;
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      if (touched_q[reached[b].row][reached[b].word]) begin
+      if (bank_enable[b] && touched_q[reached[b].row][reached[b].word]) begin
         duplicate = 1'b1;
       end
     end
   end
 
-  assign previous_complete = (row_limit_q == 64 || row_limit_q == 128 || row_limit_q == 256) &&
-      touched_count_q == row_limit_q * (code_n(
-      code_q
-  ) / LANES);
+  assign previous_complete = touched_count_q == block_words_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,28 +127,28 @@ module vx_array_region_check (
       open_q <= 1'b0;
       column_q <= 1'b0;
       code_q <= CODE_N64;
+      short_q <= '0;
       touched_count_q <= 0;
-      row_limit_q <= 0;
+      block_words_q <= 0;
     end else if (valid) begin
       logic [MAX_N-1:0][MAX_WORDS-1:0] touched;
       int unsigned count;
-      int unsigned limit;
       touched = restart ? '0 : touched_q;
       count   = restart ? 0 : touched_count_q;
-      limit   = restart ? 0 : row_limit_q;
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        touched[reached[b].row][reached[b].word] = 1'b1;
-        if (32'(reached[b].row) + 1 > limit) begin
-          limit = 32'(reached[b].row) + 1;
+        if (bank_enable[b]) begin
+          touched[reached[b].row][reached[b].word] = 1'b1;
+          count++;
         end
       end
       touched_q <= touched;
-      touched_count_q <= count + NUM_BANKS;
-      row_limit_q <= limit;
+      touched_count_q <= count;
       if (restart) begin
-        open_q   <= 1'b1;
+        open_q <= 1'b1;
         column_q <= region.column;
-        code_q   <= row_code;
+        code_q <= row_code;
+        short_q <= row_short;
+        block_words_q <= block_rows * row_words;
       end
     end
   end
@@ -141,15 +160,23 @@ module vx_array_region_check (
   assert property (@(posedge clk) disable iff (!rst_n) valid |-> !map_mismatch);
 
   a_region_banks_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      valid |-> !bank_collision && bank_claimed == '1);
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> !bank_collision);
+
+  a_region_banks_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> bank_enable == bank_claimed)
+  else $error("vx_array_region_check: banks %b requested, %b expected", bank_enable, bank_claimed);
+
+  a_region_inside_block :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> !outside)
+  else $error("vx_array_region_check: region %p requests a word outside the block", region);
 
   a_position_once :
   assert property (@(posedge clk) disable iff (!rst_n) valid && open_q && !restart |-> !duplicate);
 
   a_half_iteration_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid && open_q && !restart |-> region.column == column_q && row_code == code_q);
+      valid && open_q && !restart |-> region.column == column_q && row_code == code_q
+      && row_short == short_q);
 
   a_half_iteration_complete :
   assert property (@(posedge clk) disable iff (!rst_n) restart && open_q |-> previous_complete);

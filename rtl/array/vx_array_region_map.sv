@@ -1,6 +1,10 @@
 module vx_array_region_map (
     input  vx_pkg::region_t                            region,
     input  vx_pkg::code_e                              row_code,
+    input  vx_pkg::short_t                             row_short,
+    input  vx_pkg::code_e                              col_code,
+    input  vx_pkg::short_t                             col_short,
+    output logic               [vx_pkg::NUM_BANKS-1:0] bank_enable,
     output vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] bank_addr
 );
 
@@ -9,20 +13,38 @@ module vx_array_region_map (
   localparam int unsigned ROW_BLOCK_W = 4;
   localparam int unsigned WORD_W = 5;
 
-  logic [2:0] word_shift;
-  logic [ROW_BLOCK_W-1:0] row_block;
-
-  // words per row as a power of two
-  always_comb begin
-    case (row_code)
-      CODE_N64:  word_shift = 3'd3;
-      CODE_N128: word_shift = 3'd4;
-      default:   word_shift = 3'd5;
+  // the last group holds eight lines when the line count is an odd multiple of 8
+  function automatic logic [WORD_W-1:0] odd_group(code_e code, short_t shortening);
+    logic [WORD_W-1:0] groups;
+    case (code)
+      CODE_N64:  groups = WORD_W'(4);
+      CODE_N128: groups = WORD_W'(8);
+      default:   groups = WORD_W'(16);
     endcase
-  end
+    return groups - WORD_W'((WORD_W'(shortening) + 1'b1) >> 1);
+  endfunction
+
+  logic [ROW_BLOCK_W-1:0] row_block;
+  bank_addr_t base;
+  logic half_group;
 
   // a column region covers rows 8s to 8s+7, which lie in row block s/2
   assign row_block = region.column ? ROW_BLOCK_W'(region.step >> 1) : region.group;
+
+  vx_array_row_base row_base (
+      .row_code(row_code),
+      .row_short(row_short),
+      .row_block(row_block),
+      .base(base)
+  );
+
+  // Rows (row regions) or columns (column regions) past the block are left
+  // unrequested in the last group, because their words alias live words.
+  assign half_group = region.column ? row_short[0] && WORD_W'(region.group) == odd_group(
+      row_code, row_short
+  ) : col_short[0] && WORD_W'(region.group) == odd_group(
+      col_code, col_short
+  );
 
   // the two halves of the banks hold words 2g and 2g+1 of a column region
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -31,7 +53,8 @@ module vx_array_region_map (
 
     assign odd_word = (b >= NUM_BANKS / 2) ^ region.step[0];
     assign word = region.column ? {region.group, odd_word} : region.step;
-    assign bank_addr[b] = (BANK_ADDR_W'(row_block) << word_shift) + BANK_ADDR_W'(word);
+    assign bank_addr[b] = base + BANK_ADDR_W'(word);
+    assign bank_enable[b] = !half_group || ((b >= NUM_BANKS / 2) == region.step[0]);
   end
 
 endmodule

@@ -6,12 +6,16 @@ module vx_soft_array #(
     input  logic                            load_valid,
     input  logic                [ 1:0]      load_buffer,
     input  vx_pkg::code_e                   load_row_code,
+    input  vx_pkg::short_t                  load_row_short,
     input  vx_pkg::pos_t                    load_row,
     input  logic                [ 3:0]      load_beat,
     input  logic                [15:0][5:0] load_llr,
     input  logic                [15:0]      load_hard,
     input  logic                [ 1:0]      decode_buffer,
     input  vx_pkg::code_e                   decode_row_code,
+    input  vx_pkg::short_t                  decode_row_short,
+    input  vx_pkg::code_e                   decode_col_code,
+    input  vx_pkg::short_t                  decode_col_short,
     input  logic                            read_valid,
     input  vx_pkg::region_t                 read_region,
     input  logic                            read_ext_enable,
@@ -25,6 +29,7 @@ module vx_soft_array #(
     input  logic                            unload_valid,
     input  logic                [ 1:0]      unload_buffer,
     input  vx_pkg::code_e                   unload_row_code,
+    input  vx_pkg::short_t                  unload_row_short,
     input  vx_pkg::pos_t                    unload_row,
     input  logic                [ 3:0]      unload_beat,
     output logic                [15:0]      unload_data
@@ -49,12 +54,16 @@ module vx_soft_array #(
   logic                    load_valid_q;
   logic        [ 1:0]      load_buffer_q;
   code_e                   load_row_code_q;
+  short_t                  load_row_short_q;
   pos_t                    load_row_q;
   logic        [ 3:0]      load_beat_q;
   logic        [15:0][5:0] load_llr_q;
   logic        [15:0]      load_hard_q;
   logic        [ 1:0]      decode_buffer_q;
   code_e                   decode_row_code_q;
+  short_t                  decode_row_short_q;
+  code_e                   decode_col_code_q;
+  short_t                  decode_col_short_q;
   logic                    read_valid_q;
   region_t                 read_region_q;
   logic                    read_ext_enable_q;
@@ -67,6 +76,7 @@ module vx_soft_array #(
   logic                    unload_valid_q;
   logic        [ 1:0]      unload_buffer_q;
   code_e                   unload_row_code_q;
+  short_t                  unload_row_short_q;
   pos_t                    unload_row_q;
   logic        [ 3:0]      unload_beat_q;
 
@@ -75,10 +85,14 @@ module vx_soft_array #(
       load_valid_q       <= 1'b0;
       load_buffer_q      <= '0;
       load_row_code_q    <= CODE_N64;
+      load_row_short_q   <= '0;
       load_row_q         <= '0;
       load_beat_q        <= '0;
       decode_buffer_q    <= '0;
       decode_row_code_q  <= CODE_N64;
+      decode_row_short_q <= '0;
+      decode_col_code_q  <= CODE_N64;
+      decode_col_short_q <= '0;
       read_valid_q       <= 1'b0;
       read_region_q      <= '0;
       read_ext_enable_q  <= 1'b0;
@@ -90,16 +104,21 @@ module vx_soft_array #(
       unload_valid_q     <= 1'b0;
       unload_buffer_q    <= '0;
       unload_row_code_q  <= CODE_N64;
+      unload_row_short_q <= '0;
       unload_row_q       <= '0;
       unload_beat_q      <= '0;
     end else begin
       load_valid_q       <= load_valid;
       load_buffer_q      <= load_buffer;
       load_row_code_q    <= load_row_code;
+      load_row_short_q   <= load_row_short;
       load_row_q         <= load_row;
       load_beat_q        <= load_beat;
       decode_buffer_q    <= decode_buffer;
       decode_row_code_q  <= decode_row_code;
+      decode_row_short_q <= decode_row_short;
+      decode_col_code_q  <= decode_col_code;
+      decode_col_short_q <= decode_col_short;
       read_valid_q       <= read_valid;
       read_region_q      <= read_region;
       read_ext_enable_q  <= read_ext_enable;
@@ -111,6 +130,7 @@ module vx_soft_array #(
       unload_valid_q     <= unload_valid;
       unload_buffer_q    <= unload_buffer;
       unload_row_code_q  <= unload_row_code;
+      unload_row_short_q <= unload_row_short;
       unload_row_q       <= unload_row;
       unload_beat_q      <= unload_beat;
     end
@@ -126,9 +146,13 @@ module vx_soft_array #(
   bank_mask_t  load_enable;
   bank_mask_t  load_odd;
   bank_addrs_t load_addr;
+  logic        load_single;
   bank_mask_t  unload_enable;
   bank_addrs_t unload_addr;
+  logic        unload_single;
+  bank_mask_t  read_enable;
   bank_addrs_t read_addr;
+  bank_mask_t  write_enable;
   bank_addrs_t write_addr;
 
   vx_array_beat_map load_map (
@@ -136,8 +160,10 @@ module vx_soft_array #(
       .row(load_row_q),
       .beat(load_beat_q),
       .row_code(load_row_code_q),
+      .row_short(load_row_short_q),
       .bank_enable(load_enable),
-      .bank_addr(load_addr)
+      .bank_addr(load_addr),
+      .single_word(load_single)
   );
 
   vx_array_beat_map unload_map (
@@ -145,19 +171,29 @@ module vx_soft_array #(
       .row(unload_row_q),
       .beat(unload_beat_q),
       .row_code(unload_row_code_q),
+      .row_short(unload_row_short_q),
       .bank_enable(unload_enable),
-      .bank_addr(unload_addr)
+      .bank_addr(unload_addr),
+      .single_word(unload_single)
   );
 
   vx_array_region_map read_map (
       .region(read_region_q),
       .row_code(decode_row_code_q),
+      .row_short(decode_row_short_q),
+      .col_code(decode_col_code_q),
+      .col_short(decode_col_short_q),
+      .bank_enable(read_enable),
       .bank_addr(read_addr)
   );
 
   vx_array_region_map write_map (
       .region(write_region_q),
       .row_code(decode_row_code_q),
+      .row_short(decode_row_short_q),
+      .col_code(decode_col_code_q),
+      .col_short(decode_col_short_q),
+      .bank_enable(write_enable),
       .bank_addr(write_addr)
   );
 
@@ -228,7 +264,7 @@ module vx_soft_array #(
 
   for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer
     always_comb begin
-      llr_request[k].enable = (load_hit[k] ? load_enable : '0) | {NUM_BANKS{read_hit[k]}};
+      llr_request[k].enable = (load_hit[k] ? load_enable : '0) | (read_hit[k] ? read_enable : '0);
       llr_request[k].write  = load_hit[k];
       llr_request[k].addr   = load_hit[k] ? load_addr : read_addr;
       llr_request[k].wdata  = load_llr_words;
@@ -236,7 +272,7 @@ module vx_soft_array #(
 
     always_comb begin
       decision_request[k].enable = (load_hit[k] ? load_enable : '0) |
-          {NUM_BANKS{write_hit[k]}} | (unload_hit[k] ? unload_enable : '0);
+          (write_hit[k] ? write_enable : '0) | (unload_hit[k] ? unload_enable : '0);
       decision_request[k].write = load_hit[k] || write_hit[k];
       if (load_hit[k]) begin
         decision_request[k].addr = load_addr;
@@ -273,10 +309,11 @@ module vx_soft_array #(
 
   for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_copy
     always_comb begin
-      ext_request[c].enable = {NUM_BANKS{ext_read_hit[c] || ext_write_hit[c]}};
-      ext_request[c].write  = ext_write_hit[c];
-      ext_request[c].addr   = ext_write_hit[c] ? write_addr : read_addr;
-      ext_request[c].wdata  = write_ext_words;
+      ext_request[c].enable = (ext_read_hit[c] ? read_enable : '0) |
+          (ext_write_hit[c] ? write_enable : '0);
+      ext_request[c].write = ext_write_hit[c];
+      ext_request[c].addr = ext_write_hit[c] ? write_addr : read_addr;
+      ext_request[c].wdata = write_ext_words;
     end
 
     vx_array_bank_group #(
@@ -303,6 +340,7 @@ module vx_soft_array #(
   typedef struct packed {
     logic [1:0] buffer;
     logic [3:0] bank;
+    logic       single;
   } unload_select_t;
 
   read_select_t   read_select;
@@ -323,7 +361,11 @@ module vx_soft_array #(
           ext_copy: read_ext_copy_q,
           buffer: decode_buffer_q
       };
-  assign unload_select = '{buffer: unload_buffer_q, bank: unload_row_q[3:0]};
+  assign unload_select = '{
+          buffer: unload_buffer_q,
+          bank: unload_row_q[3:0],
+          single: unload_single
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -407,8 +449,10 @@ module vx_soft_array #(
       end
     end
     if (unload_return_valid) begin
+      // the second word of a single-word beat was not read, so it is sent as zero
       unload_data <= {
-        unload_words[unload_return_select.bank^4'(HALF)], unload_words[unload_return_select.bank]
+        unload_return_select.single ? '0 : unload_words[unload_return_select.bank^4'(HALF)],
+        unload_words[unload_return_select.bank]
       };
     end
   end
@@ -484,27 +528,36 @@ module vx_soft_array #(
   a_load_args :
   assert property (@(posedge clk) disable iff (!rst_n)
       load_valid |-> load_buffer < 2'(NUM_BUFFERS) && load_row_code != CODE_RESERVED
-      && 32'(load_beat) < code_n(
+      && 32'(load_row_short) <= short_max(
       load_row_code
-  ) / (2 * LANES));
+  ) && 2 * 32'(load_beat) < line_words(
+      load_row_code, load_row_short
+  ));
 
   a_unload_args :
   assert property (@(posedge clk) disable iff (!rst_n)
       unload_valid |-> unload_buffer < 2'(NUM_BUFFERS) && unload_row_code != CODE_RESERVED
-      && 32'(unload_beat) < code_n(
+      && 32'(unload_row_short) <= short_max(
       unload_row_code
-  ) / (2 * LANES));
+  ) && 2 * 32'(unload_beat) < line_words(
+      unload_row_code, unload_row_short
+  ));
 
   a_decode_args :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid || write_valid |-> decode_buffer < 2'(NUM_BUFFERS)
-      && decode_row_code != CODE_RESERVED);
+      && decode_row_code != CODE_RESERVED && decode_col_code != CODE_RESERVED
+      && 32'(decode_row_short) <= short_max(
+      decode_row_code
+  ) && 32'(decode_col_short) <= short_max(
+      decode_col_code
+  ));
 
   a_config :
   assert property (@(posedge clk) CFG.bank_addr_w == BANK_ADDR_W && CFG.num_engines == NUM_ENGINES);
 
   // bank enables of every store against the banks that the ports address
-  // a load or unload beat is words 2b and 2b+1 of its row
+  // a load or unload beat is words 2b and 2b+1 of its row, or 2b alone at the end of the row
   bank_mask_t load_banks;
   bank_mask_t unload_banks;
 
@@ -512,16 +565,78 @@ module vx_soft_array #(
     load_banks   = '0;
     unload_banks = '0;
     if (load_valid_q) begin
-      load_banks[word_bank(32'(load_row_q), 2*32'(load_beat_q))]   = 1'b1;
-      load_banks[word_bank(32'(load_row_q), 2*32'(load_beat_q)+1)] = 1'b1;
+      load_banks[word_bank(32'(load_row_q), 2*32'(load_beat_q))] = 1'b1;
+      if (2 * 32'(load_beat_q) + 1 < line_words(load_row_code_q, load_row_short_q)) begin
+        load_banks[word_bank(32'(load_row_q), 2*32'(load_beat_q)+1)] = 1'b1;
+      end
     end
     if (unload_valid_q) begin
-      unload_banks[word_bank(32'(unload_row_q), 2*32'(unload_beat_q))]   = 1'b1;
-      unload_banks[word_bank(32'(unload_row_q), 2*32'(unload_beat_q)+1)] = 1'b1;
+      unload_banks[word_bank(32'(unload_row_q), 2*32'(unload_beat_q))] = 1'b1;
+      if (2 * 32'(unload_beat_q) + 1 < line_words(unload_row_code_q, unload_row_short_q)) begin
+        unload_banks[word_bank(32'(unload_row_q), 2*32'(unload_beat_q)+1)] = 1'b1;
+      end
     end
   end
 
-  // a region holds one word of every bank, as the map proof shows
+  // Every requested bank of a beat must reach a word of the beat's own row
+  // inside the row. The word is found back from the bank and the address.
+  function automatic logic beat_word_inside(int unsigned bank, bank_addr_t addr, pos_t row,
+                                            int unsigned beat, code_e code, short_t shortening);
+    int unsigned words;
+    int unsigned word;
+    int unsigned reached_row;
+    words = line_words(code, shortening);
+    word = 32'(addr) % words;
+    reached_row = NUM_BANKS * (32'(addr) / words) + (bank + NUM_BANKS - 8 * (word % 2)) % NUM_BANKS;
+    return reached_row == 32'(row) && word / 2 == beat && word < words;
+  endfunction
+
+  logic load_outside;
+  logic unload_outside;
+
+  always_comb begin
+    load_outside   = 1'b0;
+    unload_outside = 1'b0;
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      if (load_enable[b] && !beat_word_inside(
+              b, load_addr[b], load_row_q, 32'(load_beat_q), load_row_code_q, load_row_short_q
+          )) begin
+        load_outside = 1'b1;
+      end
+      if (unload_enable[b] && !beat_word_inside(
+              b,
+              unload_addr[b],
+              unload_row_q,
+              32'(unload_beat_q),
+              unload_row_code_q,
+              unload_row_short_q
+          )) begin
+        unload_outside = 1'b1;
+      end
+    end
+  end
+
+  a_single_word_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (load_valid_q |-> load_single
+          == (2 * 32'(load_beat_q) + 1 == line_words(
+      load_row_code_q, load_row_short_q
+  ))) and(unload_valid_q |-> unload_single == (2 * 32'(unload_beat_q) + 1 == line_words(
+      unload_row_code_q, unload_row_short_q
+  ))));
+
+  a_load_inside_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_outside)
+  else $error("vx_soft_array: load of row %0d beat %0d outside the row", load_row_q, load_beat_q);
+
+  a_unload_inside_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !unload_outside)
+  else
+    $error(
+        "vx_soft_array: unload of row %0d beat %0d outside the row", unload_row_q, unload_beat_q
+    );
+
+  // a region holds one word of every bank of the rows or columns that exist
   for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer_enable_check
     logic load_here;
     logic read_here;
@@ -535,13 +650,13 @@ module vx_soft_array #(
 
     a_llr_banks_requested :
     assert property (@(posedge clk) disable iff (!rst_n)
-        llr_request[k].enable == ((load_here ? load_banks : '0) | {NUM_BANKS{read_here}}))
+        llr_request[k].enable == ((load_here ? load_banks : '0) | (read_here ? read_enable : '0)))
     else $error("vx_soft_array: LLR store %0d enables banks %b", k, llr_request[k].enable);
 
     a_decision_banks_requested :
     assert property (@(posedge clk) disable iff (!rst_n)
         decision_request[k].enable == ((load_here ? load_banks : '0)
-        | {NUM_BANKS{write_here}} | (unload_here ? unload_banks : '0)))
+        | (write_here ? write_enable : '0) | (unload_here ? unload_banks : '0)))
     else
       $error("vx_soft_array: decision store %0d enables banks %b", k, decision_request[k].enable);
   end
@@ -556,7 +671,7 @@ module vx_soft_array #(
 
     a_ext_banks_requested :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ext_request[c].enable == {NUM_BANKS{read_here || write_here}})
+        ext_request[c].enable == ((read_here ? read_enable : '0) | (write_here ? write_enable : '0)))
     else $error("vx_soft_array: extrinsic copy %0d enables banks %b", c, ext_request[c].enable);
   end
 
@@ -567,6 +682,10 @@ module vx_soft_array #(
       .valid(read_valid_q),
       .region(read_region_q),
       .row_code(decode_row_code_q),
+      .row_short(decode_row_short_q),
+      .col_code(decode_col_code_q),
+      .col_short(decode_col_short_q),
+      .bank_enable(read_enable),
       .bank_addr(read_addr)
   );
 
@@ -576,6 +695,10 @@ module vx_soft_array #(
       .valid(write_valid_q),
       .region(write_region_q),
       .row_code(decode_row_code_q),
+      .row_short(decode_row_short_q),
+      .col_code(decode_col_code_q),
+      .col_short(decode_col_short_q),
+      .bank_enable(write_enable),
       .bank_addr(write_addr)
   );
 `endif

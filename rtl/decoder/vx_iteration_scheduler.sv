@@ -17,6 +17,9 @@ module vx_iteration_scheduler
     input  logic                         unload_done,
     output logic       [            1:0] decode_buffer,
     output code_e                        decode_row_code,
+    output short_t                       decode_row_short,
+    output code_e                        decode_col_code,
+    output short_t                       decode_col_short,
     output logic                         read_valid,
     output region_t                      read_region,
     output logic                         read_ext_enable,
@@ -25,9 +28,9 @@ module vx_iteration_scheduler
     output region_t                      write_region,
     output logic                         write_ext_enable,
     output logic                         write_ext_copy,
-    output logic                         line_start,
+    output logic       [NUM_ENGINES-1:0] line_start,
     output half_cfg_t                    line_cfg,
-    output logic                         engine_in_valid,
+    output logic       [NUM_ENGINES-1:0] engine_in_valid,
     input  logic                         engine_out_valid,
     input  logic       [NUM_ENGINES-1:0] report_valid,
     output logic                         block_start,
@@ -176,6 +179,9 @@ module vx_iteration_scheduler
   end
 
   assign decode_row_code = block_info.desc.row_code;
+  assign decode_row_short = block_info.desc.row_short;
+  assign decode_col_code = block_info.desc.col_code;
+  assign decode_col_short = block_info.desc.col_short;
 
   assign block_begin = decode_state == DECODE_IDLE && decode_pointer_state == BUFFER_LOADED;
   assign block_complete = block_done
@@ -276,6 +282,9 @@ module vx_iteration_scheduler
   logic                        half_column;
   code_e                       half_code;
   code_e                       cross_code;
+  short_t                      half_short;
+  short_t                      cross_short;
+  logic      [            4:0] cross_groups;
   logic      [        P_W-1:0] half_p;
   logic      [     SLOT_W-1:0] half_slot;
   logic      [  LATENCY_W-1:0] half_latency;
@@ -288,13 +297,21 @@ module vx_iteration_scheduler
   assign half_column = half_count[0];
   assign half_code = half_column ? desc.col_code : desc.row_code;
   assign cross_code = half_column ? desc.row_code : desc.col_code;
+  assign half_short = half_column ? desc.col_short : desc.row_short;
+  assign cross_short = half_column ? desc.row_short : desc.col_short;
   assign half_p = use_reduced ? desc.reduced_p : desc.p;
-  assign half_slot = SLOT_W'(slot_cycles(half_code, '0, half_p));
+  assign half_slot = SLOT_W'(slot_cycles(half_code, half_short, half_p));
   assign half_latency = LATENCY_W'(engine_latency(32'(half_slot)));
+
+  // groups of sixteen lines, the last one holding eight when the line count is an odd multiple of 8
+  assign cross_groups = 5'((line_n(
+      cross_code, cross_short
+  ) + CFG.num_engines - 1) / CFG.num_engines);
 
   logic [4:0] last_cycle;
   logic [4:0] last_step;
   logic [3:0] last_group;
+  logic last_group_half;
   logic [LATENCY_W-1:0] line_latency;
   logic region_column;
 
@@ -303,6 +320,7 @@ module vx_iteration_scheduler
       last_cycle       <= '0;
       last_step        <= '0;
       last_group       <= '0;
+      last_group_half  <= 1'b0;
       line_latency     <= '0;
       region_column    <= 1'b0;
       line_cfg         <= '0;
@@ -312,10 +330,12 @@ module vx_iteration_scheduler
       write_ext_copy   <= 1'b0;
     end else if (half_go) begin
       last_cycle              <= 5'(half_slot - 1'b1);
-      last_step               <= 5'(code_n(half_code) / LANES - 1);
-      last_group              <= 4'(code_n(cross_code) / CFG.num_engines - 1);
+      last_step               <= 5'(line_words(half_code, half_short) - 1);
+      last_group              <= 4'(cross_groups - 1'b1);
+      last_group_half         <= cross_short[0];
       line_latency            <= half_latency;
       region_column           <= half_column;
+      line_cfg.shortening     <= half_short;
       line_cfg.code           <= half_code;
       line_cfg.p              <= half_p;
       line_cfg.skip_en        <= desc.skip_en;
@@ -399,8 +419,11 @@ module vx_iteration_scheduler
   logic [                   3:0] read_group;
   logic [                   4:0] read_step;
   logic                          read_last;
+  logic                          read_half;
   logic [ARRAY_READ_LATENCY-1:0] start_delay;
   logic [ARRAY_READ_LATENCY-1:0] beat_delay;
+  logic [ARRAY_READ_LATENCY-1:0] upper_start_delay;
+  logic [ARRAY_READ_LATENCY-1:0] upper_beat_delay;
 
   vx_scheduler_slot_counter u_read_slots (
       .clk       (clk),
@@ -418,22 +441,35 @@ module vx_iteration_scheduler
 
   assign read_valid = read_beat;
   assign read_first = read_active && read_step == '0;
+  assign read_half = last_group_half && read_group == last_group;
   assign read_region.column = region_column;
   assign read_region.group = read_group;
   assign read_region.step = read_step;
 
+  // Engines 8 to 15 have their own delay line, which leaves them without a
+  // line in the half-empty last group. Both halves stay driven by flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_delay <= '0;
-      beat_delay  <= '0;
+      start_delay       <= '0;
+      beat_delay        <= '0;
+      upper_start_delay <= '0;
+      upper_beat_delay  <= '0;
     end else begin
-      start_delay <= {start_delay[ARRAY_READ_LATENCY-2:0], read_first};
-      beat_delay  <= {beat_delay[ARRAY_READ_LATENCY-2:0], read_beat};
+      start_delay       <= {start_delay[ARRAY_READ_LATENCY-2:0], read_first};
+      beat_delay        <= {beat_delay[ARRAY_READ_LATENCY-2:0], read_beat};
+      upper_start_delay <= {upper_start_delay[ARRAY_READ_LATENCY-2:0], read_first && !read_half};
+      upper_beat_delay  <= {upper_beat_delay[ARRAY_READ_LATENCY-2:0], read_beat && !read_half};
     end
   end
 
-  assign line_start = start_delay[ARRAY_READ_LATENCY-1];
-  assign engine_in_valid = beat_delay[ARRAY_READ_LATENCY-1];
+  assign line_start = {
+    {(NUM_ENGINES / 2) {upper_start_delay[ARRAY_READ_LATENCY-1]}},
+    {(NUM_ENGINES / 2) {start_delay[ARRAY_READ_LATENCY-1]}}
+  };
+  assign engine_in_valid = {
+    {(NUM_ENGINES / 2) {upper_beat_delay[ARRAY_READ_LATENCY-1]}},
+    {(NUM_ENGINES / 2) {beat_delay[ARRAY_READ_LATENCY-1]}}
+  };
 
   // region writes, timed by the engine latency from the first line start
   logic                     write_start;
@@ -611,9 +647,22 @@ module vx_iteration_scheduler
   assert property (@(posedge clk) disable iff (!rst_n) write_valid == engine_out_valid)
   else $error("vx_iteration_scheduler: region write not aligned with the engine output");
 
+  // only the engines that were given a line report, and they report together
+  logic [NUM_ENGINES-1:0] reporting;
+
+  assign reporting = last_group_half && report_count == {1'b0, last_group} ?
+      {{(NUM_ENGINES / 2) {1'b0}}, {(NUM_ENGINES / 2) {1'b1}}} : '1;
+
   a_reports_lockstep :
-  assert property (@(posedge clk) disable iff (!rst_n) report_valid == '0 || report_valid == '1)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_valid == '0 || report_valid == reporting)
   else $error("vx_iteration_scheduler: engine reports out of lockstep");
+
+  a_idle_engines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && read_half |-> ##ARRAY_READ_LATENCY
+      engine_in_valid == {{(NUM_ENGINES / 2) {1'b0}}, {(NUM_ENGINES / 2) {1'b1}}})
+  else $error("vx_iteration_scheduler: engine without a line in the last group given a beat");
 
   a_reports_in_half :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -61,6 +61,9 @@ module vx_control_completion_formal #(
   logic                                unload_done;
   logic         [            1:0]      decode_buffer;
   code_e                               decode_row_code;
+  short_t                              decode_row_short;
+  code_e                               decode_col_code;
+  short_t                              decode_col_short;
   logic                                read_valid;
   region_t                             read_region;
   logic                                read_ext_enable;
@@ -69,9 +72,9 @@ module vx_control_completion_formal #(
   region_t                             write_region;
   logic                                write_ext_enable;
   logic                                write_ext_copy;
-  logic                                line_start;
+  logic         [NUM_ENGINES-1:0]      line_start;
   half_cfg_t                           line_cfg;
-  logic                                engine_in_valid;
+  logic         [NUM_ENGINES-1:0]      engine_in_valid;
   logic         [           15:0]      report_valid;
   line_report_t [           15:0]      report;
   engine_out_t  [           15:0]      write_data;
@@ -167,6 +170,9 @@ module vx_control_completion_formal #(
       .unload_done     (unload_done),
       .decode_buffer   (decode_buffer),
       .decode_row_code (decode_row_code),
+      .decode_row_short(decode_row_short),
+      .decode_col_code (decode_col_code),
+      .decode_col_short(decode_col_short),
       .read_valid      (read_valid),
       .read_region     (read_region),
       .read_ext_enable (read_ext_enable),
