@@ -271,6 +271,7 @@ pnr-%:
 # proofs: each line is <folder under dv/formal> <sby file> <task>
 FORMAL_TASKS = $(foreach task,success completion_run completion ring enable,control control.sby $(task))
 FORMAL_TASKS += $(foreach task,map once $(foreach rows,64 128 256,$(foreach cols,64 128 256,count_$(rows)_$(cols))),array array.sby $(task))
+FORMAL_TASKS += $(foreach task,count_40_56 count_120_72 count_248_88 count_136_248,array array.sby $(task))
 
 formal:
 	rm -rf $(BUILD)/formal

@@ -616,25 +616,31 @@ module vx_soft_array #(
     end
   end
 
-  a_single_word_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (load_valid_q |-> load_single
-          == (2 * 32'(load_beat_q) + 1 == line_words(
+  logic load_single_expected;
+  logic unload_single_expected;
+
+  assign load_single_expected = 2 * 32'(load_beat_q) + 1 == line_words(
       load_row_code_q, load_row_short_q
-  ))) and(unload_valid_q |-> unload_single == (2 * 32'(unload_beat_q) + 1 == line_words(
+  );
+  assign unload_single_expected = 2 * 32'(unload_beat_q) + 1 == line_words(
       unload_row_code_q, unload_row_short_q
-  ))));
+  );
+
+  a_load_single_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid_q |-> load_single == load_single_expected);
+
+  a_unload_single_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unload_valid_q |-> unload_single == unload_single_expected);
 
   a_load_inside_row :
   assert property (@(posedge clk) disable iff (!rst_n) !load_outside)
-  else $error("vx_soft_array: load of row %0d beat %0d outside the row", load_row_q, load_beat_q);
+  else $error("vx_soft_array: load beat outside its row");
 
   a_unload_inside_row :
   assert property (@(posedge clk) disable iff (!rst_n) !unload_outside)
-  else
-    $error(
-        "vx_soft_array: unload of row %0d beat %0d outside the row", unload_row_q, unload_beat_q
-    );
+  else $error("vx_soft_array: unload beat outside its row");
 
   // a region holds one word of every bank of the rows or columns that exist
   for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer_enable_check

@@ -10,6 +10,10 @@ count_128_256 count
 count_256_64 count
 count_256_128 count
 count_256_256 count
+count_40_56 count
+count_120_72 count
+count_248_88 count
+count_136_248 count
 
 [options]
 map: mode prove
@@ -26,6 +30,10 @@ count_128_256: depth 514
 count_256_64: depth 258
 count_256_128: depth 514
 count_256_256: depth 1026
+count_40_56: depth 43
+count_120_72: depth 149
+count_248_88: depth 364
+count_136_248: depth 553
 
 [engines]
 map: smtbmc bitwuzla
@@ -33,23 +41,28 @@ once: smtbmc bitwuzla
 count: abc bmc3
 
 [script]
-map: read_slang --top vx_array_map_formal vx_pkg.sv vx_array_region_map.sv vx_array_gather.sv vx_array_scatter.sv vx_array_map_formal.sv
-once: read_slang --top vx_array_once_formal vx_pkg.sv vx_array_region_map.sv vx_array_once_formal.sv
-count_64_64: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=64 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_64_128: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=128 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_64_256: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=256 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_128_64: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=64 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_128_128: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=128 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_128_256: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=256 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_256_64: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=64 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_256_128: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=128 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_256_256: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=256 vx_pkg.sv vx_array_region_map.sv vx_array_count_formal.sv
+map: read_slang --top vx_array_map_formal vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_gather.sv vx_array_scatter.sv vx_array_map_formal.sv
+once: read_slang --top vx_array_once_formal vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_once_formal.sv
+count_64_64: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=64 vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_64_128: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=128 vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_64_256: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=256 vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_128_64: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=64 vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_128_128: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=128 vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_128_256: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=256 vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_256_64: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=64 vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_256_128: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=128 vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_256_256: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=256 vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_40_56: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=3 -G N_C=64 -G COL_SHORT=1 vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_120_72: read_slang --top vx_array_count_formal -G N_R=128 -G ROW_SHORT=1 -G N_C=128 -G COL_SHORT=7 vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_248_88: read_slang --top vx_array_count_formal -G N_R=256 -G ROW_SHORT=1 -G N_C=128 -G COL_SHORT=5 vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_136_248: read_slang --top vx_array_count_formal -G N_R=256 -G ROW_SHORT=15 -G N_C=256 -G COL_SHORT=1 vx_pkg.sv vx_array_row_base.sv vx_array_region_map.sv vx_array_count_formal.sv
 map: prep -top vx_array_map_formal
 once: prep -top vx_array_once_formal
 count: prep -top vx_array_count_formal
 
 [files]
 ../../../rtl/vx_pkg.sv
+../../../rtl/array/vx_array_row_base.sv
 ../../../rtl/array/vx_array_region_map.sv
 ../../../rtl/array/vx_array_gather.sv
 ../../../rtl/array/vx_array_scatter.sv

@@ -1,6 +1,8 @@
 module vx_array_count_formal #(
     parameter int unsigned N_R = 64,
-    parameter int unsigned N_C = 64
+    parameter int unsigned N_C = 64,
+    parameter int unsigned ROW_SHORT = 0,
+    parameter int unsigned COL_SHORT = 0
 ) (
     input logic clk
 );
@@ -8,27 +10,34 @@ module vx_array_count_formal #(
   import vx_pkg::*;
 
   localparam code_e ROW_CODE = N_R == 64 ? CODE_N64 : N_R == 128 ? CODE_N128 : CODE_N256;
-  localparam int unsigned WORDS = N_R / LANES;
+  localparam code_e COL_CODE = N_C == 64 ? CODE_N64 : N_C == 128 ? CODE_N128 : CODE_N256;
+  localparam int unsigned COLUMNS = N_R - SHORT_UNIT * ROW_SHORT;
+  localparam int unsigned ROWS = N_C - SHORT_UNIT * COL_SHORT;
+  localparam int unsigned WORDS = COLUMNS / LANES;
+  localparam int unsigned ROW_GROUPS = (ROWS + NUM_ENGINES - 1) / NUM_ENGINES;
+  localparam int unsigned COLUMN_GROUPS = (COLUMNS + NUM_ENGINES - 1) / NUM_ENGINES;
 
   typedef enum logic [1:0] {
-    ROWS,
-    COLUMNS,
+    ROW_HALF,
+    COLUMN_HALF,
     DONE
   } phase_e;
 
   // regions in schedule order, rows first and then columns
-  phase_e phase = ROWS;
+  phase_e phase = ROW_HALF;
   logic [3:0] group = '0;
   logic [4:0] step = '0;
   logic last_step;
   logic last_group;
   logic half_end;
   region_t region;
+  logic [NUM_BANKS-1:0] bank_enable;
   bank_addr_t [NUM_BANKS-1:0] bank_addr;
 
-  assign region = '{column: phase == COLUMNS, group: group, step: step};
-  assign last_step = phase == COLUMNS ? 32'(step) == N_C / 8 - 1 : 32'(step) == WORDS - 1;
-  assign last_group = phase == COLUMNS ? 32'(group) == N_R / 16 - 1 : 32'(group) == N_C / 16 - 1;
+  assign region = '{column: phase == COLUMN_HALF, group: group, step: step};
+  assign last_step = phase == COLUMN_HALF ? 32'(step) == ROWS / 8 - 1 : 32'(step) == WORDS - 1;
+  assign last_group = phase == COLUMN_HALF ?
+      32'(group) == COLUMN_GROUPS - 1 : 32'(group) == ROW_GROUPS - 1;
   assign half_end = phase != DONE && last_step && last_group;
 
   always_ff @(posedge clk) begin
@@ -38,7 +47,7 @@ module vx_array_count_formal #(
         group <= last_group ? '0 : group + 1'b1;
       end
       if (half_end) begin
-        phase <= phase == ROWS ? COLUMNS : DONE;
+        phase <= phase == ROW_HALF ? COLUMN_HALF : DONE;
       end
     end
   end
@@ -46,21 +55,25 @@ module vx_array_count_formal #(
   vx_array_region_map map (
       .region(region),
       .row_code(ROW_CODE),
+      .row_short(short_t'(ROW_SHORT)),
+      .col_code(COL_CODE),
+      .col_short(short_t'(COL_SHORT)),
+      .bank_enable(bank_enable),
       .bank_addr(bank_addr)
   );
 
   // one counter per (row, word), cleared after each half-iteration
-  logic [N_C-1:0][WORDS-1:0][1:0] count = '0;
-  logic [N_C-1:0][WORDS-1:0][1:0] count_next;
-  logic [N_C-1:0][WORDS-1:0] reached;
-  logic [N_C-1:0][WORDS-1:0] single;
+  logic [ROWS-1:0][WORDS-1:0][1:0] count = '0;
+  logic [ROWS-1:0][WORDS-1:0][1:0] count_next;
+  logic [ROWS-1:0][WORDS-1:0] reached;
+  logic [ROWS-1:0][WORDS-1:0] single;
 
-  for (genvar r = 0; r < N_C; r++) begin : g_row
+  for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar j = 0; j < WORDS; j++) begin : g_word
       localparam int unsigned BANK = word_bank(r, j);
-      localparam bank_addr_t ADDRESS = word_addr(r, j, ROW_CODE, '0);
+      localparam bank_addr_t ADDRESS = word_addr(r, j, ROW_CODE, short_t'(ROW_SHORT));
 
-      assign reached[r][j] = phase != DONE && bank_addr[BANK] == ADDRESS;
+      assign reached[r][j] = phase != DONE && bank_enable[BANK] && bank_addr[BANK] == ADDRESS;
       assign single[r][j] = count_next[r][j] == 2'd1;
       assign count_next[r][j] = count[r][j] + {1'b0, reached[r][j] && count[r][j] != 2'd3};
     end
@@ -76,8 +89,25 @@ module vx_array_count_formal #(
     end
   end
 
+  // every requested bank reaches a word of the block
+  logic [NUM_BANKS-1:0] bank_reached;
+
+  always_comb begin
+    bank_reached = '0;
+    for (int unsigned r = 0; r < ROWS; r++) begin
+      for (int unsigned j = 0; j < WORDS; j++) begin
+        if (reached[r][j]) begin
+          bank_reached[word_bank(r, j)] = 1'b1;
+        end
+      end
+    end
+    if (phase != DONE) begin
+      assert (bank_reached == bank_enable);
+    end
+  end
+
   // both half-iterations end inside the depth of the proof
-  localparam int unsigned SCHEDULE = 2 * N_C * N_R / (NUM_BANKS * LANES);
+  localparam int unsigned SCHEDULE = ROW_GROUPS * WORDS + COLUMN_GROUPS * ROWS / LANES;
   logic [11:0] cycle = '0;
 
   always_ff @(posedge clk) begin

@@ -1,7 +1,9 @@
 module vx_array_map_formal (
     input vx_pkg::region_t                  region,
     input vx_pkg::code_e                    row_code,
+    input vx_pkg::short_t                   row_short,
     input vx_pkg::code_e                    col_code,
+    input vx_pkg::short_t                   col_short,
     input logic            [15:0][7:0][5:0] bank_data,
     input logic            [15:0][7:0][5:0] engine_data,
     input logic            [15:0][7:0]      bank_bits,
@@ -12,6 +14,7 @@ module vx_array_map_formal (
 
   localparam int unsigned POSITIONS = NUM_ENGINES * LANES;
 
+  logic [NUM_BANKS-1:0] bank_enable;
   bank_addr_t [NUM_BANKS-1:0] bank_addr;
   logic [NUM_ENGINES-1:0][LANES-1:0][LLR_W-1:0] gathered;
   logic [NUM_BANKS-1:0][LANES-1:0][LLR_W-1:0] scattered;
@@ -21,6 +24,10 @@ module vx_array_map_formal (
   vx_array_region_map map (
       .region(region),
       .row_code(row_code),
+      .row_short(row_short),
+      .col_code(col_code),
+      .col_short(col_short),
+      .bank_enable(bank_enable),
       .bank_addr(bank_addr)
   );
 
@@ -62,6 +69,7 @@ module vx_array_map_formal (
 
   // position of every engine lane, from the region definition
   logic [7:0] n_r_words;
+  logic [8:0] n_r_columns;
   logic [8:0] n_c_rows;
   logic region_valid;
   logic [POSITIONS-1:0][7:0] row;
@@ -69,14 +77,14 @@ module vx_array_map_formal (
   logic [POSITIONS-1:0][4:0] word;
   logic [POSITIONS-1:0][3:0] bank;
   logic [POSITIONS-1:0][8:0] address;
-  logic [9:0] block_words;
+  logic [POSITIONS-1:0] in_block;
 
-  assign n_r_words = 8'(code_n(row_code) / LANES);
-  assign n_c_rows = 9'(code_n(col_code));
-  assign block_words = 10'((n_c_rows / 16) * n_r_words);
+  assign n_r_words = 8'(code_n(row_code) / LANES) - 8'(row_short);
+  assign n_r_columns = 9'(n_r_words) << 3;
+  assign n_c_rows = 9'(code_n(col_code)) - (9'(col_short) << 3);
   assign region_valid = region.column ?
-      (9'(region.group) < 9'(n_r_words / 2) && 9'(region.step) < n_c_rows / 8) :
-      (9'(region.group) < n_c_rows / 16 && 9'(region.step) < 9'(n_r_words));
+      (9'(region.group) < 9'((n_r_words + 1) / 2) && 9'(region.step) < n_c_rows / 8) :
+      (9'(region.group) < (n_c_rows / 8 + 1) / 2 && 9'(region.step) < 9'(n_r_words));
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     for (genvar i = 0; i < LANES; i++) begin : g_lane
@@ -86,19 +94,25 @@ module vx_array_map_formal (
       assign word[P] = 5'(col[P] / 8);
       assign bank[P] = 4'((row[P] + 8 * word[P]) % 16);
       assign address[P] = 9'((row[P] / 16) * n_r_words + word[P]);
+      assign in_block[P] = 9'(row[P]) < n_c_rows && 9'(col[P]) < n_r_columns;
     end
   end
 
   always_comb begin
     assume (row_code != CODE_RESERVED);
     assume (col_code != CODE_RESERVED);
+    assume (32'(row_short) <= short_max(row_code));
+    assume (32'(col_short) <= short_max(col_code));
     assume (region_valid);
   end
 
-  // every lane meets its own position, in a bank at the address of its word
+  // every lane inside the block meets its own position, in a bank at the address of its word
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
-      assert (bank_addr[bank[p]] == address[p]);
+      if (in_block[p]) begin
+        assert (bank_enable[bank[p]]);
+        assert (bank_addr[bank[p]] == address[p]);
+      end
       assert (gathered[p/LANES][p%LANES] == bank_data[bank[p]][col[p]%8]);
       assert (scattered[bank[p]][col[p]%8] == engine_data[p/LANES][p%LANES]);
       assert (gathered_bits[p/LANES][p%LANES] == bank_bits[bank[p]][col[p]%8]);
@@ -126,10 +140,17 @@ module vx_array_map_formal (
     end
   end
 
-  // every bank address lies inside the block
+  // a requested bank holds a word of a lane inside the block, so no request leaves the block
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      assert (10'(bank_addr[b]) < block_words);
+      logic claimed;
+      claimed = 1'b0;
+      for (int p = 0; p < POSITIONS; p++) begin
+        if (in_block[p] && 32'(bank[p]) == b) begin
+          claimed = 1'b1;
+        end
+      end
+      assert (bank_enable[b] == claimed);
     end
   end
 

@@ -2,42 +2,57 @@ module vx_array_once_formal (
     input vx_pkg::region_t first,
     input vx_pkg::region_t second,
     input vx_pkg::code_e   row_code,
-    input vx_pkg::code_e   col_code
+    input vx_pkg::short_t  row_short,
+    input vx_pkg::code_e   col_code,
+    input vx_pkg::short_t  col_short
 );
 
   import vx_pkg::*;
 
+  logic [NUM_BANKS-1:0] first_enable;
+  logic [NUM_BANKS-1:0] second_enable;
   bank_addr_t [NUM_BANKS-1:0] first_addr;
   bank_addr_t [NUM_BANKS-1:0] second_addr;
 
   vx_array_region_map first_map (
       .region(first),
       .row_code(row_code),
+      .row_short(row_short),
+      .col_code(col_code),
+      .col_short(col_short),
+      .bank_enable(first_enable),
       .bank_addr(first_addr)
   );
 
   vx_array_region_map second_map (
       .region(second),
       .row_code(row_code),
+      .row_short(row_short),
+      .col_code(col_code),
+      .col_short(col_short),
+      .bank_enable(second_enable),
       .bank_addr(second_addr)
   );
 
-  function automatic logic region_valid(region_t region, code_e rows, code_e cols);
+  function automatic logic region_valid(region_t region, code_e rows, short_t rows_short,
+                                        code_e cols, short_t cols_short);
     int unsigned n_r;
     int unsigned n_c;
-    n_r = code_n(rows);
-    n_c = code_n(cols);
+    n_r = line_n(rows, rows_short);
+    n_c = line_n(cols, cols_short);
     if (region.column) begin
-      return 32'(region.group) < n_r / 16 && 32'(region.step) < n_c / 8;
+      return 32'(region.group) < (n_r + 15) / 16 && 32'(region.step) < n_c / 8;
     end
-    return 32'(region.group) < n_c / 16 && 32'(region.step) < n_r / 8;
+    return 32'(region.group) < (n_c + 15) / 16 && 32'(region.step) < n_r / 8;
   endfunction
 
   always_comb begin
     assume (row_code != CODE_RESERVED);
     assume (col_code != CODE_RESERVED);
-    assume (region_valid(first, row_code, col_code));
-    assume (region_valid(second, row_code, col_code));
+    assume (32'(row_short) <= short_max(row_code));
+    assume (32'(col_short) <= short_max(col_code));
+    assume (region_valid(first, row_code, row_short, col_code, col_short));
+    assume (region_valid(second, row_code, row_short, col_code, col_short));
     assume (first.column == second.column);
     assume (first != second);
   end
@@ -45,7 +60,9 @@ module vx_array_once_formal (
   // two regions of one half-iteration never share a bank word
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      assert (first_addr[b] != second_addr[b]);
+      if (first_enable[b] && second_enable[b]) begin
+        assert (first_addr[b] != second_addr[b]);
+      end
     end
   end
 
