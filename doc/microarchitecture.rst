@@ -180,12 +180,17 @@ Soft array
 ----------
 
 Each store has sixteen banks of single-port RAM behind vx_ram_sp. Word j of
-row r lies in bank (r + 8j) mod 16 at address (r div 16)(n_r/8) + j. The
+row r lies in bank (r + 8j) mod 16 at address (r div 16)(n_r'/8) + j, where
+n_r' is the row length after shortening. The base (r div 16)(n_r'/8) is the
+row block shifted by log2(n_r/8) less a product read from a constant table
+of shortening and row block, so the request path holds no multiplier. The
 array has three ports, each working on its own buffer, which is checked by
 assertion:
 
 * The load port writes one input beat per cycle, which is positions 16b to
   16b+15 of one row, as words 2b and 2b+1 of the LLR and decision stores.
+  When n_r'/8 is odd, the last beat of a row holds word 2b only, and its
+  lanes 8 to 15 are not written.
 * The decode port reads a region of LLRs and extrinsics and writes a region
   of extrinsics and decisions in the same cycle. A row region (column = 0)
   of group g and step s is rows 16g to 16g+15, word s, and engine e takes
@@ -196,7 +201,41 @@ assertion:
   reading the RAM, and the extrinsic write is disabled in the last
   half-iteration that the descriptor allows.
 * The unload port reads sixteen decisions of one row per cycle, which appear
-  ARRAY_UNLOAD_LATENCY (4) cycles after the request.
+  ARRAY_UNLOAD_LATENCY (4) cycles after the request. The last beat of a row
+  with an odd word count reads word 2b only and returns zero in bits 8 to
+  15.
+
+Each port takes the code and the shortening of the rows of its own block.
+The decode port also takes those of the columns, which tell the array where
+the last row group ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - from
+     - meaning
+   * - load_row_code, load_row_short
+     - input unit
+     - row code and row shortening of the block being loaded
+   * - decode_row_code, decode_row_short
+     - scheduler
+     - row code and row shortening of the block being decoded
+   * - decode_col_code, decode_col_short
+     - scheduler
+     - column code and column shortening of the block being decoded
+   * - unload_row_code, unload_row_short
+     - output unit
+     - row code and row shortening of the block being unloaded
+
+A half-iteration over L lines that is an odd multiple of 8 ends with a
+half-empty group of eight lines. Such a region requests only the eight
+banks of the lines that exist, which are banks 0 to 7 on even steps and 8 to
+15 on odd steps, on every store and for reads and writes alike. A row region
+of group g is half-empty when n_c'/8 is odd and 16g + 8 = n_c', and a column
+region when n_r'/8 is odd and 16g + 8 = n_r'. The words that are left out
+would otherwise alias live words. With n_r' = 248, word 31 of row 3 would be
+bank 11 at address 31, which is word 0 of row 27.
 
 Every input of the array, write data included, is registered at the port
 without an enable, and the array works only from these port registers. A
@@ -243,18 +282,22 @@ the port request is held in the port registers.
    * - store
      - bank b is requested in a cycle with
    * - LLR, buffer k
-     - a load beat into buffer k whose row has a word in bank b, or a
-       region read of buffer k
+     - a load beat into buffer k that addresses a word in bank b, or a
+       region read of buffer k that holds a line in bank b
    * - decision, buffer k
-     - a load beat into buffer k or an unload beat from buffer k whose row
-       has a word in bank b, or a region write of buffer k
+     - a load beat into buffer k or an unload beat from buffer k that
+       addresses a word in bank b, or a region write of buffer k that holds
+       a line in bank b
    * - extrinsic, copy c
      - a region read or write with the extrinsic enabled and copy c
-       selected
+       selected, that holds a line in bank b
 
 A load or unload beat b of row r addresses the banks of words 2b and 2b+1,
-which are r mod 16 and (r + 8) mod 16. A region addresses every bank once.
-These requests are checked by assertions in vx_soft_array. In
+which are r mod 16 and (r + 8) mod 16, or bank r mod 16 alone on a
+single-word beat. A full region addresses every bank once. These requests
+are checked by assertions in vx_soft_array, which also find the row and
+word of every requested bank from its address and require them to lie
+inside the block, on every port. In
 vx_array_bank_group, every bank's enable register and the enable pins of
 its macros must be set in exactly the cycles that follow a request of that
 bank, with the write, address and write data of that request. In
@@ -264,22 +307,58 @@ and none without it.
 Decoding schedule
 -----------------
 
-In every half-iteration the scheduler sends line_start and line_cfg to all
-sixteen engines together, once per slot of S = slot_cycles(code, p) cycles,
-and reads region (g, s) for s = 0 to n/8 - 1 in the first n/8 cycles of slot
-g. The scheduler raises line_start and engine_in_valid ARRAY_READ_LATENCY
-cycles after the read of the same step, which is the cycle in which the
-read data leaves the array. The engines return their output
-engine_latency(S) cycles after each line start, and the scheduler writes
-region (g, s) with the same step order. The writes start ARRAY_READ_LATENCY
-+ engine_latency(S) cycles after the first read of the half-iteration, and
-an assertion checks that every region write coincides with an engine output
-beat. After the last write and the last report of the half-iteration the
-scheduler signals half_end and waits for the convergence controller's
-decision before it starts the next half-iteration or releases the buffer.
-The load information of the decoding buffer reaches the controller through
-a register (block_info), which holds it from block_start until the block is
-complete.
+In every half-iteration the scheduler sends line_start and line_cfg to the
+engines once per slot of S = slot_cycles(code, s, p) = max(n'/8, 2^p)
+cycles, where code, n' and s are those of the lines being decoded (the rows
+in a row half-iteration, the columns in a column half-iteration). It reads
+region (g, s) for s = 0 to n'/8 - 1 in the first n'/8 cycles of slot g, for
+g = 0 to ceil(L/16) - 1, where L is the number of lines (n_c' rows or n_r'
+columns). The scheduler raises line_start and engine_in_valid
+ARRAY_READ_LATENCY cycles after the read of the same step, which is the
+cycle in which the read data leaves the array. The engines return their
+output engine_latency(S) cycles after each line start, and the scheduler
+writes region (g, s) with the same step order. The writes start
+ARRAY_READ_LATENCY + engine_latency(S) cycles after the first read of the
+half-iteration, and an assertion checks that every region write coincides
+with an output beat of engine 0. After the last write and the last report
+of the half-iteration the scheduler signals half_end and waits for the
+convergence controller's decision before it starts the next half-iteration
+or releases the buffer. The load information of the decoding buffer reaches
+the controller through a register (block_info), which holds it from
+block_start until the block is complete.
+
+line_start and engine_in_valid have one bit per engine (bit e to engine e),
+and line_cfg is shared. line_cfg.shortening holds the shortening of the
+lines being decoded. When L/8 is odd, the last group holds eight lines and
+engines 8 to 15 get neither a line start nor an input beat in its slot. They
+stay idle, so they produce no output beat and no report, and the array
+leaves their words unwritten. Engines 0 to 7 take the group as usual.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - line_start
+     - NUM_ENGINES
+     - first input beat of a line, one bit per engine
+   * - engine_in_valid
+     - NUM_ENGINES
+     - input beat, one bit per engine
+   * - report_valid
+     - NUM_ENGINES
+     - line report. Every engine that was given a line reports once per
+       line, and all of them in the same cycle. In a half-empty last group
+       only bits 0 to 7 are set
+   * - decode_row_short, decode_col_code, decode_col_short
+     - SHORT_W, 2, SHORT_W
+     - shortening and column code of the decoding buffer, to the array
+
+The scheduler counts the reports of engine 0, which has a line in every
+group, and ends the half-iteration after ceil(L/16) of them. With both
+shortenings 0 every group is full, and the schedule is that of the
+unshortened codes cycle for cycle.
 
 Convergence controller
 ----------------------
