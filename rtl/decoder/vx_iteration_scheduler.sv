@@ -284,6 +284,7 @@ module vx_iteration_scheduler
   code_e                       cross_code;
   short_t                      half_short;
   short_t                      cross_short;
+  logic      [            8:0] cross_lines;
   logic      [            4:0] cross_groups;
   logic      [        P_W-1:0] half_p;
   logic      [     SLOT_W-1:0] half_slot;
@@ -303,10 +304,9 @@ module vx_iteration_scheduler
   assign half_slot = SLOT_W'(slot_cycles(half_code, half_short, half_p));
   assign half_latency = LATENCY_W'(engine_latency(32'(half_slot)));
 
-  // groups of sixteen lines, the last one holding eight when the line count is an odd multiple of 8
-  assign cross_groups = 5'((line_n(
-      cross_code, cross_short
-  ) + CFG.num_engines - 1) / CFG.num_engines);
+  // groups of sixteen lines, rounded up
+  assign cross_lines = 9'(line_n(cross_code, cross_short));
+  assign cross_groups = 5'((cross_lines + 9'(CFG.num_engines - 1)) >> $clog2(CFG.num_engines));
 
   logic [4:0] last_cycle;
   logic [4:0] last_step;
