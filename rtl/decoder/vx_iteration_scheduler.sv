@@ -289,6 +289,10 @@ module vx_iteration_scheduler
   logic      [        P_W-1:0] half_p;
   logic      [     SLOT_W-1:0] half_slot;
   logic      [  LATENCY_W-1:0] half_latency;
+  logic      [     SLOT_W-1:0] full_slot;
+  logic      [     SLOT_W-1:0] reduced_slot;
+  logic      [  LATENCY_W-1:0] full_latency;
+  logic      [  LATENCY_W-1:0] reduced_latency;
   logic      [HALF_ITER_W-1:0] half_count;
   logic                        half_go;
 
@@ -301,8 +305,16 @@ module vx_iteration_scheduler
   assign half_short = half_column ? desc.col_short : desc.row_short;
   assign cross_short = half_column ? desc.row_short : desc.col_short;
   assign half_p = use_reduced ? desc.reduced_p : desc.p;
-  assign half_slot = SLOT_W'(slot_cycles(half_code, half_short, half_p));
-  assign half_latency = LATENCY_W'(engine_latency(32'(half_slot)));
+
+  // Both slots are formed from the descriptor, and decision_reduced only
+  // selects one of them, so the controller's port reaches the timing
+  // registers through a multiplexer.
+  assign full_slot = SLOT_W'(slot_cycles(half_code, half_short, desc.p));
+  assign reduced_slot = SLOT_W'(slot_cycles(half_code, half_short, desc.reduced_p));
+  assign full_latency = LATENCY_W'(engine_latency(32'(full_slot)));
+  assign reduced_latency = LATENCY_W'(engine_latency(32'(reduced_slot)));
+  assign half_slot = use_reduced ? reduced_slot : full_slot;
+  assign half_latency = use_reduced ? reduced_latency : full_latency;
 
   // groups of sixteen lines, rounded up
   assign cross_lines = 9'(line_n(cross_code, cross_short));
