@@ -2,6 +2,7 @@ rtl/vx_pkg.sv
 rtl/common/vx_macro_pkg.sv
 rtl/common/vx_ram_sp.sv
 rtl/array/vx_array_row_base.sv
+rtl/array/vx_array_half_group.sv
 rtl/array/vx_array_region_map.sv
 rtl/array/vx_array_beat_map.sv
 rtl/array/vx_array_gather.sv

@@ -19,6 +19,7 @@ rtl/engine/vx_metric_extrinsic.sv
 rtl/engine/vx_metric_unit.sv
 rtl/engine/vx_engine.sv
 rtl/array/vx_array_row_base.sv
+rtl/array/vx_array_half_group.sv
 rtl/array/vx_array_region_map.sv
 rtl/array/vx_array_beat_map.sv
 rtl/array/vx_array_gather.sv

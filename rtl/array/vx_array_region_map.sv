@@ -2,8 +2,8 @@ module vx_array_region_map (
     input  vx_pkg::region_t                            region,
     input  vx_pkg::code_e                              row_code,
     input  vx_pkg::short_t                             row_short,
-    input  vx_pkg::code_e                              col_code,
-    input  vx_pkg::short_t                             col_short,
+    input  logic               [                  4:0] row_half_group,
+    input  logic               [                  4:0] column_half_group,
     output logic               [vx_pkg::NUM_BANKS-1:0] bank_enable,
     output vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] bank_addr
 );
@@ -12,17 +12,6 @@ module vx_array_region_map (
 
   localparam int unsigned ROW_BLOCK_W = 4;
   localparam int unsigned WORD_W = 5;
-
-  // the last group holds eight lines when the line count is an odd multiple of 8
-  function automatic logic [WORD_W-1:0] odd_group(code_e code, short_t shortening);
-    logic [WORD_W-1:0] groups;
-    case (code)
-      CODE_N64:  groups = WORD_W'(4);
-      CODE_N128: groups = WORD_W'(8);
-      default:   groups = WORD_W'(16);
-    endcase
-    return groups - WORD_W'((WORD_W'(shortening) + 1'b1) >> 1);
-  endfunction
 
   logic [ROW_BLOCK_W-1:0] row_block;
   bank_addr_t base;
@@ -40,11 +29,7 @@ module vx_array_region_map (
 
   // Rows (row regions) or columns (column regions) past the block are left
   // unrequested in the last group, because their words alias live words.
-  assign half_group = region.column ? row_short[0] && WORD_W'(region.group) == odd_group(
-      row_code, row_short
-  ) : col_short[0] && WORD_W'(region.group) == odd_group(
-      col_code, col_short
-  );
+  assign half_group = {1'b0, region.group} == (region.column ? column_half_group : row_half_group);
 
   // the two halves of the banks hold words 2g and 2g+1 of a column region
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank

@@ -142,6 +142,37 @@ module vx_soft_array #(
     write_data_q <= write_data;
   end
 
+  // Half-empty groups of the decode port, from the block shape. The extra
+  // register keeps the shape decode off the request path. It is safe because
+  // the shape holds from block_start to the end of the block, and the first
+  // region reaches the port registers at least two cycles after the shape.
+  logic [4:0] row_half_group;
+  logic [4:0] column_half_group;
+  logic [4:0] row_half_group_q;
+  logic [4:0] column_half_group_q;
+
+  vx_array_half_group row_half (
+      .code(decode_col_code_q),
+      .shortening(decode_col_short_q),
+      .group(row_half_group)
+  );
+
+  vx_array_half_group column_half (
+      .code(decode_row_code_q),
+      .shortening(decode_row_short_q),
+      .group(column_half_group)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_half_group_q    <= '1;
+      column_half_group_q <= '1;
+    end else begin
+      row_half_group_q    <= row_half_group;
+      column_half_group_q <= column_half_group;
+    end
+  end
+
   // port addressing
   bank_mask_t  load_enable;
   bank_mask_t  load_odd;
@@ -181,8 +212,8 @@ module vx_soft_array #(
       .region(read_region_q),
       .row_code(decode_row_code_q),
       .row_short(decode_row_short_q),
-      .col_code(decode_col_code_q),
-      .col_short(decode_col_short_q),
+      .row_half_group(row_half_group_q),
+      .column_half_group(column_half_group_q),
       .bank_enable(read_enable),
       .bank_addr(read_addr)
   );
@@ -191,8 +222,8 @@ module vx_soft_array #(
       .region(write_region_q),
       .row_code(decode_row_code_q),
       .row_short(decode_row_short_q),
-      .col_code(decode_col_code_q),
-      .col_short(decode_col_short_q),
+      .row_half_group(row_half_group_q),
+      .column_half_group(column_half_group_q),
       .bank_enable(write_enable),
       .bank_addr(write_addr)
   );
@@ -641,6 +672,12 @@ module vx_soft_array #(
   a_unload_inside_row :
   assert property (@(posedge clk) disable iff (!rst_n) !unload_outside)
   else $error("vx_soft_array: unload beat outside its row");
+
+  a_half_groups_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid_q || write_valid_q |-> row_half_group_q == row_half_group
+      && column_half_group_q == column_half_group)
+  else $error("vx_soft_array: region before the block shape reached the half-group registers");
 
   // a region holds one word of every bank of the rows or columns that exist
   for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer_enable_check

@@ -52,12 +52,27 @@ module vx_array_count_formal #(
     end
   end
 
+  logic [4:0] row_half_group;
+  logic [4:0] column_half_group;
+
+  vx_array_half_group row_half (
+      .code(COL_CODE),
+      .shortening(short_t'(COL_SHORT)),
+      .group(row_half_group)
+  );
+
+  vx_array_half_group column_half (
+      .code(ROW_CODE),
+      .shortening(short_t'(ROW_SHORT)),
+      .group(column_half_group)
+  );
+
   vx_array_region_map map (
       .region(region),
       .row_code(ROW_CODE),
       .row_short(short_t'(ROW_SHORT)),
-      .col_code(COL_CODE),
-      .col_short(short_t'(COL_SHORT)),
+      .row_half_group(row_half_group),
+      .column_half_group(column_half_group),
       .bank_enable(bank_enable),
       .bank_addr(bank_addr)
   );

@@ -21,12 +21,27 @@ module vx_array_map_formal (
   logic [NUM_ENGINES-1:0][LANES-1:0] gathered_bits;
   logic [NUM_BANKS-1:0][LANES-1:0] scattered_bits;
 
+  logic [4:0] row_half_group;
+  logic [4:0] column_half_group;
+
+  vx_array_half_group row_half (
+      .code(col_code),
+      .shortening(col_short),
+      .group(row_half_group)
+  );
+
+  vx_array_half_group column_half (
+      .code(row_code),
+      .shortening(row_short),
+      .group(column_half_group)
+  );
+
   vx_array_region_map map (
       .region(region),
       .row_code(row_code),
       .row_short(row_short),
-      .col_code(col_code),
-      .col_short(col_short),
+      .row_half_group(row_half_group),
+      .column_half_group(column_half_group),
       .bank_enable(bank_enable),
       .bank_addr(bank_addr)
   );

@@ -14,12 +14,27 @@ module vx_array_once_formal (
   bank_addr_t [NUM_BANKS-1:0] first_addr;
   bank_addr_t [NUM_BANKS-1:0] second_addr;
 
+  logic [4:0] row_half_group;
+  logic [4:0] column_half_group;
+
+  vx_array_half_group row_half (
+      .code(col_code),
+      .shortening(col_short),
+      .group(row_half_group)
+  );
+
+  vx_array_half_group column_half (
+      .code(row_code),
+      .shortening(row_short),
+      .group(column_half_group)
+  );
+
   vx_array_region_map first_map (
       .region(first),
       .row_code(row_code),
       .row_short(row_short),
-      .col_code(col_code),
-      .col_short(col_short),
+      .row_half_group(row_half_group),
+      .column_half_group(column_half_group),
       .bank_enable(first_enable),
       .bank_addr(first_addr)
   );
@@ -28,8 +43,8 @@ module vx_array_once_formal (
       .region(second),
       .row_code(row_code),
       .row_short(row_short),
-      .col_code(col_code),
-      .col_short(col_short),
+      .row_half_group(row_half_group),
+      .column_half_group(column_half_group),
       .bank_enable(second_enable),
       .bank_addr(second_addr)
   );
