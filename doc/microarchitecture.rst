@@ -235,7 +235,11 @@ banks of the lines that exist, which are banks 0 to 7 on even steps and 8 to
 of group g is half-empty when n_c'/8 is odd and 16g + 8 = n_c', and a column
 region when n_r'/8 is odd and 16g + 8 = n_r'. The words that are left out
 would otherwise alias live words. With n_r' = 248, word 31 of row 3 would be
-bank 11 at address 31, which is word 0 of row 27.
+bank 11 at address 31, which is word 0 of row 27. The index of the
+half-empty group of each kind is decoded from the block shape into a
+register behind the port registers, so the shape must reach the decode port
+at least two cycles before the first region of the block. The scheduler
+holds the shape from block_start, and an assertion checks the rule.
 
 Every input of the array, write data included, is registered at the port
 without an enable, and the array works only from these port registers. A
