@@ -13,16 +13,29 @@ module vx_array_beat_map (
 
   localparam int unsigned ROW_BLOCK_W = POS_W - 4;
 
-  logic [4:0] half_words;
-  bank_addr_t base;
+  localparam int unsigned SHAPES = 4 << SHORT_W;
 
-  always_comb begin
-    case (row_code)
-      CODE_N64:  half_words = 5'd4;
-      CODE_N128: half_words = 5'd8;
-      default:   half_words = 5'd16;
-    endcase
-  end
+  typedef logic [SHAPES-1:0][4:0] beat_table_t;
+
+  // last beat of a line with an odd word count, and 31 for an even count
+  function automatic beat_table_t single_beat_table();
+    beat_table_t beats;
+    for (int unsigned c = 0; c < 4; c++) begin
+      for (int unsigned s = 0; s < (1 << SHORT_W); s++) begin
+        beats[(c<<SHORT_W)+s] = 5'd31;
+        if (c != 32'(CODE_RESERVED) && s <= short_max(code_e'(c)) && s % 2 == 1) begin
+          beats[(c<<SHORT_W)+s] = 5'(line_words(code_e'(c), short_t'(s)) / 2);
+        end
+      end
+    end
+    return beats;
+  endfunction
+
+  // Single-word beats come from a constant table of code and shortening,
+  // because the flag gates the write enables of every bank.
+  localparam beat_table_t SINGLE_BEAT = single_beat_table();
+
+  bank_addr_t base;
 
   vx_array_row_base row_base (
       .row_code(row_code),
@@ -32,7 +45,7 @@ module vx_array_beat_map (
   );
 
   // an odd word count leaves the last beat of a line with word 2b only
-  assign single_word = row_short[0] && {1'b0, beat} + 5'((5'(row_short) + 1'b1) >> 1) == half_words;
+  assign single_word = {1'b0, beat} == SINGLE_BEAT[{row_code, row_short}];
 
   // word 2b sits in bank r mod 16 and word 2b+1 in the bank eight further on
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
