@@ -300,8 +300,10 @@ A load or unload beat b of row r addresses the banks of words 2b and 2b+1,
 which are r mod 16 and (r + 8) mod 16, or bank r mod 16 alone on a
 single-word beat. A full region addresses every bank once. These requests
 are checked by assertions in vx_soft_array, which also find the row and
-word of every requested bank from its address and require them to lie
-inside the block, on every port. In
+word of every requested bank from its address. They must lie inside the
+block for a region, and be a word of the beat's own row for a load or
+unload beat. The load and unload ports do not see the column shortening,
+so the row of a beat is not checked against n_c'. In
 vx_array_bank_group, every bank's enable register and the enable pins of
 its macros must be set in exactly the cycles that follow a request of that
 bank, with the write, address and write data of that request. In
