@@ -147,9 +147,7 @@ module vx_tpc
   logic                              array_load_valid;
   logic       [        BUFFER_W-1:0] array_load_buffer;
   code_e                             array_load_row_code;
-  /* verilator lint_off UNUSEDSIGNAL */
   short_t                            array_load_row_short;
-  /* verilator lint_on UNUSEDSIGNAL */
   pos_t                              array_load_row;
   logic       [                 3:0] array_load_beat;
   logic       [   NUM_BANKS-1:0][LLR_W-1:0] array_load_llr;
@@ -314,10 +312,7 @@ module vx_tpc
   logic                      array_unload_valid;
   logic       [BUFFER_W-1:0] array_unload_buffer;
   code_e                     array_unload_row_code;
-  // read by the soft array once its unload port takes the shortening
-  /* verilator lint_off UNUSEDSIGNAL */
   short_t                    array_unload_row_short;
-  /* verilator lint_on UNUSEDSIGNAL */
   pos_t                      array_unload_row;
   logic       [         3:0] array_unload_beat;
   logic       [NUM_BANKS-1:0] array_unload_data;
@@ -330,7 +325,7 @@ module vx_tpc
       .load_valid      (array_load_valid),
       .load_buffer     (array_load_buffer),
       .load_row_code   (array_load_row_code),
-      .load_row_short  ('0),
+      .load_row_short  (array_load_row_short),
       .load_row        (array_load_row),
       .load_beat       (array_load_beat),
       .load_llr        (array_load_llr),
@@ -353,7 +348,7 @@ module vx_tpc
       .unload_valid    (array_unload_valid),
       .unload_buffer   (array_unload_buffer),
       .unload_row_code (array_unload_row_code),
-      .unload_row_short('0),
+      .unload_row_short(array_unload_row_short),
       .unload_row      (array_unload_row),
       .unload_beat     (array_unload_beat),
       .unload_data     (array_unload_data)
