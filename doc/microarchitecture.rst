@@ -768,6 +768,7 @@ module that drives or takes it.
      output logic array_load_valid,
      output logic [1:0] array_load_buffer,
      output vx_pkg::code_e array_load_row_code,
+     output vx_pkg::short_t array_load_row_short,
      output vx_pkg::pos_t array_load_row,
      output logic [3:0] array_load_beat,
      output logic [15:0][5:0] array_load_llr,
@@ -779,12 +780,16 @@ module that drives or takes it.
      input  logic load_valid,
      input  logic [1:0] load_buffer,
      input  vx_pkg::code_e load_row_code,
+     input  vx_pkg::short_t load_row_short,
      input  vx_pkg::pos_t load_row,
      input  logic [3:0] load_beat,
      input  logic [15:0][5:0] load_llr,
      input  logic [15:0] load_hard,
      input  logic [1:0] decode_buffer,
      input  vx_pkg::code_e decode_row_code,
+     input  vx_pkg::short_t decode_row_short,
+     input  vx_pkg::code_e decode_col_code,
+     input  vx_pkg::short_t decode_col_short,
      input  logic read_valid,
      input  vx_pkg::region_t read_region,
      input  logic read_ext_enable,
@@ -798,6 +803,7 @@ module that drives or takes it.
      input  logic unload_valid,
      input  logic [1:0] unload_buffer,
      input  vx_pkg::code_e unload_row_code,
+     input  vx_pkg::short_t unload_row_short,
      input  vx_pkg::pos_t unload_row,
      input  logic [3:0] unload_beat,
      output logic [15:0] unload_data);
@@ -817,6 +823,9 @@ module that drives or takes it.
      input  logic unload_done,
      output logic [1:0] decode_buffer,
      output vx_pkg::code_e decode_row_code,
+     output vx_pkg::short_t decode_row_short,
+     output vx_pkg::code_e decode_col_code,
+     output vx_pkg::short_t decode_col_short,
      output logic read_valid,
      output vx_pkg::region_t read_region,
      output logic read_ext_enable,
@@ -825,9 +834,9 @@ module that drives or takes it.
      output vx_pkg::region_t write_region,
      output logic write_ext_enable,
      output logic write_ext_copy,
-     output logic line_start,
+     output logic [15:0] line_start,
      output vx_pkg::half_cfg_t line_cfg,
-     output logic engine_in_valid,
+     output logic [15:0] engine_in_valid,
      input  logic engine_out_valid,
      input  logic [15:0] report_valid,
      output logic block_start,
@@ -873,6 +882,7 @@ module that drives or takes it.
      output logic array_unload_valid,
      output logic [1:0] array_unload_buffer,
      output vx_pkg::code_e array_unload_row_code,
+     output vx_pkg::short_t array_unload_row_short,
      output vx_pkg::pos_t array_unload_row,
      output logic [3:0] array_unload_beat,
      input  logic [15:0] array_unload_data,

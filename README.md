@@ -106,9 +106,8 @@ known data corruption or hang remains.
 
 ## Known issues
 
-Apart from the engine tests of shortened lines below, no test of the suite
-fails. The following checks are incomplete, or fall short of what they
-could show.
+No test of the suite fails. The following checks are incomplete, or fall
+short of what they could show.
 
 | item | reason |
 |---|---|
@@ -119,5 +118,4 @@ could show.
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
 | layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
-| engine tests of shortened lines | the ten `engine_short_*` tests fail, because the engine does not yet take the shortening of its line configuration. It expects n/8 input beats, keeps the unshortened stage windows and maps positions as in the parent code. The tests are listed in `dv/known_failures.txt` |
 | engine macro placement | the flow's own macro placer left the engine's five register-file macros with unreachable pins (562 router violations), so the engine keeps the project's placement script (`syn/README.rst`, Macro placement). Every other unit uses the flow's placer |
