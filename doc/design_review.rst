@@ -175,9 +175,10 @@ are separate from those of the table above.
        2b on every row-wise port, and lanes or bits past the line are
        zero. No port requests a word of a row or column that the block does
        not have, including the half-empty last group of a half-iteration.
-     - top_short_r10, top_short_codes, top_short_loop, the shortened
-       encoder tests, and the soft array's assertion that no port requests
-       a word outside the block
+     - top_short_r10, top_short_codes, top_short_loop, top_short_encoder,
+       the soft array's assertions that no port requests a word outside the
+       block, and the address-map proofs at odd multiples of eight
+       (dv/formal/array)
    * - R11
      - Shortened blocks were said to decode in proportionally fewer cycles.
        A (128,111)-squared block at p = 5 and eight half-iterations takes

@@ -22,6 +22,9 @@ reduction. Everything runs on one clock of 425 MHz in ASAP7.
 
 - Component codes (64,57), (128,120) and (256,239) extended BCH, row and
   column codes chosen separately in each block's descriptor.
+- Shortened component codes: each descriptor can drop up to half of the
+  positions of the row code and of the column code, in steps of eight, so
+  block sizes from 32 by 32 to 256 by 256 positions decode and encode.
 - Chase-II decoding with 8, 16 or 32 test patterns, exact competitor metric
   for every position, alpha and beta tables per half-iteration.
 - Up to eight half-iterations, early exit, zero-iteration exit of clean
