@@ -106,12 +106,11 @@ checks in vx_formatter_checks follow the array writes and work out the load
 results of the block while it arrives.
 
 A block has n_c' lines of ceil(n_r'/16) beats, and every line starts on a
-new beat. Line i is row (offset + stride i) mod n_c'. The unit masks the
-offset and the stride with n_c - 1 of the parent column code, which reduces
-the values of an unshortened block exactly and leaves those of a shortened
-block unchanged, because the register block has already reduced them below
-n_c'. At the end of each line the row is stepped by an addition and at most
-one subtraction of n_c'. While the unit waits for a block, it registers the
+new beat. Line i is row (offset + stride i) mod n_c'. The register block
+has already reduced the offset and the stride of a queued descriptor below
+n_c', which an assertion checks when the descriptor is taken. At the end of
+each line the row is stepped by an addition and at most one subtraction of
+n_c'. While the unit waits for a block, it registers the
 stride, n_c', the last row and the last beat of a line from the head
 descriptor in every cycle, so they hold the popped descriptor after the
 start beat. Every line has at least two beats, so the start beat never ends
