@@ -125,6 +125,8 @@ def draw(args):
     random_source.parent.mkdir(parents=True, exist_ok=True)
     random_source.write_bytes(b"vauxite-tpc mutants\n" * 65536)
     for name, unit in units.items():
+        if args.units and name not in args.units:
+            continue
         have = sum(1 for row in rows if row["unit"] == name)
         quota = unit["quota"]
         test = unit["test"]
@@ -230,6 +232,7 @@ def main():
     parser.add_argument("--changed-since", help="draw only lines changed since this revision")
     parser.add_argument("--rows", type=int, default=2, help="rows per unit with --changed-since")
     parser.add_argument("--test", help="test of the rows drawn with --changed-since")
+    parser.add_argument("--units", nargs="+", help="draw for these units only")
     args = parser.parse_args()
     return draw(args) if args.action == "draw" else run(args)
 
