@@ -201,6 +201,75 @@ from the same rules: the LLR input has n_c' ceil(n_r'/16) beats, the user
 data ceil(k_r' k_c' / 64) beats and the encoder output n_c' ceil(n_r'/64)
 beats.
 
+Decoding rate
+-------------
+
+A half-iteration over g line groups takes about (g + 3) S cycles plus the
+engine latency, where S = max(n'/8, 2^p) (see the decoding rules, section
+Engine enable count). The pipeline fill does not shrink with n', and S
+never drops below 2^p, so a shortened block decodes in fewer cycles than its
+parent code but at a lower rate of user data. The rate target of 400 MB/s
+applies to the unshortened (256,239)-squared mode. The following cycles per
+block were measured by `make test` (top_short_rate) at eight
+half-iterations with early termination off, with the streams not limiting.
+MB/s are at 425 MHz.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode (both dimensions)
+     - shortening
+     - user bits
+     - cycles per block, p = 3
+     - MB/s, p = 3
+     - cycles per block, p = 5
+     - MB/s, p = 5
+   * - (56,49)
+     - 1
+     - 2,401
+     - 1,000
+     - 127.6
+     - 2,152
+     - 59.3
+   * - (40,33)
+     - 3
+     - 1,089
+     - 920
+     - 62.9
+     - 1,879
+     - 30.8
+   * - (120,112)
+     - 1
+     - 12,544
+     - 1,879
+     - 354.7
+     - 3,239
+     - 205.7
+   * - (88,80)
+     - 5
+     - 6,400
+     - 1,352
+     - 251.5
+     - 2,696
+     - 126.1
+   * - (248,231)
+     - 1
+     - 53,361
+     - 5,272
+     - 537.7
+     - 5,416
+     - 523.4
+   * - (200,183)
+     - 7
+     - 33,489
+     - 3,760
+     - 473.2
+     - 4,600
+     - 386.8
+
+The unshortened (256,239)-squared mode takes 5,424 cycles per block at p = 4
+with 10% stalls on both streams (top_throughput).
+
 LLR input
 ---------
 
