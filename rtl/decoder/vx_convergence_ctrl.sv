@@ -181,6 +181,8 @@ module vx_convergence_ctrl
   // engine reports
   logic                                    report_captured;
   logic [  NUM_ENGINES-1:0]                report_codeword;
+  logic [  NUM_ENGINES-1:0]                report_present;
+  logic [  NUM_ENGINES-1:0][  COUNT_W-1:0] report_counted;
   logic [  NUM_ENGINES-1:0][  COUNT_W-1:0] report_diff;
   logic [      GROUP_W-1:0]                report_group;
   logic                                    partial_valid;
@@ -202,19 +204,21 @@ module vx_convergence_ctrl
     end
   end
 
-  // engines without a line in a half-empty group send no report, and their
-  // lanes are taken as zero
+  // Engines without a line in a half-empty group send no report. Their
+  // reports are captured as they are and left out after the capture
+  // register, to keep the engine's report port free of logic.
   always_ff @(posedge clk) begin
     if (report_valid[0]) begin
+      report_present <= report_valid;
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        report_codeword[e] <= report[e].codeword && report_valid[e];
-        report_diff[e]     <= report_valid[e] ? report[e].diff_count : '0;
+        report_codeword[e] <= report[e].codeword;
+        report_diff[e]     <= report[e].diff_count;
       end
     end
     if (report_captured) begin
       for (int q = 0; q < 4; q++) begin
-        partial_sum[q] <= PARTIAL_W'(report_diff[4*q]) + PARTIAL_W'(report_diff[4*q+1])
-            + PARTIAL_W'(report_diff[4*q+2]) + PARTIAL_W'(report_diff[4*q+3]);
+        partial_sum[q] <= PARTIAL_W'(report_counted[4*q]) + PARTIAL_W'(report_counted[4*q+1])
+            + PARTIAL_W'(report_counted[4*q+2]) + PARTIAL_W'(report_counted[4*q+3]);
       end
     end
     if (partial_valid) begin
@@ -230,6 +234,12 @@ module vx_convergence_ctrl
       corrected_sum <= '0;
     end else if (report_sum_valid) begin
       corrected_sum <= corrected_sum + BLOCK_COUNT_W'(report_sum);
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      report_counted[e] = report_present[e] ? report_diff[e] : '0;
     end
   end
 
@@ -275,9 +285,9 @@ module vx_convergence_ctrl
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (report_group == GROUP_W'(g)) begin
           if (half_column) begin
-            col_valid[NUM_ENGINES*g+:NUM_ENGINES] <= report_codeword;
+            col_valid[NUM_ENGINES*g+:NUM_ENGINES] <= report_codeword & report_present;
           end else begin
-            row_valid[NUM_ENGINES*g+:NUM_ENGINES] <= report_codeword;
+            row_valid[NUM_ENGINES*g+:NUM_ENGINES] <= report_codeword & report_present;
           end
         end
       end

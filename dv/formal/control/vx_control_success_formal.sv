@@ -413,6 +413,9 @@ module vx_control_success_formal (
       assert (started || (control_state == CONTROL_IDLE && !u_convergence.block_status.success));
       assert (u_convergence.row_mask == (started ? MAX_N'({N{1'b1}}) : '0));
       assert (u_convergence.col_mask == (started ? MAX_N'({N{1'b1}}) : '0));
+      assert (u_convergence.row_words == ((started || start_taken) ? 6'(STEPS) : '0));
+      assert (u_convergence.col_words == ((started || start_taken) ? 6'(STEPS) : '0));
+      assert (!u_convergence.cross_last_half);
       assert (!halved || u_convergence.cross_last_group == 4'(GROUPS - 1));
       assert (halved || !(running || after_half));
       assert (control_state == CONTROL_EVALUATE ? $countones(
@@ -464,6 +467,7 @@ module vx_control_success_formal (
             + 32'(u_convergence.report_captured));
         assert (!u_convergence.report_captured || u_convergence.report_codeword
             == half_report[NUM_ENGINES*u_convergence.report_group[1:0]+:NUM_ENGINES]);
+        assert (!u_convergence.report_captured || u_convergence.report_present == '1);
         assert (dut_decoded == decoded_expected);
         assert (dut_crossing == crossing_before);
       end
