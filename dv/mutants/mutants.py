@@ -10,7 +10,8 @@ that revision, and they name --test.
 run: every row of a unit listed in units.txt is applied to a copy of the tree
 and run against its test. A row is killed when the test fails (an assertion, a
 mismatch or the testbench watchdog). A row whose copy does not build, or whose
-line no longer holds the old text, is reported and must leave the table.
+line no longer holds the old text, is reported and must leave the table. A
+row counts as killed only when its test ran and failed in the simulation.
 """
 
 import argparse
@@ -51,6 +52,9 @@ SKIP = re.compile(
     r"^\s*(//|logic\b|localparam\b|parameter\b|input\b|output\b|typedef\b|import\b|"
     r"module\b|endmodule\b|genvar\b|for\s*\(|assert\b|assume\b|cover\b|\$)"
 )
+
+# elaboration checks of the configuration, whose faults cannot elaborate
+CONFIG_CHECK = re.compile(r"\bbegin\s*:\s*g_\w*check\b")
 
 
 def read_units():
@@ -102,7 +106,7 @@ def candidate_lines(patterns, revision=None):
                         in_checks = False
                     continue
                 code = text.split("//", 1)[0]
-                if SKIP.match(code) or not pick_operator(code):
+                if SKIP.match(code) or CONFIG_CHECK.search(code) or not pick_operator(code):
                     continue
                 if wanted is not None and number not in wanted:
                     continue
@@ -202,12 +206,25 @@ def run_row(row, args):
                              "VECTORS=", "KNOWN_FAILURES=/dev/null"],
                             cwd=copy, capture_output=True, text=True)
     (copy / "result.log").write_text(result.stdout + result.stderr)
-    return row, "killed" if result.returncode != 0 else "survived"
+    if result.returncode == 0:
+        return row, "survived"
+    # a kill needs a failure of the running simulation: a mismatch, an
+    # assertion or the watchdog, never a copy that does not elaborate or a
+    # test that could not start
+    log = copy / "build" / "test-one" / row["test"] / "run.log"
+    text = log.read_text(errors="replace") if log.is_file() else ""
+    if re.search(r"^(TEST FAILED|ERROR: )", text, re.M):
+        return row, "killed"
+    if re.search(r": error: ", text):
+        return row, "does not build"
+    return row, "did not run"
 
 
 def run(args):
     units = read_units()
     rows = [row for row in read_table() if units.get(row["unit"], {}).get("in_ci")]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         sys.exit("mutants: no row of a unit in CI")
     outcome = {}
@@ -233,6 +250,7 @@ def main():
     parser.add_argument("--rows", type=int, default=2, help="rows per unit with --changed-since")
     parser.add_argument("--test", help="test of the rows drawn with --changed-since")
     parser.add_argument("--units", nargs="+", help="draw for these units only")
+    parser.add_argument("--ids", nargs="+", help="run these rows only")
     args = parser.parse_args()
     return draw(args) if args.action == "draw" else run(args)
 
