@@ -191,27 +191,27 @@ module vx_encoder_input (
   end
 
   // bit fifo
-  logic [COUNT_W-1:0] count_taken;
-  logic [ FIFO_W-1:0] bits_taken;
-  logic [ FIFO_W-1:0] appended_taken;
-  logic [ FIFO_W-1:0] appended_kept;
-  logic [ FIFO_W-1:0] bits_next;
-  logic [COUNT_W-1:0] count_next;
+  // A beat is appended at the current level before the take shifts the fifo,
+  // so the append shift needs no take, and take_valid selects only the last
+  // step of the level and the bits. A filling block appends zeros, so the
+  // bits never wait for space.
+  logic [FIFO_W+ROOM_W-1:0] bits_appended;
+  logic [       FIFO_W-1:0] bits_next;
+  logic                     append_with_take;
+  logic                     append_without_take;
+  logic [      COUNT_W-1:0] count_with_take;
+  logic [      COUNT_W-1:0] count_without_take;
+  logic [      COUNT_W-1:0] count_next;
 
-  assign count_taken = count_q - COUNT_W'(need);
-  assign bits_taken = bits_q >> need;
-  assign appended_taken = FIFO_W'(append_data) << count_taken;
-  assign appended_kept = FIFO_W'(append_data) << count_q;
+  assign bits_appended = (FIFO_W + ROOM_W)'(bits_q) |
+      (data_beat ? (FIFO_W + ROOM_W)'(append_data) << count_q : '0);
+  assign bits_next = take_valid ? FIFO_W'(bits_appended >> need) : FIFO_W'(bits_appended);
 
-  always_comb begin
-    if (take_valid) begin
-      bits_next  = append ? bits_taken | appended_taken : bits_taken;
-      count_next = append ? count_taken + append_count : count_taken;
-    end else begin
-      bits_next  = append ? bits_q | appended_kept : bits_q;
-      count_next = append ? count_q + append_count : count_q;
-    end
-  end
+  assign append_with_take = data_beat || ((state_q == FILL) && room_with_take);
+  assign append_without_take = data_beat || ((state_q == FILL) && room_without_take);
+  assign count_with_take = count_q + (append_with_take ? append_count : '0) - COUNT_W'(need);
+  assign count_without_take = count_q + (append_without_take ? append_count : '0);
+  assign count_next = take_valid ? count_with_take : count_without_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
