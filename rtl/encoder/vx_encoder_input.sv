@@ -191,10 +191,11 @@ module vx_encoder_input (
   end
 
   // bit fifo
-  // A beat is appended at the current level before the take shifts the fifo,
-  // so the append shift needs no take, and take_valid selects only the last
-  // step of the level and the bits. A filling block appends zeros, so the
-  // bits never wait for space.
+  // A beat is appended at the current level and the take then shifts the
+  // result down, so take_valid only selects the last step of the level and
+  // the bits. The appended word is ROOM_W bits wider than the fifo, because a
+  // beat may land above the room that the take frees. A filling block appends
+  // zeros, so only its level depends on the space check.
   logic [FIFO_W+ROOM_W-1:0] bits_appended;
   logic [       FIFO_W-1:0] bits_next;
   logic                     append_with_take;
@@ -316,6 +317,11 @@ module vx_encoder_input (
   fifo_within_width :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(FIFO_W))
   else $error("vx_encoder_input: bit fifo overflow");
+
+  appended_bits_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((take_valid ? bits_appended >> need : bits_appended) >> FIFO_W) == '0)
+  else $error("vx_encoder_input: appended bits beyond the fifo");
 
   pending_only_between_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) pending_valid_q |-> state_q != IN_BLOCK)
