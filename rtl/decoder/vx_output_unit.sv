@@ -311,11 +311,48 @@ module vx_output_unit #(
     end
   end
 
+  // The accumulator is cleared in every idle cycle, not only at the start, to
+  // keep unload_ready off its flops. No token reads it before the start.
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (state_q == UNLOAD_IDLE) begin
       accumulator_q <= '0;
     end else begin
       accumulator_q <= accumulator_next;
+    end
+  end
+
+  // fifo write decided a cycle ahead
+  // The write enable of every fifo entry comes from a flop, because the fill
+  // sum behind push arrives too late for that fan-out. The flop repeats the
+  // packing decision on the token and fill level of the next cycle. A block
+  // starts only with the read pipeline empty, so the clear of the fill level
+  // at a start is left out to keep unload_ready off this flop.
+  token_kind_e next_kind;
+  logic [BITS_W-1:0] next_bits;
+  logic [FILL_W-1:0] next_fill_sum;
+  logic push_next;
+  logic push_q;
+
+  assign next_kind = pipe_token_q[PIPE_STAGES-1].kind;
+  assign next_bits = pipe_token_q[PIPE_STAGES-1].bits;
+  assign next_fill_sum = fill_next + FILL_W'(next_bits);
+
+  always_comb begin
+    push_next = 1'b0;
+    if (pipe_valid_q[PIPE_STAGES-1]) begin
+      case (next_kind)
+        TOKEN_READ: push_next = next_fill_sum >= FILL_W'(AXIS_OUT_W);
+        TOKEN_FLUSH: push_next = fill_next != '0;
+        default: push_next = 1'b1;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= push_next;
     end
   end
 
@@ -329,7 +366,7 @@ module vx_output_unit #(
   ) u_out_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(push),
+      .in_valid(push_q),
       .in_ready(fifo_in_ready),
       .in_data(push_beat),
       .out_valid(m_dec_tvalid),
@@ -411,6 +448,14 @@ module vx_output_unit #(
       m_dec_tlast
   ))
   else $error("vx_output_unit: output beat withdrawn or changed while stalled");
+
+  a_push_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) push_q == push)
+  else $error("vx_output_unit: fifo write flop differs from the packing decision");
+
+  a_start_with_empty_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> pipe_valid_q == '0 && !pack_valid_q)
+  else $error("vx_output_unit: block started with tokens in the read pipeline");
 
   a_push_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> fifo_in_ready)
