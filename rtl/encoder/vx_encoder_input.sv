@@ -191,22 +191,23 @@ module vx_encoder_input (
   end
 
   // bit fifo
-  // A beat is appended at the current level and the take then shifts the
-  // result down, so take_valid only selects the last step of the level and
-  // the bits. The appended word is ROOM_W bits wider than the fifo, because a
-  // beat may land above the room that the take frees. A filling block appends
-  // zeros, so only its level depends on the space check.
-  logic [FIFO_W+ROOM_W-1:0] bits_appended;
-  logic [       FIFO_W-1:0] bits_next;
-  logic                     append_with_take;
-  logic                     append_without_take;
-  logic [      COUNT_W-1:0] count_with_take;
-  logic [      COUNT_W-1:0] count_without_take;
-  logic [      COUNT_W-1:0] count_next;
+  // The level with and without a take is formed in full, so take_valid only
+  // selects the result. The bits are formed the same way, with the beat
+  // placed at the level that the take leaves. A filling block appends zeros,
+  // so only its level depends on the space check.
+  logic [ FIFO_W-1:0] bits_with_take;
+  logic [ FIFO_W-1:0] bits_without_take;
+  logic [ FIFO_W-1:0] bits_next;
+  logic               append_with_take;
+  logic               append_without_take;
+  logic [COUNT_W-1:0] count_with_take;
+  logic [COUNT_W-1:0] count_without_take;
+  logic [COUNT_W-1:0] count_next;
 
-  assign bits_appended = (FIFO_W + ROOM_W)'(bits_q) |
-      (data_beat ? (FIFO_W + ROOM_W)'(append_data) << count_q : '0);
-  assign bits_next = take_valid ? FIFO_W'(bits_appended >> need) : FIFO_W'(bits_appended);
+  assign bits_with_take = (bits_q >> need) |
+      (data_beat ? FIFO_W'(append_data) << (count_q - COUNT_W'(need)) : '0);
+  assign bits_without_take = bits_q | (data_beat ? FIFO_W'(append_data) << count_q : '0);
+  assign bits_next = take_valid ? bits_with_take : bits_without_take;
 
   assign append_with_take = data_beat || ((state_q == FILL) && room_with_take);
   assign append_without_take = data_beat || ((state_q == FILL) && room_without_take);
@@ -317,11 +318,6 @@ module vx_encoder_input (
   fifo_within_width :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(FIFO_W))
   else $error("vx_encoder_input: bit fifo overflow");
-
-  appended_bits_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ((take_valid ? bits_appended >> need : bits_appended) >> FIFO_W) == '0)
-  else $error("vx_encoder_input: appended bits beyond the fifo");
 
   pending_only_between_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) pending_valid_q |-> state_q != IN_BLOCK)
