@@ -162,6 +162,20 @@ module vx_convergence_syndrome
     end
   end
 
+  // Each lane of the accumulators takes the field from its own copy of
+  // cross_code, registered one cycle later, to split the fan-out of the shift
+  // select. cross_code settles at half_start, long before the first write of
+  // the half-iteration.
+  (* keep *) logic [LANES-1:0][1:0] lane_field;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_field <= '0;
+    end else begin
+      lane_field <= {LANES{field}};
+    end
+  end
+
   // accumulators, one read-modify-write of eight lines per cycle
   element_t [NUM_STEPS-1:0][LANES-1:0] accum_s1;
   element_t [NUM_STEPS-1:0][LANES-1:0] accum_s3;
@@ -185,8 +199,8 @@ module vx_convergence_syndrome
       accum_parity <= '0;
     end else if (term_valid) begin
       for (int k = 0; k < LANES; k++) begin
-        accum_s1[term_step][k] <= shift_element(old_s1[k], SHIFT_S1[field]) ^ term_s1[k];
-        accum_s3[term_step][k] <= shift_element(old_s3[k], SHIFT_S3[field]) ^ term_s3[k];
+        accum_s1[term_step][k] <= shift_element(old_s1[k], SHIFT_S1[lane_field[k]]) ^ term_s1[k];
+        accum_s3[term_step][k] <= shift_element(old_s3[k], SHIFT_S3[lane_field[k]]) ^ term_s3[k];
         accum_parity[term_step][k] <= old_parity[k] ^ term_parity[k];
       end
     end
@@ -213,5 +227,9 @@ module vx_convergence_syndrome
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> cross_code != CODE_RESERVED)
   else $error("vx_convergence_syndrome: write with a reserved code");
 `endif
+
+  a_lane_field_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) term_valid |-> lane_field == {LANES{field}})
+  else $error("vx_convergence_syndrome: crossing code changed within a half-iteration");
 
 endmodule

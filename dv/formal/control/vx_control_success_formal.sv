@@ -410,6 +410,7 @@ module vx_control_success_formal (
       assert (u_convergence.erasure_overload == overload);
       assert (u_convergence.row_code == CODE && u_convergence.col_code == CODE);
       assert (u_convergence.cross_code == CODE);
+      assert (u_convergence.u_syndrome.lane_field == {LANES{2'(CODE)}});
       assert (started || (control_state == CONTROL_IDLE && !u_convergence.block_status.success));
       assert (u_convergence.row_mask == (started ? MAX_N'({N{1'b1}}) : '0));
       assert (u_convergence.col_mask == (started ? MAX_N'({N{1'b1}}) : '0));
