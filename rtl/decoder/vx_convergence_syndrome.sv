@@ -226,10 +226,10 @@ module vx_convergence_syndrome
   a_known_code :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> cross_code != CODE_RESERVED)
   else $error("vx_convergence_syndrome: write with a reserved code");
-`endif
 
   a_lane_field_settled :
   assert property (@(posedge clk) disable iff (!rst_n) term_valid |-> lane_field == {LANES{field}})
   else $error("vx_convergence_syndrome: crossing code changed within a half-iteration");
+`endif
 
 endmodule
