@@ -100,6 +100,26 @@ module vx_encoder_output (
     end
   end
 
+  // the rest of the geometry is registered in the idle cycles the same way
+  logic [vx_pkg::POS_W-1:0] setup_first_row_q;
+  logic [vx_pkg::POS_W-1:0] setup_stride_q;
+  logic [vx_pkg::POS_W-1:0] setup_last_line_q;
+  logic [  vx_pkg::POS_W:0] setup_col_n_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_first_row_q <= '0;
+      setup_stride_q    <= '0;
+      setup_last_line_q <= '0;
+      setup_col_n_q     <= '0;
+    end else if (!active_q) begin
+      setup_first_row_q <= first_row;
+      setup_stride_q    <= stride & row_mask;
+      setup_last_line_q <= vx_pkg::POS_W'(vx_pkg::line_n(col_code, col_short) - 1);
+      setup_col_n_q     <= (vx_pkg::POS_W + 1)'(vx_pkg::line_n(col_code, col_short));
+    end
+  end
+
   // a beat is four reads, so its fifo entry is reserved before its first read
   assign push = read_valid_q && (read_slot_q == 2'd3);
   assign issue = active_q && ((chunk_q[1:0] != 2'd0) || (32'(fifo_level) + 32'(push) < FIFO_DEPTH));
@@ -127,12 +147,12 @@ module vx_encoder_output (
       active_q <= 1'b1;
       line_q <= '0;
       chunk_q <= '0;
-      line_words_q <= line_words;
-      last_chunk_q <= CHUNK_INDEX_W'({(line_words + 6'd7) >> 3, 2'b00} - 8'd1);
-      last_line_q <= vx_pkg::POS_W'(vx_pkg::line_n(col_code, col_short) - 1);
-      col_n_q <= (vx_pkg::POS_W + 1)'(vx_pkg::line_n(col_code, col_short));
-      stride_q <= stride & row_mask;
-      row_q <= first_row;
+      line_words_q <= setup_words_q;
+      last_chunk_q <= CHUNK_INDEX_W'({(setup_words_q + 6'd7) >> 3, 2'b00} - 8'd1);
+      last_line_q <= setup_last_line_q;
+      col_n_q <= setup_col_n_q;
+      stride_q <= setup_stride_q;
+      row_q <= setup_first_row_q;
       row_base_q <= setup_base_q;
     end else if (issue) begin
       if (chunk_q == last_chunk_q) begin
@@ -247,6 +267,13 @@ module vx_encoder_output (
   assert property (@(posedge clk) disable iff (!rst_n)
     start |-> setup_base_q == vx_pkg::bank_addr_t'(32'(first_row >> 4) * 32'(line_words)))
   else $error("vx_encoder_output: started before the first row base was formed");
+
+  geometry_set_up :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start |-> setup_words_q == line_words && setup_first_row_q == first_row
+    && setup_stride_q == (stride & row_mask)
+    && 32'(setup_col_n_q) == vx_pkg::line_n(col_code, col_short))
+  else $error("vx_encoder_output: started before the block geometry was registered");
 
   queued_interleave_reduced :
   assert property (@(posedge clk) disable iff (!rst_n)
