@@ -119,7 +119,7 @@ module tb_tpc;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h054;
   localparam logic [11:0] ADDR_STAT = 12'h060;
   localparam logic [11:0] ADDR_LAST_STATUS = 12'h100;
-  localparam logic [31:0] ID_VALUE = 32'h5658_0100;
+  localparam logic [31:0] ID_VALUE = 32'h5658_0101;
   localparam logic [31:0] CONFIG_VALUE = 32'h0000_0410;
   localparam int unsigned STAT_COUNT = 8;
   localparam int unsigned LAST_STATUS_WORDS = 2 * STATUS_BEATS;

@@ -103,9 +103,11 @@ eight failing lines.
 
 ## Release
 
-This is release 1.0, and the ID register reads 0x5658_0100 (major version
-1, minor version 0). Every feature of the specification is built, and no
-known data corruption or hang remains.
+The ID register reads 0x5658_0101 (major version 1, minor version 1).
+Minor version 1 adds shortened component codes to release 1.0, and a
+descriptor without shortening behaves exactly as in release 1.0. Every
+feature of the specification is built, and no known data corruption or hang
+remains.
 
 ## Known issues
 
