@@ -80,16 +80,17 @@ requirements are given beside the result and are never adjusted to it.
 |---|---|---|---|
 | decoded user data, (256,239)-squared, 8 half-iterations, early termination off, 10% stalls on both streams | at most 7,587 cycles per block (400 MB/s at 425 MHz) | 5,424 cycles per block, 559 MB/s | `make test` (top_throughput) |
 | decoded user data, as above with the LLR input valid 70% and the decoded output ready 30% of cycles | at most 7,587 cycles per block | 5,829 cycles per block, 521 MB/s | `make test` (top_throughput_heavy) |
+| cycles per block of shortened modes, each parent code at p = 3 and p = 5, 8 half-iterations, early termination off | none, the rate target applies to the unshortened (256,239)-squared mode | from 920 cycles ((40,33)-squared, p = 3) to 5,416 cycles ((248,231)-squared, p = 5), table in `doc/interface.rst` (Decoding rate) | `make test` (top_short_rate) |
 | encoder user data, (256,239)-squared, 30% valid and 25% ready | at most 7,587 cycles per block | 5,366 cycles per block | `make test` (encoder_backpressure) |
 | engine enable count against the baseline, 200 (256,239)-squared blocks at 4.9 dB, 2.995 half-iterations on average (model) | at most 35% | 33.1% | `make model-power` |
 | engine enable count against the baseline, the same 200 blocks in RTL, every block equal to the model | at most 35% | 33.1% (16,789,925 against 50,662,400 cycles) | `make test` (top_power) |
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
-| random regression, bit-exact against the model, drawing LLR framing errors of all four kinds and resets in mid-traffic (each CI seed has at least one of each) | pass | the 4 seeds of CI pass, and seeds 121 to 160 pass on the final RTL and testbench, with 106 resets and 182 framing errors among them | `make test` (top_random_1 to 4), `make regression SEEDS=40 FIRST_SEED=121` |
-| line and branch coverage of the RTL, Verilator | 90% | 96.8% of lines, 99.0% of branches | `make coverage` |
-| cover points of the test plan | all | 42 of 42 hit | `make coverage` |
-| proofs (SymbiYosys) | pass | 16 of 16 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
-| mutants | at most two waived survivors | 30 of 30 killed, none waived | `make mutants` |
+| random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, and the shortening of both dimensions on about 30% of blocks (each CI seed has at least one reset and one framing error) | pass | the 4 seeds of CI pass, and seeds 201 to 224 and 301 to 340 pass on the RTL with shortened codes | `make test` (top_random_1 to 4), `make regression SEEDS=24 FIRST_SEED=201`, `make regression SEEDS=40 FIRST_SEED=301` |
+| line and branch coverage of the RTL, Verilator | 90% | LINES of lines, BRANCHES of branches | `make coverage` |
+| cover points of the test plan, shortened modes included | all | 51 of 51 hit | `make coverage` |
+| proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
+| mutants, 30 rows of release 1.0 and 16 drawn on the lines changed for shortened codes | at most two waived survivors | 46 of 46 killed, none waived | `make mutants` |
 | vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met: +122 ps by the layout estimate, +114.7 ps with ideal clocks, 1,421,923 cells, 287,493 flops, 321 macros | `make synth` |
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +591.1 ps (scheduler write timing to the convergence controller's validity flags) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke passes with the same checks as on the RTL, and every control output is known through and after reset | `make netlist-test`, `make netlist-x` |
@@ -123,4 +124,7 @@ short of what they could show.
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
 | layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
+| soft array checks of load and unload beats | the soft array checks every word that a load or unload beat requests against the row length, but it does not receive the column length, so the row of such a beat is checked against n_c' by the input unit's and against k_c' by the output unit's own assertions, not by the array |
+| odd row length at the zero-iteration exit | a fault in the extension lane of the load-time check of a line with an odd word count (mutant 40) is caught only by the random seeds (top_random_1), because no directed test sends a clean shortened block of that shape with early termination on |
+| shortened blocks in the encoder's unit testbench | `tb_encoder` runs unshortened blocks only. Shortened encoding is checked at the top level (top_short_encoder, top_short_loop, top_short_r10, top_short_codes and the random seeds) |
 | engine macro placement | the flow's own macro placer left the engine's five register-file macros with unreachable pins (562 router violations), so the engine keeps the project's placement script (`syn/README.rst`, Macro placement). Every other unit uses the flow's placer |
