@@ -243,7 +243,10 @@ module vx_convergence_ctrl
     end
   end
 
-  assign report_busy = report_valid[0] || report_captured || partial_valid || report_sum_valid;
+  // Writes and reports come only in the RUN state (a_writes_in_half), so the
+  // settle step waits for the registers behind the ports and the ports stay
+  // off the enables of the validity flags.
+  assign report_busy = report_captured || partial_valid || report_sum_valid;
 
   // syndromes of the crossing lines
   logic             syndrome_busy;

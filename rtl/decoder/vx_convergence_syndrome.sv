@@ -216,7 +216,9 @@ module vx_convergence_syndrome
     end
   end
 
-  assign busy = write_valid || capture_valid || term_valid;
+  // The controller waits for the settle step only after the last write of a
+  // half-iteration, so the pipeline behind the port tells whether it is busy.
+  assign busy = capture_valid || term_valid;
 
 `ifndef SYNTHESIS
   a_no_clear_in_flight :
