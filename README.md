@@ -91,10 +91,10 @@ requirements are given beside the result and are never adjusted to it.
 | cover points of the test plan, shortened modes included | all | 51 of 51 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
 | mutants, 30 rows of release 1.0 and 16 drawn on the lines changed for shortened codes | at most two waived survivors | 46 of 46 killed, none waived | `make mutants` |
-| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met: +122 ps by the layout estimate, +114.7 ps with ideal clocks, 1,421,923 cells, 287,493 flops, 321 macros | `make synth` |
-| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +591.1 ps (scheduler write timing to the convergence controller's validity flags) | `make synth` |
+| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +17 ps. With ideal clocks four groups of paths inside the product encoder miss by up to 96.2 ps (known issues). 1,448,771 cells, 294,409 flops, 321 macros | `make synth` |
+| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +718.4 ps (scheduler read start to the convergence controller's validity flags) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke passes with the same checks as on the RTL, and every control output is known through and after reset | `make netlist-test`, `make netlist-x` |
-| layout of every unit (engine, soft array, input formatter, output unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all nine units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +66.2 ps (product encoder, WC), worst hold +8.5 ps (scheduler, BC), every routed netlist proved equal | `make pnr` |
+| layout of every unit (engine, soft array, input formatter, output unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all nine units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +92.9 ps (input formatter, WC), worst hold +10.1 ps (input formatter, BC), every routed netlist proved equal | `make pnr` |
 
 `syn/README.rst` has the synthesis and layout tables and
 `dv/model/results.rst` the model figures with the settings behind them.
@@ -124,6 +124,7 @@ short of what they could show.
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
 | layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
+| ideal-clock timing of the product encoder | in the synthesis of vx_tpc, whose wires are estimated by fan-out without buffering, four groups of paths inside the product encoder miss the clock with ideal clocks: the row pass's `need_q` to the input stage's bit FIFO (-96.2 ps), the row pass's `first_chunk_q` to its remainder (-79.1 ps) and the back buffer pointer to the output pass's row and row base (-24.6 and -6.9 ps). They moved between runs on small changes of other units. The layout estimate of the same run meets the clock, and the encoder laid out alone meets it at both corners with +102.6 ps, but the paths were not shortened in the RTL |
 | soft array checks of load and unload beats | the soft array checks every word that a load or unload beat requests against the row length, but it does not receive the column length, so the row of such a beat is checked against n_c' by the input unit's and against k_c' by the output unit's own assertions, not by the array |
 | odd row length at the zero-iteration exit | a fault in the extension lane of the load-time check of a line with an odd word count (mutant 40) is caught only by the random seeds (top_random_1), because no directed test sends a clean shortened block of that shape with early termination on |
 | shortened blocks in the encoder's unit testbench | `tb_encoder` runs unshortened blocks only. Shortened encoding is checked at the top level (top_short_encoder, top_short_loop, top_short_r10, top_short_codes and the random seeds) |
