@@ -87,7 +87,7 @@ requirements are given beside the result and are never adjusted to it.
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
 | random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, and the shortening of both dimensions on about 30% of blocks (each CI seed has at least one reset and one framing error) | pass | the 4 seeds of CI pass, and seeds 201 to 224 and 301 to 340 pass on the RTL with shortened codes | `make test` (top_random_1 to 4), `make regression SEEDS=24 FIRST_SEED=201`, `make regression SEEDS=40 FIRST_SEED=301` |
-| line and branch coverage of the RTL, Verilator | 90% | LINES of lines, BRANCHES of branches | `make coverage` |
+| line and branch coverage of the RTL, Verilator | 90% | 99.2% of lines, 99.0% of branches | `make coverage` |
 | cover points of the test plan, shortened modes included | all | 51 of 51 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
 | mutants, 30 rows of release 1.0 and 16 drawn on the lines changed for shortened codes | at most two waived survivors | 46 of 46 killed, none waived | `make mutants` |
