@@ -286,7 +286,8 @@ columns. Half-iteration h uses entry h of the alpha and beta tables (bits
 every half-iteration, because the lines of one dimension cover the array.
 The decisions of half-iteration h replace the stored decisions of every
 position, and its extrinsics become E of half-iteration h+1. The extrinsics
-of the last half-iteration that the descriptor allows are not stored.
+of the last half-iteration that the descriptor allows are not stored, unless
+the descriptor enables the return, because the return frame may need them.
 
 Convergence
 -----------
@@ -389,8 +390,33 @@ Status
      - as above
    * - framing_error
      - the block was short or long on the input stream
+   * - return_frame
+     - the descriptor enables the return and success is clear, so the block
+       sends a return frame
    * - enable_cycles
      - the engine enable count of the block, defined below
+
+Return frame
+------------
+
+A block whose return_frame status bit is set returns one value T for every
+position of its array. With H half-iterations run, T is formed from the
+extrinsics W of the last row half-iteration and the last column
+half-iteration:
+
+    T(r, c) = sat(W_row(r, c) + W_col(r, c))
+
+where sat saturates to -31..31, W_row is W of the last row half-iteration
+and W_col is W of the last column half-iteration among half-iterations 0 to
+H-1, each as defined under Extrinsic and Line skipping. A half-iteration
+that did not run contributes 0. After zero half-iterations every T is 0,
+after one T is W of half-iteration 0, and after H of two or more the two
+terms are W of half-iterations H-1 and H-2. No value of an earlier block or
+of an unwritten memory ever enters T. A block that succeeds returns
+nothing, whatever its return enable.
+
+The frame carries T in channel order, with line i of the frame being row
+(offset + stride i) mod n_c' of the block, as on the LLR input.
 
 Interleave
 ----------

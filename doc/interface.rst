@@ -2,10 +2,12 @@ Interface
 =========
 
 Vauxite-TPC has one clock, one reset, an APB slave for descriptors, status
-and statistics, an interrupt output and four AXI4-Stream ports. The decoder
+and statistics, an interrupt output and five AXI4-Stream ports. The decoder
 takes channel LLRs on the LLR input and returns user data and a status record
-on the decoded output. The encoder takes user data on the encoder input and
-returns the coded block on the encoder output. Every block needs a
+on the decoded output. For a block that fails with the return enabled it
+also sends the extrinsic information of the block on the return output, for
+the read channel's detector. The encoder takes user data on the encoder input
+and returns the coded block on the encoder output. Every block needs a
 descriptor, pushed over APB into the decoder or encoder queue before the
 block starts.
 
@@ -87,6 +89,22 @@ Ports
      - out
      - 1
      - last status beat of a block
+   * - m_ret_tvalid, m_ret_tready
+     - out, in
+     - 1
+     - return output handshake
+   * - m_ret_tdata
+     - out
+     - 128
+     - sixteen 8-bit return values
+   * - m_ret_tuser
+     - out
+     - 1
+     - first beat of a frame
+   * - m_ret_tlast
+     - out
+     - 1
+     - last beat of a frame
    * - s_enc_tvalid, s_enc_tready
      - in, out
      - 1
@@ -270,6 +288,11 @@ MB/s are at 425 MHz.
 The unshortened (256,239)-squared mode takes 5,424 cycles per block at p = 4
 with 10% stalls on both streams (top_throughput).
 
+A failing block with the return enabled keeps the decoding buffer for its
+return pass, which takes one cycle for every 128 positions of the block
+(ceil(n_c'/16) n_r'/8 cycles) plus a fixed latency, before the next block
+starts decoding.
+
 LLR input
 ---------
 
@@ -370,6 +393,9 @@ marks the first data beat, `m_dec_tuser[1]` marks every status beat, and
      - 22
      - framing error
    * - 0
+     - 23
+     - return frame sent
+   * - 0
      - 48:32
      - corrected-bit count
    * - 1
@@ -394,6 +420,29 @@ marks the first data beat, `m_dec_tuser[1]` marks every status beat, and
 Bits not listed are zero. Rows and columns are numbered in the shortened
 block, and map bits at and above n_c' (rows) or n_r' (columns) are zero.
 The meaning of each field is given in the decoding rules, section Status.
+
+Return output
+-------------
+
+A block whose status record has the return frame bit set sends one frame on
+the return output. The bit is set when the block's descriptor enables the
+return and the block ends without success. Every other block sends no frame.
+
+The frame has the layout of a block on the LLR input. It holds n_c' lines of
+ceil(n_r'/16) beats in channel order, line i being row
+(offset + stride i) mod n_c' of the block, and every line starts on a new
+beat. Lane k (bits 8k+7 to 8k) of beat b of a line holds the return value of
+position 16b+k of that row. Bits 6:0 of a lane are the value as a 7-bit
+two's complement number from -31 to 31 and bit 7, the erasure bit, is zero.
+When n_r'/8 is odd, lanes 8 to 15 of the last beat of a line are zero. The
+value is defined in the decoding rules, section Return frame.
+`m_ret_tuser` marks the first beat of a frame and `m_ret_tlast` the last.
+
+Frames leave in block order. A block's frame and its decoded output are
+sent independently, so the order of beats between the two streams is free.
+The buffer that holds a block is freed only when both have been sent. A
+host that holds `m_ret_tready` low therefore stops the decoder, once the
+three buffers are full, with `s_llr_tready` low, and no block is lost.
 
 Encoder input
 -------------
@@ -455,9 +504,10 @@ ready.
 A reset discards every block in flight in either direction, empties both
 descriptor queues, and clears the staging registers, statistics, error and
 interrupt bits and the last status record. A block that was partly sent on
-the decoded or encoder output is abandoned without `tlast`. The receiver
-recognises the next block by `tuser[0]`, and a first beat of a block always
-discards any unfinished block at the receiver. RAM contents are not reset
+the decoded or encoder output, and a frame partly sent on the return output,
+is abandoned without `tlast`. The receiver recognises the next block or
+frame by its first-beat marker (`tuser[0]` or `m_ret_tuser`), and a first
+beat always discards any unfinished block or frame at the receiver. RAM contents are not reset
 and are never read before they are written for the current block.
 
 APB
@@ -572,6 +622,10 @@ and reads as 0.
      - STAT_ENABLE_HI
      - RO
      - engine enable counter, bits 63:32
+   * - 0x080
+     - STAT_RETURNED
+     - RO
+     - return frames sent
    * - 0x100 to 0x154
      - LAST_STATUS0 to LAST_STATUS21
      - RO
@@ -580,8 +634,9 @@ and reads as 0.
 The statistics counters are 32 bits and stop at their maximum.
 STAT_DEC_BLOCKS, STAT_DEC_FAILED, STAT_HALF_ITERS, STAT_CORRECTED and
 STAT_DEC_FRAMING take a decoded block at the clock edge after the one at
-which its last status beat transfers, and STAT_ENC_BLOCKS takes an encoded
-block at the edge at which ENC_DONE is set. The enable counter is 64 bits
+which its last status beat transfers, STAT_RETURNED takes a return frame at
+the clock edge after the one at which its last beat transfers, and
+STAT_ENC_BLOCKS takes an encoded block at the edge at which ENC_DONE is set. The enable counter is 64 bits
 and adds, in every cycle, the number of engine stage clock enables that are
 on. A read of STAT_ENABLE_LO also copies bits 63:32 into a holding register,
 which a later read of STAT_ENABLE_HI returns, so the two reads form one
@@ -620,6 +675,9 @@ Decoder descriptor
    * - DEC_DESC0
      - 18
      - pattern reduction enable
+   * - DEC_DESC0
+     - 19
+     - return enable, a block that ends without success sends a return frame
    * - DEC_DESC0
      - 24:20
      - row shortening, in units of eight positions, 0 to n_r/16
@@ -800,6 +858,9 @@ Concurrent requests
        the queue one edge later, as given under Push and refusal
    * - the decoder and encoder queues
      - independent; the order between decoder and encoder blocks is free
+   * - the decoded output and the return output of one block
+     - independent; the order of beats between the two streams is free, and
+       the block's buffer is freed when both are sent
    * - a read of the last status record while it is replaced
      - the shadow rule above decides. A read of LAST_STATUS0 in the cycle of
        the replacement returns the old record

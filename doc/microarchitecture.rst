@@ -638,6 +638,91 @@ that every read lies below k_c' and n_r'/8 words, that a read of a half beat
 keeps at most eight bits, and that the status maps are zero at and above
 n'.
 
+Return path
+-----------
+
+A block whose status has return_frame set is returned to the read channel in
+two steps. The return pass writes the return values into the block's own
+LLR store while the buffer is still in the DECODE role, and the return unit
+sends them from the UNLOAD role in channel order.
+
+The controller sets return_frame in block_status when the descriptor's
+return_en is set and success is clear. With return_en set, the scheduler
+keeps write_ext_enable in the last half-iteration that the descriptor
+allows, so both extrinsic copies hold the extrinsics of the last two
+half-iterations run. Row half-iterations write copy 0 and column
+half-iterations copy 1.
+
+After block_done of a block with return_frame set, the scheduler runs the
+return pass before it marks the buffer decoded. It issues one row region
+per cycle on the pass port, group by group and word by word over the
+block, ceil(n_c'/16) n_r'/8 requests in all. pass_read_copy has bit 0 set
+when one or more half-iterations ran and bit 1 when two or more ran. The
+array reads the selected copies of the region, adds the two values of each
+position (an unselected copy counts as zero and its banks are not enabled),
+saturates the sum to -31..31 and writes it into the LLR store of
+decode_buffer at the same region ARRAY_PASS_LATENCY cycles after the
+request. A half-empty last row group requests only the banks of the rows
+that exist, as for a decode row region. The scheduler marks the buffer
+decoded, and lets the next block start decoding, only after the last write
+of the pass has landed. No engine is enabled during the pass, and the
+decode read and write ports are idle, so every bank still takes at most one
+access per cycle. The LLR store of a buffer is written by the pass only
+after the buffer's decoding has ended, which the scheduler asserts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - pass_valid
+     - scheduler
+     - a return pass request of one row region of decode_buffer
+   * - pass_region
+     - scheduler
+     - the region, with column = 0
+   * - pass_read_copy
+     - scheduler
+     - bit c set: extrinsic copy c is read, otherwise it counts as zero
+
+In the UNLOAD role the output unit and the return unit work on the same
+buffer independently. The output unit reads the decision store through the
+unload port and the return unit reads the LLR store through the return
+port, which has the same request fields and returns sixteen LLRs of one row
+ARRAY_RETURN_LATENCY cycles after the request. The last beat of a row with
+an odd word count reads word 2b only and returns zero in lanes 8 to 15.
+
+The scheduler raises return_ready, registered, one cycle after the buffer
+at unload_buffer becomes decoded when its status has return_frame set, and
+lowers it in the cycle after return_done. The return unit takes the
+interleave and the codes from unload_desc, sends the frame and pulses
+return_done in the cycle in which the last beat of the frame transfers.
+The buffer becomes free when unload_done and, for a block with a frame,
+return_done have both been seen. unload_ready falls in the cycle after
+unload_done and stays low while the buffer waits for its frame. return_done
+also tells the register block to count the frame in STAT_RETURNED.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - return_ready
+     - scheduler
+     - the buffer at unload_buffer is decoded and its frame is not yet sent
+   * - return_done
+     - return unit
+     - the last beat of the frame has been sent
+   * - array_return_valid, array_return_buffer, array_return_row_code,
+       array_return_row_short, array_return_row, array_return_beat
+     - return unit
+     - return port request, as on the unload port
+   * - array_return_data
+     - soft array
+     - sixteen 6-bit LLRs of the requested beat
+
 Descriptor queues
 -----------------
 

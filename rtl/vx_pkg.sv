@@ -46,6 +46,10 @@ package vx_pkg;
   localparam int unsigned ENGINE_OUT_DELAY = 4;
   localparam int unsigned ARRAY_READ_LATENCY = 5;
   localparam int unsigned ARRAY_UNLOAD_LATENCY = 4;
+  localparam int unsigned ARRAY_RETURN_LATENCY = ARRAY_UNLOAD_LATENCY;
+
+  // the sum of a return pass request is written this many cycles after it
+  localparam int unsigned ARRAY_PASS_LATENCY = ARRAY_READ_LATENCY + 2;
 
   // descriptors, status and queues
   localparam int unsigned TAG_W = 16;
@@ -56,6 +60,7 @@ package vx_pkg;
   localparam int unsigned STATUS_BEATS = 11;
   localparam int unsigned AXIS_OUT_W = 64;
   localparam int unsigned AXIS_IN_W = NUM_BANKS * IN_LANE_W;
+  localparam int unsigned AXIS_RET_W = AXIS_IN_W;
   localparam int unsigned OUT_USER_W = 2;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
@@ -94,6 +99,7 @@ package vx_pkg;
 
   // decoder descriptor, as staged in DEC_DESC0..DEC_DESC4
   typedef struct packed {
+    logic return_en;
     short_t col_short;
     short_t row_short;
     logic [SCALE_TABLE_W-1:0] beta_table;
@@ -133,6 +139,7 @@ package vx_pkg;
     logic [COUNT_W-1:0] fail_row_count;
     logic [BLOCK_COUNT_W-1:0] erasure_count;
     logic [BLOCK_COUNT_W-1:0] corrected_bits;
+    logic return_frame;
     logic framing_error;
     logic erasure_overload;
     logic success;
@@ -240,6 +247,7 @@ package vx_pkg;
     beats[0][20] = status.success;
     beats[0][21] = status.erasure_overload;
     beats[0][22] = status.framing_error;
+    beats[0][23] = status.return_frame;
     beats[0][48:32] = status.corrected_bits;
     beats[1][16:0] = status.erasure_count;
     beats[1][40:32] = status.fail_row_count;

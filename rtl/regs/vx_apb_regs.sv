@@ -358,6 +358,7 @@ module vx_apb_regs #(
   end
 
   assign dec_push_desc = '{
+          return_en: dec_staging_q[0][19],
           col_short: dec_staged_col_short,
           row_short: dec_staging_q[0][24:20],
           beta_table: dec_staging_q[4],
