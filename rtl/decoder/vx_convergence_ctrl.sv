@@ -52,7 +52,7 @@ module vx_convergence_ctrl
   localparam int unsigned NUM_WORDS = MAX_N / LANES;
 
   function automatic logic [WORDS_W-1:0] line_word_count(code_e code, short_t shortening);
-    return WORDS_W'(code_n(code) >> $clog2(LANES)) - WORDS_W'(shortening);
+    return WORDS_W'(line_words(code, shortening));
   endfunction
 
   // positions below n', formed one word of eight lines at a time
