@@ -108,6 +108,7 @@ module vx_convergence_ctrl
   logic                           early_term_en;
   logic                           reduce_en;
   logic  [REDUCE_THRESHOLD_W-1:0] reduce_threshold;
+  logic                           return_en;
   code_e                          row_code;
   code_e                          col_code;
   logic                           framing_error;
@@ -125,6 +126,7 @@ module vx_convergence_ctrl
       early_term_en    <= 1'b0;
       reduce_en        <= 1'b0;
       reduce_threshold <= '0;
+      return_en        <= 1'b0;
       row_code         <= CODE_N64;
       col_code         <= CODE_N64;
       framing_error    <= 1'b0;
@@ -140,6 +142,7 @@ module vx_convergence_ctrl
       early_term_en    <= block_info.desc.early_term_en;
       reduce_en        <= block_info.desc.reduce_en;
       reduce_threshold <= block_info.desc.reduce_threshold;
+      return_en        <= block_info.desc.return_en;
       row_code         <= block_info.desc.row_code;
       col_code         <= block_info.desc.col_code;
       framing_error    <= block_info.framing_error;
@@ -380,10 +383,12 @@ module vx_convergence_ctrl
   logic                 reduce_now;
   logic                 reduced;
   logic                 evaluate_done;
+  logic                 success;
 
   assign evaluate_done = evaluate_step[EVALUATE_STEPS-1];
   assign failing = FAILING_W'(invalid_row_count) + FAILING_W'(invalid_col_count);
   assign converged = failing == '0;
+  assign success = converged && !erasure_overload;
   assign stop = (early_term_en && converged) || halves_run >= max_half_iters;
   assign reduce_now = halves_run != '0 && reduce_en
       && REDUCE_THRESHOLD_W'(failing) <= reduce_threshold;
@@ -436,7 +441,8 @@ module vx_convergence_ctrl
             if (stop) begin
               block_status.tag              <= block_tag;
               block_status.half_iters       <= halves_run;
-              block_status.success          <= converged && !erasure_overload;
+              block_status.success          <= success;
+              block_status.return_frame     <= return_en && !success;
               block_status.erasure_overload <= erasure_overload;
               block_status.framing_error    <= framing_error;
               block_status.erasure_count    <= erasure_count;
@@ -584,6 +590,11 @@ module vx_convergence_ctrl
       block_status.fail_col_map
   ))
   else $error("vx_convergence_ctrl: failing counts differ from the maps");
+
+  a_return_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done |-> block_status.return_frame == (return_en && !block_status.success))
+  else $error("vx_convergence_ctrl: return frame bit against the return enable and success");
 
   a_maps_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
