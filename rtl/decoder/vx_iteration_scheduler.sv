@@ -42,46 +42,57 @@ module vx_iteration_scheduler
     input  logic                         decision_stop,
     input  logic                         decision_reduced,
     input  logic                         block_done,
-    input  status_t                      block_status
+    input  status_t                      block_status,
+    output logic                         pass_valid,
+    output region_t                      pass_region,
+    output logic       [            1:0] pass_read_copy,
+    output logic                         return_ready,
+    input  logic                         return_done
 );
 
   localparam int unsigned LATENCY_W = 8;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     DECODE_IDLE,
     DECODE_DECIDE,
     DECODE_RUN,
-    DECODE_FINISH
+    DECODE_FINISH,
+    DECODE_PASS
   } decode_state_e;
 
   decode_state_e decode_state;
   logic          block_complete;
   logic          block_begin;
+  logic          decode_done;
+  logic          pass_go;
+  logic          pass_finished;
   logic          decode_loaded;
   logic          decode_active;
   load_info_t    decode_info;
 
   // buffer ring
   vx_scheduler_ring u_ring (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .load_ready    (load_ready),
-      .load_buffer   (load_buffer),
-      .load_start    (load_start),
-      .load_done     (load_done),
-      .load_info     (load_info),
-      .unload_ready  (unload_ready),
-      .unload_buffer (unload_buffer),
-      .unload_desc   (unload_desc),
-      .unload_status (unload_status),
-      .unload_done   (unload_done),
-      .decode_buffer (decode_buffer),
-      .decode_loaded (decode_loaded),
-      .decode_active (decode_active),
-      .decode_info   (decode_info),
-      .block_begin   (block_begin),
-      .block_complete(block_complete),
-      .block_status  (block_status)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load_ready   (load_ready),
+      .load_buffer  (load_buffer),
+      .load_start   (load_start),
+      .load_done    (load_done),
+      .load_info    (load_info),
+      .unload_ready (unload_ready),
+      .unload_buffer(unload_buffer),
+      .unload_desc  (unload_desc),
+      .unload_status(unload_status),
+      .unload_done  (unload_done),
+      .return_ready (return_ready),
+      .return_done  (return_done),
+      .decode_buffer(decode_buffer),
+      .decode_loaded(decode_loaded),
+      .decode_active(decode_active),
+      .decode_info  (decode_info),
+      .block_begin  (block_begin),
+      .decode_done  (decode_done),
+      .block_status (block_status)
   );
 
   // block_start follows block_begin by a cycle, so the registered record is
@@ -99,6 +110,10 @@ module vx_iteration_scheduler
   assign block_complete = block_done
       && (decode_state == DECODE_FINISH
           || (decode_state == DECODE_DECIDE && decision_valid && decision_stop));
+
+  // A block with a return frame keeps its buffer through the return pass
+  assign pass_go = block_complete && block_status.return_frame;
+  assign decode_done = (block_complete && !block_status.return_frame) || pass_finished;
 
   // settings of the next half-iteration
   // the fields that only the controller reads are not used here
@@ -185,7 +200,7 @@ module vx_iteration_scheduler
       line_cfg.first_half     <= half_count == '0;
       read_ext_enable         <= half_count != '0;
       read_ext_copy           <= !half_column;
-      write_ext_enable        <= half_count != desc.max_half_iters - 1'b1;
+      write_ext_enable        <= desc.return_en || half_count != desc.max_half_iters - 1'b1;
       write_ext_copy          <= half_column;
     end
   end
@@ -219,7 +234,7 @@ module vx_iteration_scheduler
         end
         DECODE_DECIDE: begin
           if (block_complete) begin
-            decode_state <= DECODE_IDLE;
+            decode_state <= pass_go ? DECODE_PASS : DECODE_IDLE;
           end else if (decision_valid && decision_stop) begin
             decode_state <= DECODE_FINISH;
           end else if (decision_valid) begin
@@ -237,6 +252,11 @@ module vx_iteration_scheduler
         end
         DECODE_FINISH: begin
           if (block_complete) begin
+            decode_state <= pass_go ? DECODE_PASS : DECODE_IDLE;
+          end
+        end
+        DECODE_PASS: begin
+          if (pass_finished) begin
             decode_state <= DECODE_IDLE;
           end
         end
@@ -251,6 +271,64 @@ module vx_iteration_scheduler
   end
 
   assign half_index = half_count;
+
+  // return pass, one row region per cycle over the block
+  logic [                   4:0] pass_last_step;
+  logic [                   3:0] pass_last_group;
+  logic                          pass_active;
+  logic [                   3:0] pass_group;
+  logic [                   4:0] pass_step;
+  logic                          pass_last;
+  logic [ARRAY_PASS_LATENCY-1:0] pass_landing;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_last_step  <= '0;
+      pass_last_group <= '0;
+    end else if (block_start) begin
+      pass_last_step <= 5'(line_words(desc.row_code, desc.row_short) - 1);
+      pass_last_group <= 4'(((line_n(
+          desc.col_code, desc.col_short
+      ) + CFG.num_engines - 1) >> $clog2(
+          CFG.num_engines
+      )) - 1);
+    end
+  end
+
+  vx_scheduler_slot_counter u_pass_slots (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (pass_go),
+      .last_cycle(pass_last_step),
+      .last_step (pass_last_step),
+      .last_group(pass_last_group),
+      .active    (pass_active),
+      .beat_valid(pass_valid),
+      .group     (pass_group),
+      .step      (pass_step),
+      .last_beat (pass_last)
+  );
+
+  assign pass_region.column = 1'b0;
+  assign pass_region.group  = pass_group;
+  assign pass_region.step   = pass_step;
+
+  // Copy c holds the extrinsics of the last half-iteration of its dimension
+  // once that dimension has run. The buffer is released only when the write
+  // of the last request has landed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_read_copy <= '0;
+      pass_landing   <= '0;
+    end else begin
+      if (pass_go) begin
+        pass_read_copy <= {half_count >= HALF_ITER_W'(2), half_count != '0};
+      end
+      pass_landing <= {pass_landing[ARRAY_PASS_LATENCY-2:0], pass_last};
+    end
+  end
+
+  assign pass_finished = pass_landing[ARRAY_PASS_LATENCY-1];
 
   // region reads and writes of the half-iteration
   logic lines_done;
@@ -291,6 +369,7 @@ module vx_iteration_scheduler
       LONGEST_SLOT
   ) + LONGEST_SLOT + 32;
   localparam int unsigned BLOCK_BOUND = 96;
+  localparam int unsigned PASS_BOUND = (MAX_N / NUM_ENGINES) * (MAX_N / LANES) + ARRAY_PASS_LATENCY + 2;
 
   int unsigned block_cycles;
 
@@ -306,7 +385,8 @@ module vx_iteration_scheduler
 
   a_block_completes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decode_state != DECODE_IDLE |-> block_cycles <= BLOCK_BOUND + HALF_BOUND * desc.max_half_iters)
+      decode_state != DECODE_IDLE |-> block_cycles <= BLOCK_BOUND + HALF_BOUND * desc.max_half_iters
+      + (desc.return_en ? PASS_BOUND : 0))
   else
     $error(
         "vx_iteration_scheduler: block %h still decoding after %0d cycles", desc.tag, block_cycles
@@ -317,6 +397,12 @@ module vx_iteration_scheduler
   assert property (@(posedge clk) disable iff (!rst_n)
       (decode_state != DECODE_IDLE) == decode_active)
   else $error("vx_iteration_scheduler: decode state and buffer state disagree");
+
+  // return pass
+  a_pass_in_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_active || pass_landing != '0 |-> decode_state == DECODE_PASS)
+  else $error("vx_iteration_scheduler: return pass outside the pass state");
 
   // controller handshake
   a_decision_expected :

@@ -13,12 +13,14 @@ module vx_scheduler_ring
     output dec_desc_t        unload_desc,
     output status_t          unload_status,
     input  logic             unload_done,
+    output logic             return_ready,
+    input  logic             return_done,
     output logic       [1:0] decode_buffer,
     output logic             decode_loaded,
     output logic             decode_active,
     output load_info_t       decode_info,
     input  logic             block_begin,
-    input  logic             block_complete,
+    input  logic             decode_done,
     input  status_t          block_status
 );
 
@@ -115,17 +117,48 @@ module vx_scheduler_ring
   assign decode_loaded = decode_pointer_state == BUFFER_LOADED;
   assign decode_active = decode_pointer_state == BUFFER_DECODING;
 
-  // The unload outputs are registered. unload_ready rises a cycle after the
-  // buffer is decoded and falls in the cycle after unload_done, so that the
-  // registered record is that of the buffer named by unload_buffer.
+  // release of the unload buffer by its one or two consumers
+  logic unload_busy;
+  logic unload_frame;
+  logic unloaded;
+  logic returned;
+  logic release_buffer;
+
+  assign unload_busy = unload_state == BUFFER_DECODED || unload_state == BUFFER_UNLOADING;
+  assign unload_frame = unload_record.return_frame;
+  assign release_buffer = (unload_done || unloaded) && (!unload_frame || return_done || returned);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unloaded <= 1'b0;
+      returned <= 1'b0;
+    end else if (release_buffer) begin
+      unloaded <= 1'b0;
+      returned <= 1'b0;
+    end else begin
+      if (unload_done) begin
+        unloaded <= 1'b1;
+      end
+      if (return_done) begin
+        returned <= 1'b1;
+      end
+    end
+  end
+
+  // The unload outputs are registered. unload_ready and return_ready rise a
+  // cycle after the buffer is decoded and fall in the cycle after their done
+  // pulse, so that the registered record is that of the buffer named by
+  // unload_buffer.
   logic unload_ready_q;
+  logic return_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unload_ready_q <= 1'b0;
+      return_ready_q <= 1'b0;
     end else begin
-      unload_ready_q <= (unload_state == BUFFER_DECODED || unload_state == BUFFER_UNLOADING)
-          && !unload_done;
+      unload_ready_q <= unload_busy && !unload_done && !unloaded;
+      return_ready_q <= unload_busy && unload_frame && !return_done && !returned;
     end
   end
 
@@ -135,6 +168,7 @@ module vx_scheduler_ring
   end
 
   assign unload_ready = unload_ready_q;
+  assign return_ready = return_ready_q;
 
   for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_buffer
     always_ff @(posedge clk or negedge rst_n) begin
@@ -158,19 +192,19 @@ module vx_scheduler_ring
             end
           end
           BUFFER_DECODING: begin
-            if (block_complete && decode_pointer == BUFFER_W'(b)) begin
+            if (decode_done && decode_pointer == BUFFER_W'(b)) begin
               buffer_state[b] <= BUFFER_DECODED;
             end
           end
           BUFFER_DECODED: begin
-            if (unload_done && unload_pointer == BUFFER_W'(b)) begin
+            if (release_buffer && unload_pointer == BUFFER_W'(b)) begin
               buffer_state[b] <= BUFFER_FREE;
             end else if (unload_pointer == BUFFER_W'(b)) begin
               buffer_state[b] <= BUFFER_UNLOADING;
             end
           end
           BUFFER_UNLOADING: begin
-            if (unload_done && unload_pointer == BUFFER_W'(b)) begin
+            if (release_buffer && unload_pointer == BUFFER_W'(b)) begin
               buffer_state[b] <= BUFFER_FREE;
             end
           end
@@ -210,11 +244,11 @@ module vx_scheduler_ring
       if (load_done) begin
         load_pointer <= ring_next(load_pointer);
       end
-      if (block_complete) begin
+      if (decode_done) begin
         decode_pointer  <= ring_next(decode_pointer);
         decode_buffer_q <= ring_next(decode_buffer_q);
       end
-      if (unload_done) begin
+      if (release_buffer) begin
         unload_pointer <= ring_next(unload_pointer);
       end
     end
@@ -252,8 +286,8 @@ module vx_scheduler_ring
   assert property (@(posedge clk) disable iff (!rst_n) block_begin |-> decode_loaded)
   else $error("vx_scheduler_ring: block started on a buffer that is not loaded");
 
-  a_complete_when_decoding :
-  assert property (@(posedge clk) disable iff (!rst_n) block_complete |-> decode_active)
+  a_done_when_decoding :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_done |-> decode_active)
   else $error("vx_scheduler_ring: block completed on a buffer that is not decoding");
 
   // invariants
