@@ -399,6 +399,63 @@ module vx_iteration_scheduler
   else $error("vx_iteration_scheduler: decode state and buffer state disagree");
 
   // return pass
+  logic        half_running;
+  logic        block_ended;
+  int unsigned pass_requests;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_running  <= 1'b0;
+      block_ended   <= 1'b0;
+      pass_requests <= 0;
+    end else begin
+      if (half_start) begin
+        half_running <= 1'b1;
+      end else if (half_end) begin
+        half_running <= 1'b0;
+      end
+      if (block_start) begin
+        block_ended <= 1'b0;
+      end else if (block_done) begin
+        block_ended <= 1'b1;
+      end
+      if (pass_go) begin
+        pass_requests <= 0;
+      end else if (pass_valid) begin
+        pass_requests <= pass_requests + 1;
+      end
+    end
+  end
+
+  // R12: the LLR store is written by the pass only after decoding has ended
+  a_pass_after_decoding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid |-> decode_state == DECODE_PASS && block_ended && !half_running && !lines_busy)
+  else
+    $error("vx_iteration_scheduler: return pass of block %h before its decoding ended", desc.tag);
+
+  a_pass_lands_in_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_valid |=> ($stable(
+      decode_buffer
+  ) && decode_active) [* ARRAY_PASS_LATENCY])
+  else $error("vx_iteration_scheduler: buffer released before the last pass write landed");
+
+  a_pass_only_framed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_go |-> desc.return_en && !block_status.success)
+  else $error("vx_iteration_scheduler: return pass of a block without a frame");
+
+  a_pass_covers_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_finished |-> pass_requests == (32'(pass_last_group) + 1) * (32'(pass_last_step) + 1))
+  else $error("vx_iteration_scheduler: return pass of %0d requests", pass_requests);
+
+  a_no_lines_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_state == DECODE_PASS |-> line_start == '0 && engine_in_valid == '0 && !read_valid
+      && !write_valid && !lines_busy)
+  else $error("vx_iteration_scheduler: engine line during the return pass");
+
   a_pass_in_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       pass_active || pass_landing != '0 |-> decode_state == DECODE_PASS)

@@ -282,6 +282,47 @@ module vx_scheduler_ring
   ))
   else $error("vx_scheduler_ring: unload record changed before unload_done");
 
+  a_unload_ready_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) unload_done |=> !unload_ready)
+  else $error("vx_scheduler_ring: unload_ready held after unload_done");
+
+  a_unload_ready_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) unloaded |-> !unload_ready)
+  else $error("vx_scheduler_ring: unload_ready while the buffer waits for its frame");
+
+  a_return_done_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) return_done |-> return_ready)
+  else $error("vx_scheduler_ring: return_done without a frame to send");
+
+  a_return_record_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_ready |-> unload_status == unload_record && unload_desc == unload_descriptor
+      && unload_status.return_frame)
+  else $error("vx_scheduler_ring: return record behind the unload buffer");
+
+  a_return_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_ready && !return_done |=> return_ready && $stable(
+      unload_status
+  ) && $stable(
+      unload_desc
+  ))
+  else $error("vx_scheduler_ring: return record changed before return_done");
+
+  a_return_ready_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) return_done |=> !return_ready)
+  else $error("vx_scheduler_ring: return_ready held after return_done");
+
+  a_return_ready_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) returned |-> !return_ready)
+  else $error("vx_scheduler_ring: return_ready while the buffer waits for unload_done");
+
+  a_release_after_both :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_buffer |-> unload_busy && (unload_done || unloaded)
+      && (unload_frame == (return_done || returned)))
+  else $error("vx_scheduler_ring: buffer released before both consumers are done");
+
   a_begin_when_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) block_begin |-> decode_loaded)
   else $error("vx_scheduler_ring: block started on a buffer that is not loaded");
