@@ -323,7 +323,8 @@ module tb_apb_regs;
       beat = {
         15'd0,
         s.corrected_bits,
-        9'd0,
+        8'd0,
+        s.return_frame,
         s.framing_error,
         s.erasure_overload,
         s.success,
@@ -345,6 +346,7 @@ module tb_apb_regs;
     s.success = 1'($urandom);
     s.erasure_overload = 1'($urandom);
     s.framing_error = 1'($urandom);
+    s.return_frame = 1'($urandom);
     s.corrected_bits = 17'($urandom);
     s.erasure_count = 17'($urandom);
     s.fail_row_count = 9'($urandom);
@@ -424,6 +426,7 @@ module tb_apb_regs;
     desc.early_term_en = desc0[16];
     desc.skip_en = desc0[17];
     desc.reduce_en = desc0[18];
+    desc.return_en = desc0[19];
     desc.row_short = desc0[24:20];
     desc.col_short = desc0[29:25];
     desc.stride = 8'(desc1[7:0] % block_rows(desc0));
@@ -597,6 +600,7 @@ module tb_apb_regs;
     write_reg(DEC_DESC4, 32'h1234_5678);
     dec_push_expect(DEC0_VALID, 32'hbeef_2a07, 32'h0, "valid");
     expected_desc = '{
+        return_en: 1'b0,
         col_short: 5'd0,
         row_short: 5'd0,
         beta_table: 32'h1234_5678,
