@@ -45,5 +45,6 @@ rtl/encoder/vx_encoder_output.sv
 rtl/encoder/vx_encoder_buffer.sv
 rtl/encoder/vx_product_encoder.sv
 rtl/regs/vx_job_queue.sv
+rtl/regs/vx_apb_desc_checks.sv
 rtl/regs/vx_apb_regs.sv
 rtl/vx_tpc.sv

@@ -85,13 +85,6 @@ module vx_apb_regs #(
 
   localparam int unsigned NUM_STATS = 6;
 
-  // odd primes that can divide n_c'/8
-  localparam int unsigned NUM_PRIMES = 10;
-
-  typedef logic [NUM_PRIMES-1:0] factors_t;
-  typedef factors_t [(1 << vx_pkg::POS_W)-1:0] stride_factors_t;
-  typedef factors_t [(1 << (2 + vx_pkg::SHORT_W))-1:0] column_factors_t;
-
   // read word selects, in the order of the word values
   localparam int unsigned SELECT_ID = 0;
   localparam int unsigned SELECT_CONFIG = 1;
@@ -127,18 +120,14 @@ module vx_apb_regs #(
   logic enc_push_write;
   logic dec_invalid;
   logic enc_invalid;
-  logic dec_short_invalid;
-  logic enc_short_invalid;
-  logic dec_stride_invalid;
-  logic enc_stride_invalid;
   vx_pkg::code_e dec_staged_col_code;
   vx_pkg::short_t dec_staged_col_short;
   vx_pkg::code_e enc_staged_col_code;
   vx_pkg::short_t enc_staged_col_short;
-  logic [vx_pkg::POS_W-1:0] dec_stride_q;
-  logic [vx_pkg::POS_W-1:0] dec_offset_q;
-  logic [vx_pkg::POS_W-1:0] enc_stride_q;
-  logic [vx_pkg::POS_W-1:0] enc_offset_q;
+  logic [vx_pkg::POS_W-1:0] dec_stride;
+  logic [vx_pkg::POS_W-1:0] dec_offset;
+  logic [vx_pkg::POS_W-1:0] enc_stride;
+  logic [vx_pkg::POS_W-1:0] enc_offset;
   logic [ERROR_W-1:0] error_set;
   logic [ERROR_W-1:0] error_clear;
   logic [IRQ_W-1:0] irq_set;
@@ -167,88 +156,6 @@ module vx_apb_regs #(
     logic [32:0] sum;
     sum = {1'b0, value} + {1'b0, increment};
     return sum[32] ? COUNTER_MAX : sum[31:0];
-  endfunction
-
-  function automatic int unsigned odd_prime(int unsigned index);
-    case (index)
-      0: return 3;
-      1: return 5;
-      2: return 7;
-      3: return 11;
-      4: return 13;
-      5: return 17;
-      6: return 19;
-      7: return 23;
-      8: return 29;
-      default: return 31;
-    endcase
-  endfunction
-
-  function automatic factors_t odd_factors(int unsigned value);
-    factors_t factors;
-    for (int unsigned i = 0; i < NUM_PRIMES; i++) factors[i] = (value % odd_prime(i)) == 0;
-    return factors;
-  endfunction
-
-  function automatic stride_factors_t stride_factor_table();
-    stride_factors_t result;
-    for (int unsigned stride = 0; stride < (1 << vx_pkg::POS_W); stride++) begin
-      result[stride] = odd_factors(stride);
-    end
-    return result;
-  endfunction
-
-  // indexed by {code, shortening}, empty where the pair is refused anyway
-  function automatic column_factors_t column_factor_table();
-    column_factors_t result;
-    vx_pkg::code_e   code;
-    result = '0;
-    for (int unsigned c = 0; c < 3; c++) begin
-      code = vx_pkg::code_e'(c);
-      for (int unsigned s = 0; s <= vx_pkg::short_max(code); s++) begin
-        result[(c<<vx_pkg::SHORT_W)+s] = odd_factors(vx_pkg::line_words(code, vx_pkg::short_t'(s)));
-      end
-    end
-    return result;
-  endfunction
-
-  localparam stride_factors_t STRIDE_FACTORS = stride_factor_table();
-  localparam column_factors_t COLUMN_FACTORS = column_factor_table();
-
-  function automatic logic short_refused(vx_pkg::code_e code, vx_pkg::short_t shortening);
-    return shortening > vx_pkg::short_t'(vx_pkg::short_max(code));
-  endfunction
-
-  // n_c' is a multiple of 8, so an odd stride is coprime with it unless an
-  // odd prime divides both the stride and n_c'/8
-  function automatic logic stride_refused(logic [vx_pkg::POS_W-1:0] stride, vx_pkg::code_e code,
-                                          vx_pkg::short_t shortening);
-    return !stride[0] || |(STRIDE_FACTORS[stride] & COLUMN_FACTORS[{code, shortening}]);
-  endfunction
-
-  // n_c'/8 of an accepted descriptor is 4 to 32
-  function automatic logic [5:0] column_words(vx_pkg::code_e code, vx_pkg::short_t shortening);
-    logic [5:0] words;
-    case (code)
-      vx_pkg::CODE_N64: words = 6'd8;
-      vx_pkg::CODE_N128: words = 6'd16;
-      default: words = 6'd32;
-    endcase
-    return words - 6'(shortening);
-  endfunction
-
-  // Every value below 256 is under 8 n_c', so subtracting 4 n_c', 2 n_c'
-  // and n_c' where they fit leaves the remainder.
-  function automatic logic [vx_pkg::POS_W-1:0] reduce_row(logic [vx_pkg::POS_W-1:0] value,
-                                                          logic [5:0] words);
-    logic [10:0] remainder;
-    logic [10:0] step;
-    remainder = 11'(value);
-    for (int unsigned shift = 5; shift >= 3; shift--) begin
-      step = 11'(words) << shift;
-      if (remainder >= step) remainder = remainder - step;
-    end
-    return remainder[vx_pkg::POS_W-1:0];
   endfunction
 
   function automatic logic [31:0] status_word(vx_pkg::status_t status, logic [4:0] index);
@@ -332,31 +239,6 @@ module vx_apb_regs #(
   assign enc_staged_col_code = vx_pkg::code_e'(enc_staging_q[0][3:2]);
   assign enc_staged_col_short = enc_staging_q[0][29:25];
 
-  // The interleave is reduced modulo n_c' in every cycle. The staging
-  // registers are stable from the cycle before the access phase of a push,
-  // so the registers hold the push's own values while the queue takes it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_stride_q <= '0;
-      dec_offset_q <= '0;
-      enc_stride_q <= '0;
-      enc_offset_q <= '0;
-    end else begin
-      dec_stride_q <= reduce_row(
-          dec_staging_q[1][7:0], column_words(dec_staged_col_code, dec_staged_col_short)
-      );
-      dec_offset_q <= reduce_row(
-          dec_staging_q[1][15:8], column_words(dec_staged_col_code, dec_staged_col_short)
-      );
-      enc_stride_q <= reduce_row(
-          enc_staging_q[1][7:0], column_words(enc_staged_col_code, enc_staged_col_short)
-      );
-      enc_offset_q <= reduce_row(
-          enc_staging_q[1][15:8], column_words(enc_staged_col_code, enc_staged_col_short)
-      );
-    end
-  end
-
   assign dec_push_desc = '{
           return_en: dec_staging_q[0][19],
           col_short: dec_staged_col_short,
@@ -366,8 +248,8 @@ module vx_apb_regs #(
           skip_threshold: dec_staging_q[2][20:16],
           reduce_threshold: dec_staging_q[2][9:0],
           tag: dec_staging_q[1][31:16],
-          offset: dec_offset_q,
-          stride: dec_stride_q,
+          offset: dec_offset,
+          stride: dec_stride,
           reduce_en: dec_staging_q[0][18],
           skip_en: dec_staging_q[0][17],
           early_term_en: dec_staging_q[0][16],
@@ -381,42 +263,29 @@ module vx_apb_regs #(
           col_short: enc_staged_col_short,
           row_short: enc_staging_q[0][24:20],
           tag: enc_staging_q[1][31:16],
-          offset: enc_offset_q,
-          stride: enc_stride_q,
+          offset: enc_offset,
+          stride: enc_stride,
           col_code: enc_staged_col_code,
           row_code: vx_pkg::code_e'(enc_staging_q[0][1:0])
       };
 
-  assign dec_short_invalid = short_refused(
-      dec_push_desc.row_code, dec_push_desc.row_short
-  ) || short_refused(
-      dec_push_desc.col_code, dec_push_desc.col_short
+  // refusals and the interleave modulo n_c'
+  vx_apb_desc_checks u_desc_checks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dec_push_desc(dec_push_desc),
+      .enc_push_desc(enc_push_desc),
+      .dec_staged_stride(dec_staging_q[1][7:0]),
+      .dec_staged_offset(dec_staging_q[1][15:8]),
+      .enc_staged_stride(enc_staging_q[1][7:0]),
+      .enc_staged_offset(enc_staging_q[1][15:8]),
+      .dec_invalid(dec_invalid),
+      .enc_invalid(enc_invalid),
+      .dec_stride(dec_stride),
+      .dec_offset(dec_offset),
+      .enc_stride(enc_stride),
+      .enc_offset(enc_offset)
   );
-  assign enc_short_invalid = short_refused(
-      enc_push_desc.row_code, enc_push_desc.row_short
-  ) || short_refused(
-      enc_push_desc.col_code, enc_push_desc.col_short
-  );
-
-  // The stride is checked as staged, because the reduced copy is only
-  // registered at the end of the access phase.
-  assign dec_stride_invalid = stride_refused(
-      dec_staging_q[1][7:0], dec_staged_col_code, dec_staged_col_short
-  );
-  assign enc_stride_invalid = stride_refused(
-      enc_staging_q[1][7:0], enc_staged_col_code, enc_staged_col_short
-  );
-
-  assign dec_invalid = (dec_push_desc.row_code == vx_pkg::CODE_RESERVED) ||
-      (dec_push_desc.col_code == vx_pkg::CODE_RESERVED) ||
-      (dec_push_desc.p < vx_pkg::P_W'(vx_pkg::MIN_P)) ||
-      (dec_push_desc.p > vx_pkg::P_W'(vx_pkg::MAX_LRP)) ||
-      (dec_push_desc.reduced_p < vx_pkg::P_W'(vx_pkg::MIN_P)) ||
-      (dec_push_desc.reduced_p > dec_push_desc.p) ||
-      (dec_push_desc.max_half_iters > vx_pkg::HALF_ITER_W'(vx_pkg::MAX_HALF_ITERS)) ||
-      dec_short_invalid || dec_stride_invalid;
-  assign enc_invalid = (enc_push_desc.row_code == vx_pkg::CODE_RESERVED) ||
-      (enc_push_desc.col_code == vx_pkg::CODE_RESERVED) || enc_short_invalid || enc_stride_invalid;
 
   assign dec_push_write = write_access && (word == ADDR_DEC_PUSH);
   assign enc_push_write = write_access && (word == ADDR_ENC_PUSH);
