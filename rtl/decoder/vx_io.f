@@ -1,5 +1,8 @@
 rtl/vx_pkg.sv
+rtl/common/vx_macro_pkg.sv
 rtl/common/vx_ram_sp.sv
+rtl/common/vx_sync_fifo.sv
 rtl/decoder/vx_formatter_checks.sv
 rtl/decoder/vx_input_formatter.sv
 rtl/decoder/vx_output_unit.sv
+rtl/decoder/vx_return_unit.sv

@@ -1,0 +1,3 @@
+rtl/vx_pkg.sv
+rtl/common/vx_sync_fifo.sv
+rtl/decoder/vx_return_unit.sv
