@@ -26,6 +26,7 @@ module tb_apb_regs;
   localparam logic [11:0] STAT_DEC_FRAMING = 12'h074;
   localparam logic [11:0] STAT_ENABLE_LO = 12'h078;
   localparam logic [11:0] STAT_ENABLE_HI = 12'h07C;
+  localparam logic [11:0] STAT_RETURNED = 12'h080;
   localparam logic [11:0] LAST_STATUS0 = 12'h100;
 
   localparam logic [31:0] ERR_DEC_FULL = 32'h01;
@@ -73,6 +74,7 @@ module tb_apb_regs;
   logic enc_pop;
   logic status_sent;
   vx_pkg::status_t sent_status;
+  logic return_done;
   logic enc_block_sent;
   logic enc_framing_error;
   vx_pkg::tag_t enc_framing_tag;
@@ -111,6 +113,7 @@ module tb_apb_regs;
       .enc_level(enc_level),
       .status_sent(status_sent),
       .sent_status(sent_status),
+      .return_done(return_done),
       .enc_block_sent(enc_block_sent),
       .enc_framing_error(enc_framing_error),
       .enc_framing_tag(enc_framing_tag),
@@ -167,6 +170,8 @@ module tb_apb_regs;
   logic sent_in_access;
   logic framing_in_access;
   logic enc_sent_in_access;
+  logic returned_in_setup;
+  logic returned_pulse;
   logic access_cycle;
   logic status_pulse;
   logic enc_sent_pulse;
@@ -180,6 +185,7 @@ module tb_apb_regs;
   assign status_sent = status_pulse || (sent_in_access && access_cycle);
   assign enc_block_sent = enc_sent_pulse || (enc_sent_in_access && access_cycle);
   assign enc_framing_error = framing_pulse || (framing_in_access && access_cycle);
+  assign return_done = returned_pulse || (returned_in_setup && psel && !penable);
 
   // queue levels by cycle, for the edge at which a push lands
   logic [2:0] dec_level_log[16];
@@ -552,6 +558,8 @@ module tb_apb_regs;
     sent_in_access = 1'b0;
     framing_in_access = 1'b0;
     enc_sent_in_access = 1'b0;
+    returned_in_setup = 1'b0;
+    returned_pulse = 1'b0;
     status_pulse = 1'b0;
     enc_sent_pulse = 1'b0;
     framing_pulse = 1'b0;
@@ -770,6 +778,23 @@ module tb_apb_regs;
                 "row shortening 16 of (128,120)");
     end
 
+    // DEC_DESC0 bit 19 is the return enable
+    push_case(1'b0, DEC0_VALID | 32'h0008_0000, 32'h0300_0007, 1'b0, "return enabled");
+    write_reg(DEC_DESC0, DEC0_VALID | 32'h0008_0000);
+    write_reg(DEC_PUSH, 32'h0);
+    repeat (2) @(negedge clk);
+    check("queued descriptor present", 32'(dec_valid), 32'd1);
+    check("return enable of the queued descriptor", 32'(dec_head.return_en), 32'd1);
+    drain_queues();
+    write_reg(DEC_DESC0, DEC0_VALID);
+    write_reg(DEC_PUSH, 32'h0);
+    repeat (2) @(negedge clk);
+    check("queued descriptor present", 32'(dec_valid), 32'd1);
+    check("return enable of the queued descriptor", 32'(dec_head.return_en), 32'd0);
+    drain_queues();
+    push_case(1'b0, (DEC0_VALID & ~32'hf0) | 32'h0008_0090, 32'h0301_0007, 1'b1,
+              "return enabled, nine half-iterations");
+
     // every stride and a random offset for each column shortening
     drain = 1'b1;
     for (int unsigned encoder = 0; encoder < 2; encoder++) begin
@@ -790,6 +815,7 @@ module tb_apb_regs;
               shortening
           );
           desc0[31:30] = 2'($urandom);
+          if (encoder == 0) desc0[19] = 1'($urandom);
           write_reg((encoder == 1) ? ENC_DESC0 : DEC_DESC0, desc0);
           for (int unsigned stride = 0; stride < 256; stride++) begin
             push_sweep(1'(encoder), desc0, {16'($urandom), 8'($urandom), 8'(stride)});
@@ -911,7 +937,7 @@ module tb_apb_regs;
         3: address = 12'h03C;
         4: address = 12'h04C;
         5: address = 12'h058;
-        6: address = 12'h080;
+        6: address = 12'h084;
         7: address = 12'h0FC;
         8: address = 12'h158;
         default: address = 12'hFFC;
@@ -957,6 +983,44 @@ module tb_apb_regs;
                32'd8 * 32'd32770 + 32'(status_a.half_iters) +
                32'(status_b.half_iters) + 32'(status_c.half_iters));
 
+    // returned frames, counted at the edge after the one that ends the
+    // cycle of return_done
+    read_check(STAT_RETURNED, 32'd0);
+    returned_in_setup = 1'b1;
+    read_check(STAT_RETURNED, 32'd0);
+    returned_in_setup = 1'b0;
+    read_check(STAT_RETURNED, 32'd1);
+    @(negedge clk);
+    returned_pulse = 1'b1;
+    @(negedge clk);
+    returned_pulse = 1'b0;
+    transfer_now(1'b0, STAT_RETURNED, 32'h0, data, error);
+    check("pslverr of read of STAT_RETURNED", 32'(error), 32'd0);
+    check("STAT_RETURNED read two cycles after return_done", data, 32'd2);
+    for (int unsigned i = 0; i < 40; i++) begin
+      @(negedge clk);
+      returned_pulse = 1'b1;
+      if (i % 4 == 0) @(negedge clk);
+      @(negedge clk);
+      returned_pulse = 1'b0;
+      repeat ($urandom_range(0, 2)) @(negedge clk);
+    end
+    read_check(STAT_RETURNED, 32'd52);
+    read_check(STAT_DEC_BLOCKS, 32'd32773);
+    read_check(STAT_ENC_BLOCKS, 32'd2);
+
+    // STAT_RETURNED stops at its maximum, from a value placed close to it
+    @(negedge clk);
+    force dut.stat_q[6] = 32'hffff_fffc;
+    @(negedge clk);
+    release dut.stat_q[6];
+    read_check(STAT_RETURNED, 32'hffff_fffc);
+    @(negedge clk);
+    returned_pulse = 1'b1;
+    repeat (5) @(negedge clk);
+    returned_pulse = 1'b0;
+    read_check(STAT_RETURNED, 32'hffff_ffff);
+
     // reset in the middle of a transfer clears everything
     write_reg(DEC_DESC0, DEC0_VALID);
     write_reg(DEC_DESC1, 32'h1);
@@ -995,6 +1059,7 @@ module tb_apb_regs;
     read_check(IRQ_ENABLE, 32'h0);
     read_check(STAT_CORRECTED, 32'h0);
     read_check(STAT_ENABLE_HI, 32'h0);
+    read_check(STAT_RETURNED, 32'h0);
     for (int unsigned w = 0; w < 22; w++) read_check(LAST_STATUS0 + 12'(4 * w), 32'h0);
     check("irq after reset", 32'(irq), 32'd0);
 

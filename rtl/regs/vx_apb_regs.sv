@@ -23,6 +23,7 @@ module vx_apb_regs #(
     input  logic              [ 2:0] enc_level,
     input  logic                     status_sent,
     input  vx_pkg::status_t          sent_status,
+    input  logic                     return_done,
     input  logic                     enc_block_sent,
     input  logic                     enc_framing_error,
     input  vx_pkg::tag_t             enc_framing_tag,
@@ -61,6 +62,7 @@ module vx_apb_regs #(
   localparam logic [WORD_W-1:0] ADDR_STAT_DEC_FRAMING = WORD_W'('h074 >> 2);
   localparam logic [WORD_W-1:0] ADDR_STAT_ENABLE_LO = WORD_W'('h078 >> 2);
   localparam logic [WORD_W-1:0] ADDR_STAT_ENABLE_HI = WORD_W'('h07C >> 2);
+  localparam logic [WORD_W-1:0] ADDR_STAT_RETURNED = WORD_W'('h080 >> 2);
   localparam logic [WORD_W-1:0] ADDR_LAST_STATUS0 = WORD_W'('h100 >> 2);
 
   // ERROR and IRQ_STATUS bits
@@ -80,10 +82,11 @@ module vx_apb_regs #(
     STAT_ENC_BLOCKS,
     STAT_HALF_ITERS,
     STAT_CORRECTED,
-    STAT_DEC_FRAMING
+    STAT_DEC_FRAMING,
+    STAT_RETURNED
   } stat_e;
 
-  localparam int unsigned NUM_STATS = 6;
+  localparam int unsigned NUM_STATS = 7;
 
   // read word selects, in the order of the word values
   localparam int unsigned SELECT_ID = 0;
@@ -135,6 +138,7 @@ module vx_apb_regs #(
   logic [NUM_STATS-1:0] stat_event;
   logic [31:0] stat_amount[NUM_STATS];
   logic enc_block_sent_q;
+  logic return_done_q;
   logic dec_accept;
   logic enc_accept;
   logic dec_push_q;
@@ -158,6 +162,14 @@ module vx_apb_regs #(
     return sum[32] ? COUNTER_MAX : sum[31:0];
   endfunction
 
+  // the counters lie from STAT_DEC_BLOCKS up, apart from STAT_RETURNED
+  function automatic logic [WORD_W-1:0] stat_address(int unsigned index);
+    if (index == 32'(STAT_RETURNED)) begin
+      return ADDR_STAT_RETURNED;
+    end
+    return ADDR_STAT_DEC_BLOCKS + WORD_W'(index);
+  endfunction
+
   function automatic logic [31:0] status_word(vx_pkg::status_t status, logic [4:0] index);
     logic [15:0][63:0] beats;
     beats = 1024'(vx_pkg::status_beats(status));
@@ -178,7 +190,8 @@ module vx_apb_regs #(
       ADDR_DEC_DESC4, ADDR_DEC_PUSH, ADDR_ENC_DESC0, ADDR_ENC_DESC1, ADDR_ENC_PUSH,
       ADDR_QUEUE_LEVEL, ADDR_ERROR, ADDR_ENC_FRAMING_TAG, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE,
       ADDR_STAT_DEC_BLOCKS, ADDR_STAT_DEC_FAILED, ADDR_STAT_ENC_BLOCKS, ADDR_STAT_HALF_ITERS,
-      ADDR_STAT_CORRECTED, ADDR_STAT_DEC_FRAMING, ADDR_STAT_ENABLE_LO, ADDR_STAT_ENABLE_HI:
+      ADDR_STAT_CORRECTED, ADDR_STAT_DEC_FRAMING, ADDR_STAT_ENABLE_LO, ADDR_STAT_ENABLE_HI,
+      ADDR_STAT_RETURNED:
       mapped = 1'b1;
       default: mapped = last_status_word;
     endcase
@@ -209,7 +222,7 @@ module vx_apb_regs #(
       ADDR_LAST_STATUS0: word_select[SELECT_RECORD] = 1'b1;
       default: begin
         for (int unsigned i = 0; i < NUM_STATS; i++) begin
-          word_select[SELECT_STAT+i] = word == ADDR_STAT_DEC_BLOCKS + WORD_W'(i);
+          word_select[SELECT_STAT+i] = word == stat_address(i);
         end
         for (int unsigned w = 1; w < STATUS_WORDS; w++) begin
           word_select[SELECT_SHADOW+w-1] = word == ADDR_LAST_STATUS0 + WORD_W'(w);
@@ -309,13 +322,16 @@ module vx_apb_regs #(
   assign dec_push = dec_push_q;
   assign enc_push = enc_push_q;
 
-  // Register the sent encoder block, because it arrives through logic from
-  // the encoder's output handshake. It counts and sets ENC_DONE one cycle late.
+  // Register the sent encoder block and the returned frame, because both
+  // arrive through logic from an output handshake. They count one cycle late,
+  // and the encoder block sets ENC_DONE then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enc_block_sent_q <= 1'b0;
+      return_done_q <= 1'b0;
     end else begin
       enc_block_sent_q <= enc_block_sent;
+      return_done_q <= return_done;
     end
   end
 
@@ -353,12 +369,14 @@ module vx_apb_regs #(
     stat_event[STAT_HALF_ITERS] = status_sent;
     stat_event[STAT_CORRECTED] = status_sent;
     stat_event[STAT_DEC_FRAMING] = status_sent && sent_status.framing_error;
+    stat_event[STAT_RETURNED] = return_done_q;
     stat_amount[STAT_DEC_BLOCKS] = 32'd1;
     stat_amount[STAT_DEC_FAILED] = 32'd1;
     stat_amount[STAT_ENC_BLOCKS] = 32'd1;
     stat_amount[STAT_HALF_ITERS] = 32'(sent_half_iters_q);
     stat_amount[STAT_CORRECTED] = 32'(sent_corrected_q);
     stat_amount[STAT_DEC_FRAMING] = 32'd1;
+    stat_amount[STAT_RETURNED] = 32'd1;
   end
 
   // registers
