@@ -30,6 +30,7 @@ rtl/array/vx_soft_array.sv
 rtl/decoder/vx_formatter_checks.sv
 rtl/decoder/vx_input_formatter.sv
 rtl/decoder/vx_output_unit.sv
+rtl/decoder/vx_return_unit.sv
 rtl/decoder/vx_scheduler_slot_counter.sv
 rtl/decoder/vx_iteration_scheduler.sv
 rtl/decoder/vx_convergence_popcount.sv

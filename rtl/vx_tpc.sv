@@ -28,6 +28,12 @@ module vx_tpc
     output logic [OUT_USER_W-1:0] m_dec_tuser,
     output logic                  m_dec_tlast,
 
+    output logic                  m_ret_tvalid,
+    input  logic                  m_ret_tready,
+    output logic [AXIS_RET_W-1:0] m_ret_tdata,
+    output logic                  m_ret_tuser,
+    output logic                  m_ret_tlast,
+
     input  logic                  s_enc_tvalid,
     output logic                  s_enc_tready,
     input  logic [AXIS_OUT_W-1:0] s_enc_tdata,
@@ -102,6 +108,7 @@ module vx_tpc
   // registers
   logic                      status_sent;
   status_t                   sent_status;
+  logic                      return_done;
   logic                      enc_block_sent;
   logic                      enc_framing_error;
   tag_t                      enc_framing_tag;
@@ -132,6 +139,7 @@ module vx_tpc
       .enc_level        (enc_level),
       .status_sent      (status_sent),
       .sent_status      (sent_status),
+      .return_done      (return_done),
       .enc_block_sent   (enc_block_sent),
       .enc_framing_error(enc_framing_error),
       .enc_framing_tag  (enc_framing_tag),
@@ -219,6 +227,10 @@ module vx_tpc
   logic                                  decision_reduced;
   logic                                  block_done;
   status_t                               block_status;
+  logic                                  pass_valid;
+  region_t                               pass_region;
+  logic         [                   1:0] pass_read_copy;
+  logic                                  return_ready;
 
   vx_iteration_scheduler #(
       .CFG(CFG)
@@ -262,7 +274,12 @@ module vx_tpc
       .decision_stop   (decision_stop),
       .decision_reduced(decision_reduced),
       .block_done      (block_done),
-      .block_status    (block_status)
+      .block_status    (block_status),
+      .pass_valid      (pass_valid),
+      .pass_region     (pass_region),
+      .pass_read_copy  (pass_read_copy),
+      .return_ready    (return_ready),
+      .return_done     (return_done)
   );
 
   vx_convergence_ctrl #(
@@ -316,6 +333,13 @@ module vx_tpc
   pos_t                      array_unload_row;
   logic       [         3:0] array_unload_beat;
   logic       [NUM_BANKS-1:0] array_unload_data;
+  logic                      array_return_valid;
+  logic       [BUFFER_W-1:0] array_return_buffer;
+  code_e                     array_return_row_code;
+  short_t                    array_return_row_short;
+  pos_t                      array_return_row;
+  logic       [         3:0] array_return_beat;
+  logic       [NUM_BANKS-1:0][LLR_W-1:0] array_return_data;
 
   vx_soft_array #(
       .CFG(CFG)
@@ -351,7 +375,17 @@ module vx_tpc
       .unload_row_short(array_unload_row_short),
       .unload_row      (array_unload_row),
       .unload_beat     (array_unload_beat),
-      .unload_data     (array_unload_data)
+      .unload_data     (array_unload_data),
+      .pass_valid      (pass_valid),
+      .pass_region     (pass_region),
+      .pass_read_copy  (pass_read_copy),
+      .return_valid    (array_return_valid),
+      .return_buffer   (array_return_buffer),
+      .return_row_code (array_return_row_code),
+      .return_row_short(array_return_row_short),
+      .return_row      (array_return_row),
+      .return_beat     (array_return_beat),
+      .return_data     (array_return_data)
   );
 
   // output unit
@@ -379,6 +413,30 @@ module vx_tpc
       .m_dec_tlast          (m_dec_tlast),
       .status_sent          (status_sent),
       .sent_status          (sent_status)
+  );
+
+  // return unit
+  vx_return_unit #(
+      .CFG(CFG)
+  ) u_return (
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .return_ready          (return_ready),
+      .unload_buffer         (unload_buffer),
+      .unload_desc           (unload_desc),
+      .return_done           (return_done),
+      .array_return_valid    (array_return_valid),
+      .array_return_buffer   (array_return_buffer),
+      .array_return_row_code (array_return_row_code),
+      .array_return_row_short(array_return_row_short),
+      .array_return_row      (array_return_row),
+      .array_return_beat     (array_return_beat),
+      .array_return_data     (array_return_data),
+      .m_ret_tvalid          (m_ret_tvalid),
+      .m_ret_tready          (m_ret_tready),
+      .m_ret_tdata           (m_ret_tdata),
+      .m_ret_tuser           (m_ret_tuser),
+      .m_ret_tlast           (m_ret_tlast)
   );
 
   // encoder
@@ -412,6 +470,8 @@ module vx_tpc
   else $error("input accepted in reset");
   assert property (@(posedge clk) !core_rst_n ##1 !core_rst_n |-> !m_dec_tvalid && !m_enc_tvalid)
   else $error("output valid in reset");
+  assert property (@(posedge clk) !core_rst_n ##1 !core_rst_n |-> !m_ret_tvalid)
+  else $error("return output valid in reset");
   assert property (@(posedge clk) !core_rst_n ##1 !core_rst_n |-> !pready)
   else $error("apb ready in reset");
 

@@ -6,6 +6,7 @@ module tb_netlist_x;
   localparam int unsigned PRE_RESET_EDGES = 3;
   localparam int unsigned IDLE_CYCLES = 64;
   localparam int unsigned DETAIL_ERRORS = 8;
+  localparam int unsigned NUM_CONTROLS = 15;
 
   // register map of the interface description
   localparam logic [11:0] ADDR_ID = 12'h000;
@@ -46,6 +47,12 @@ module tb_netlist_x;
   logic [OUT_USER_W-1:0] m_dec_tuser;
   logic m_dec_tlast;
 
+  logic m_ret_tvalid;
+  logic m_ret_tready;
+  logic [AXIS_RET_W-1:0] m_ret_tdata;
+  logic m_ret_tuser;
+  logic m_ret_tlast;
+
   logic s_enc_tvalid;
   logic s_enc_tready;
   logic [AXIS_OUT_W-1:0] s_enc_tdata;
@@ -80,6 +87,11 @@ module tb_netlist_x;
       .m_dec_tdata(m_dec_tdata),
       .m_dec_tuser(m_dec_tuser),
       .m_dec_tlast(m_dec_tlast),
+      .m_ret_tvalid(m_ret_tvalid),
+      .m_ret_tready(m_ret_tready),
+      .m_ret_tdata(m_ret_tdata),
+      .m_ret_tuser(m_ret_tuser),
+      .m_ret_tlast(m_ret_tlast),
       .s_enc_tvalid(s_enc_tvalid),
       .s_enc_tready(s_enc_tready),
       .s_enc_tdata(s_enc_tdata),
@@ -93,14 +105,17 @@ module tb_netlist_x;
   );
 
   // control outputs and the handshakes that must stay low while closed
-  logic [11:0] controls;
-  logic [ 4:0] handshakes;
+  logic [NUM_CONTROLS-1:0] controls;
+  logic [5:0] handshakes;
 
   assign controls = {
     s_llr_tready,
     m_dec_tvalid,
     m_dec_tuser,
     m_dec_tlast,
+    m_ret_tvalid,
+    m_ret_tuser,
+    m_ret_tlast,
     s_enc_tready,
     m_enc_tvalid,
     m_enc_tuser,
@@ -109,14 +124,19 @@ module tb_netlist_x;
     pslverr,
     irq
   };
-  assign handshakes = {s_llr_tready, m_dec_tvalid, s_enc_tready, m_enc_tvalid, pready};
+  assign handshakes = {
+    s_llr_tready, m_dec_tvalid, m_ret_tvalid, s_enc_tready, m_enc_tvalid, pready
+  };
 
-  string names[12] = '{
+  string names[NUM_CONTROLS] = '{
       "s_llr_tready",
       "m_dec_tvalid",
       "m_dec_tuser[1]",
       "m_dec_tuser[0]",
       "m_dec_tlast",
+      "m_ret_tvalid",
+      "m_ret_tuser",
+      "m_ret_tlast",
       "s_enc_tready",
       "m_enc_tvalid",
       "m_enc_tuser",
@@ -132,8 +152,8 @@ module tb_netlist_x;
   int unsigned checked_edges;
   int unsigned closed_edges;
   int unsigned unknown_before_reset;
-  logic [11:0] unknown_closed;
-  logic [11:0] unknown_open;
+  logic [NUM_CONTROLS-1:0] unknown_closed;
+  logic [NUM_CONTROLS-1:0] unknown_open;
 
   initial begin
     checking = 1'b0;
@@ -154,6 +174,7 @@ module tb_netlist_x;
     s_llr_tuser = 1'b0;
     s_llr_tlast = 1'b0;
     m_dec_tready = 1'b1;
+    m_ret_tready = 1'b1;
     s_enc_tvalid = 1'b0;
     s_enc_tdata = '0;
     s_enc_tuser = 1'b0;
@@ -169,17 +190,17 @@ module tb_netlist_x;
     $fatal(1);
   endtask
 
-  function automatic string marked_names(logic [11:0] marks);
+  function automatic string marked_names(logic [NUM_CONTROLS-1:0] marks);
     string text;
     text = "";
-    for (int unsigned i = 0; i < 12; i++) begin
-      if (marks[11-i] === 1'b1) text = {text, " ", names[i]};
+    for (int unsigned i = 0; i < NUM_CONTROLS; i++) begin
+      if (marks[NUM_CONTROLS-1-i] === 1'b1) text = {text, " ", names[i]};
     end
     return (text == "") ? " none" : text;
   endfunction
 
-  function automatic logic [11:0] unknown_bits(logic [11:0] value);
-    for (int unsigned i = 0; i < 12; i++) unknown_bits[i] = $isunknown(value[i]);
+  function automatic logic [NUM_CONTROLS-1:0] unknown_bits(logic [NUM_CONTROLS-1:0] value);
+    for (int unsigned i = 0; i < NUM_CONTROLS; i++) unknown_bits[i] = $isunknown(value[i]);
   endfunction
 
   // every control output known while checking
