@@ -199,7 +199,7 @@ netlist-test netlist-x: netlist-files
 
 # units taken through layout, each with its own file list rtl/<unit>.f, longest first
 PNR_UNITS = vx_engine vx_soft_array vx_convergence_ctrl vx_input_formatter \
-	vx_iteration_scheduler vx_product_encoder vx_output_unit vx_apb_regs vx_job_queue
+	vx_iteration_scheduler vx_product_encoder vx_output_unit vx_return_unit vx_apb_regs vx_job_queue
 PNR_BLOCKS ?= $(PNR_UNITS)
 PNR_DIR = $(abspath $(BUILD))/syn/pnr
 # layouts run at once, and cores given to each
