@@ -18,7 +18,7 @@ SYNTH_LIST ?= rtl/vx_tpc.f
 SYNTH_TOP ?= $(basename $(notdir $(SYNTH_LIST)))
 # every unit keeps its boundary, as in its own layout, and the sixteen
 # engines are built once, from one copy
-SYNTH_UNITS = vx_engine,vx_soft_array,vx_input_formatter,vx_iteration_scheduler,vx_convergence_ctrl,vx_output_unit,vx_product_encoder,vx_apb_regs,vx_job_queue
+SYNTH_UNITS = vx_engine,vx_soft_array,vx_input_formatter,vx_iteration_scheduler,vx_convergence_ctrl,vx_output_unit,vx_return_unit,vx_product_encoder,vx_apb_regs,vx_job_queue
 SYNTH_KEEP ?= $(if $(filter vx_tpc,$(SYNTH_TOP)),$(SYNTH_UNITS),none)
 SYNTH_THREADS ?= 2
 SYNTH_CELL_LIBS = $(foreach group,AO INVBUF OA SEQ SIMPLE,\
