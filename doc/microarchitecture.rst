@@ -592,7 +592,9 @@ beats follow, and every beat passes through an output FIFO of 16 beats
 it and for every request still in the read pipeline.
 
 unload_done and status_sent are asserted together, in the cycle after the
-last status beat transfers. sent_status carries the status record that was
+last status beat transfers. For a block with a return frame the return unit
+reads the same buffer meanwhile, and the buffer is freed only when it has
+sent the frame as well. sent_status carries the status record that was
 taken with the descriptor at the start of the unload, and it holds that
 value until the next block starts. The register block relies on it being
 stable in the cycle before status_sent.
@@ -723,6 +725,109 @@ also tells the register block to count the frame in STAT_RETURNED.
      - soft array
      - sixteen 6-bit LLRs of the requested beat
 
+Return unit
+-----------
+
+vx_return_unit starts a frame when return_ready is high and it is idle. It
+takes the buffer, the codes, the shortenings and the interleave from
+unload_buffer and unload_desc in that cycle, and reads the LLR store of the
+buffer through the return port, one beat of sixteen values per request.
+Lines are read in channel order and every line starts on a new beat. The
+row of the next line is the current row plus the stride, less n_c' when the
+sum reaches n_c'. One subtraction is enough because the stride and the
+offset of a queued descriptor are below n_c', and the unit needs neither a
+multiplier nor a divider. The following registers are loaded at the start
+of a frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value
+   * - rows_q
+     - n_c'
+   * - last_line_q
+     - n_c' - 1
+   * - last_beat_q
+     - (n_r' - 1) div 16, bits 7 to 4 of n_r' - 1
+   * - stride_q
+     - stride of the descriptor
+   * - row_q
+     - offset of the descriptor, then the row of the current line
+
+The frame is sent in four states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - action
+   * - RETURN_IDLE
+     - waits for return_ready
+   * - RETURN_READ
+     - issues one request per cycle while credit allows, beat by beat and
+       line by line, up to beat last_beat_q of line last_line_q
+   * - RETURN_DRAIN
+     - waits until the last beat of the frame transfers
+   * - RETURN_RELEASE
+     - one cycle, in which return_ready falls
+
+A request goes through the following stages. The sixteen lanes are widened
+only after the FIFO, which therefore holds 6-bit values and saves a quarter
+of its flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+   * - t
+     - issue from row_q and beat_q, with the first-beat and last-beat flags
+   * - t + 1
+     - request registered on the return port (array_return_valid)
+   * - t + 1 + ARRAY_RETURN_LATENCY
+     - array_return_data, taken into the capture register
+   * - t + 2 + ARRAY_RETURN_LATENCY
+     - capture register written into the output FIFO
+   * - t + 3 + ARRAY_RETURN_LATENCY
+     - beat on m_ret_tdata at the earliest
+
+The output FIFO is a vx_sync_fifo of ARRAY_RETURN_LATENCY + 4 = 8 beats. A
+request is issued only while the FIFO level plus the requests still in the
+read pipeline and the capture register is below the depth, so every beat
+finds room and no read is lost while m_ret_tready is low. With m_ret_tready
+held high, the beat on the output, the six requests in the pipeline and the
+request of the current cycle take the eight entries, so the frame leaves at
+one beat per cycle. The credit adds up the valid bits of the pipeline stages
+and needs no counter of its own.
+
+Lane k of a beat leaves as bits 5:0 of the value, bit 5 repeated in bit 6
+and zero in bit 7. The array returns zero in lanes 8 to 15 of the last beat
+of a line with an odd word count, and the widening keeps them zero.
+m_ret_tuser and m_ret_tlast are forced low while m_ret_tvalid is low,
+because the FIFO storage has no reset.
+
+return_done is the one output that does not come from a register. It is
+m_ret_tvalid, m_ret_tready and m_ret_tlast together, because the frame
+counts in the cycle of its last transfer, so m_ret_tready reaches the
+scheduler and the register block through one gate. The constraints must
+give m_ret_tready the input delay of a port of vx_tpc, because the input and
+output budgets of two unit ports together exceed the cycle. After
+return_done the unit waits in RETURN_RELEASE for one cycle before it looks
+at return_ready again, because return_ready falls only in the cycle after
+return_done.
+
+A reset empties the read pipeline and the FIFO, so a frame in flight is
+abandoned without m_ret_tlast and m_ret_tvalid is low from the first cycle
+of reset. Assertions check the AXI4-Stream rules on the output (m_ret_tvalid
+held and the beat unchanged while stalled), that a beat is never pushed
+into a full FIFO, that return_done comes only with return_ready and in
+RETURN_DRAIN, that return_ready falls after return_done and holds with
+unload_buffer through a frame, that every request lies below n_c' rows and
+ceil(n_r'/16) beats, that every row is read exactly once, that a frame has
+n_c' ceil(n_r'/16) beats with the first one marked, and that the array
+returns zero in the upper lanes of a half beat and never -32.
+
 Descriptor queues
 -----------------
 
@@ -764,6 +869,9 @@ ports is given below.
      - read in the access phase through one gate to prdata
    * - sent_status
      - must be stable in the cycle before status_sent
+   * - return_done
+     - pulsed in the cycle in which the last beat of a return frame
+       transfers, registered before it counts
 
 A push is decided in the access phase of the write, from that cycle's full
 flag and the staging registers. APB access phases are at least two cycles
@@ -787,14 +895,23 @@ sent_status that is registered in every cycle. Every update that status_sent
 makes (LAST_STATUS, the counters and the interrupt bits) is still made at
 the edge that ends the cycle of status_sent.
 
+return_done arrives through logic from the return handshake, so it is
+registered before it enables STAT_RETURNED, as enc_block_sent is for
+STAT_ENC_BLOCKS. STAT_RETURNED therefore takes a frame at the edge after the
+one at which its last beat transfers. It saturates like the other counters
+and is read through the same word select, although its address 0x080 lies
+after the enable counter rather than with them.
+
 The shortening fields of DEC_DESC0 and ENC_DESC0 (bits 24:20 for the rows,
 29:25 for the columns) go to row_short and col_short of the descriptor
 unchanged. A push is refused as invalid when either shortening is above n/16
 of its code or when the stride is not coprime with n_c' = n_c - 8 col_short.
 Since n_c' is a multiple of 8 in every mode, the stride must be odd and must
-share no odd prime factor with n_c'/8, which lies between 4 and 32. Two
-constant tables, built at elaboration by functions of the block, decide
-this in the access cycle without a divider:
+share no odd prime factor with n_c'/8, which lies between 4 and 32. The
+refusal checks and the interleave reduction are placed in a module of their
+own, vx_apb_desc_checks, which the register block instantiates once for
+both queues. Two constant tables, built at elaboration by its functions,
+decide this in the access cycle without a divider:
 
 .. list-table::
    :header-rows: 1
@@ -814,7 +931,8 @@ The stride is refused when the two entries share a bit. The check uses the
 staged stride, which is coprime with n_c' exactly when its remainder is.
 
 The stride and offset of both descriptor ports come from registers that load
-the staged values reduced modulo n_c' in every cycle. The reduction
+the staged values reduced modulo n_c' in every cycle. n_c'/8 is
+vx_pkg::line_words of the column code and shortening. The reduction
 subtracts 4n_c', 2n_c' and n_c' in turn wherever they fit, which is enough
 because n_c' is at least 32 for an accepted descriptor and every 8-bit value
 is therefore below 8n_c'. The staging registers last change at the end of
@@ -978,6 +1096,26 @@ module that drives or takes it.
      output logic status_sent,
      output vx_pkg::status_t sent_status);
 
+   module vx_return_unit #(parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG) (
+     input  logic clk,
+     input  logic rst_n,
+     input  logic return_ready,
+     input  logic [1:0] unload_buffer,
+     input  vx_pkg::dec_desc_t unload_desc,
+     output logic return_done,
+     output logic array_return_valid,
+     output logic [1:0] array_return_buffer,
+     output vx_pkg::code_e array_return_row_code,
+     output vx_pkg::short_t array_return_row_short,
+     output vx_pkg::pos_t array_return_row,
+     output logic [3:0] array_return_beat,
+     input  logic [15:0][5:0] array_return_data,
+     output logic m_ret_tvalid,
+     input  logic m_ret_tready,
+     output logic [127:0] m_ret_tdata,
+     output logic m_ret_tuser,
+     output logic m_ret_tlast);
+
    module vx_job_queue #(
      parameter type T = vx_pkg::dec_desc_t,
      parameter int unsigned DEPTH = vx_pkg::QUEUE_DEPTH
@@ -1015,6 +1153,7 @@ module that drives or takes it.
      input  logic [2:0] enc_level,
      input  logic status_sent,
      input  vx_pkg::status_t sent_status,
+     input  logic return_done,
      input  logic enc_block_sent,
      input  logic enc_framing_error,
      input  vx_pkg::tag_t enc_framing_tag,
