@@ -30,6 +30,7 @@ rtl/array/vx_soft_array.sv
 rtl/decoder/vx_formatter_checks.sv
 rtl/decoder/vx_input_formatter.sv
 rtl/decoder/vx_output_unit.sv
+rtl/decoder/vx_return_unit.sv
 rtl/decoder/vx_scheduler_slot_counter.sv
 rtl/decoder/vx_iteration_scheduler.sv
 rtl/decoder/vx_convergence_popcount.sv
@@ -45,5 +46,6 @@ rtl/encoder/vx_encoder_output.sv
 rtl/encoder/vx_encoder_buffer.sv
 rtl/encoder/vx_product_encoder.sv
 rtl/regs/vx_job_queue.sv
+rtl/regs/vx_apb_desc_checks.sv
 rtl/regs/vx_apb_regs.sv
 rtl/vx_tpc.sv
