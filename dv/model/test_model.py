@@ -1027,6 +1027,140 @@ class Streams(unittest.TestCase):
         self.assertTrue(np.array_equal(line, word[4]))
 
 
+def noisy_block(rng, code, sigma, scale=6, row_code=None, row_short=0, col_short=0):
+    _, word = random_codeword_block(code, rng, row_code=row_code, row_short=row_short, col_short=col_short)
+    received = 1.0 - 2.0 * word + sigma * rng.standard_normal(word.shape)
+    return word, np.clip(np.rint(scale * received), -31, 31).astype(np.int64)
+
+
+def frame_values(beats, desc, n_c, n_r):
+    """T in row order read back from return beats lane by lane."""
+    per_line = -(-n_r // 16)
+    values = np.full((n_c, n_r), 99, dtype=np.int64)
+    for line, row in enumerate(model.interleave_rows(desc, n_c)):
+        for position in range(n_r):
+            lane = (beats[line * per_line + position // 16]["tdata"] >> (8 * (position % 16))) & 0xFF
+            values[row, position] = lane - 128 if lane & 0x40 else lane
+    return values
+
+
+class ReturnFrames(unittest.TestCase):
+    def setUp(self):
+        rng = np.random.default_rng(41)
+        self.word, self.llr = noisy_block(rng, 0, 0.9)
+        self.erased = np.zeros(self.word.shape, dtype=bool)
+        tables = dict(alpha_table=[12, 14, 15, 15, 15, 15, 15, 15], beta_table=[6, 7, 8, 8, 9, 9, 10, 10])
+        self.desc = block_desc(0, early_term_en=0, return_en=1, stride=5, offset=3, **tables)
+
+    def decode(self, **fields):
+        return model.decode_block(self.llr, self.erased, dict(self.desc, **fields))
+
+    def test_limits(self):
+        code, p = model.CODES[0], self.desc["p"]
+        line = dict(p=p, skip_en=1, skip_threshold=self.desc["skip_threshold"])
+        alpha, beta = self.desc["alpha_table"], self.desc["beta_table"]
+
+        # the first two half-iterations by hand, rows then columns
+        first = model.decode_lines(self.llr, None, code, first_half=True, alpha=alpha[0], beta=beta[0], **line)
+        second = model.decode_lines(self.llr.T, first.ext.T, code, alpha=alpha[1], beta=beta[1], **line)
+        w0, w1 = first.ext, second.ext.T
+
+        zero = self.decode(max_half_iters=0)
+        self.assertEqual((zero.half_iters, zero.success, zero.return_frame), (0, False, True))
+        self.assertTrue(np.array_equal(zero.return_values, np.zeros(self.word.shape)))
+        one = self.decode(max_half_iters=1)
+        self.assertEqual((one.half_iters, one.success, one.return_frame), (1, False, True))
+        self.assertTrue(np.array_equal(one.return_values, w0))
+        two = self.decode(max_half_iters=2)
+        self.assertEqual((two.half_iters, two.success, two.return_frame), (2, False, True))
+        self.assertTrue(np.array_equal(two.return_values, np.clip(w0 + w1, -31, 31)))
+        self.assertGreater(int((np.abs(w0 + w1) > 31).sum()), 0)
+
+        # at eight the last allowed half-iteration, whose extrinsics are otherwise not stored, counts
+        eight = self.decode(max_half_iters=8)
+        self.assertEqual((eight.half_iters, eight.success, eight.return_frame), (8, False, True))
+        self.assertTrue(eight.halves[-1].ext_stored)
+        expected = np.clip(eight.halves[7].extrinsics + eight.halves[6].extrinsics, -31, 31)
+        self.assertTrue(np.array_equal(eight.return_values, expected))
+        self.assertFalse(np.array_equal(eight.return_values, np.clip(eight.halves[6].extrinsics + eight.halves[5].extrinsics, -31, 31)))
+
+        # the bit changes nothing else of the decoding
+        off = self.decode(max_half_iters=8, return_en=0)
+        self.assertFalse(off.halves[-1].ext_stored or off.return_frame)
+        self.assertIsNone(off.return_values)
+        self.assertEqual(dict(off.status(), return_frame=1), eight.status())
+        self.assertTrue(np.array_equal(off.decisions, eight.decisions))
+        for a, b in zip(off.halves, eight.halves):
+            self.assertTrue(np.array_equal(a.extrinsics, b.extrinsics))
+        self.assertEqual(model.return_beats(off, self.desc), [])
+
+    def test_status_bit(self):
+        eight = self.decode(max_half_iters=3)
+        words = model.status_words(eight.status())
+        self.assertEqual((words[0] >> 23) & 1, 1)
+        self.assertEqual(model.status_from_words(words), eight.status())
+        self.assertEqual(model.last_status_registers(eight.status())[0] >> 23 & 1, 1)
+        off = self.decode(max_half_iters=3, return_en=0)
+        self.assertEqual(model.status_words(off.status())[0], words[0] & ~(1 << 23))
+
+    def test_no_frame_on_success(self):
+        rng = np.random.default_rng(42)
+        _, word = random_codeword_block(1, rng)
+        clean = codeword_soft(word, 12)
+        llr = clean.copy()
+        llr[5, 7] = -llr[5, 7] // 3
+        for fields in (dict(), dict(early_term_en=0), dict(max_half_iters=0, early_term_en=0)):
+            desc = block_desc(1, return_en=1, **fields)
+            channel = clean if fields.get("max_half_iters") == 0 else llr
+            result = model.decode_block(channel, np.zeros(word.shape, dtype=bool), desc)
+            self.assertTrue(result.success, fields)
+            self.assertFalse(result.return_frame)
+            self.assertIsNone(result.return_values)
+            self.assertEqual(model.return_beats(result, desc), [])
+            self.assertEqual((model.status_words(result.status())[0] >> 23) & 1, 0)
+
+    def test_overload_zero_iteration_exit(self):
+        # eight erased rows whose codeword bits are zero, so every line is a codeword at loading
+        rng = np.random.default_rng(43)
+        user = rng.integers(0, 2, (57, 57))
+        user[:8] = 0
+        word = model.encode_block(user, dict(row_code=0, col_code=0))
+        llr = codeword_soft(word, 20)
+        erased = np.zeros(word.shape, dtype=bool)
+        erased[:8] = True
+        llr[erased] = 0
+        result = model.decode_block(llr, erased, block_desc(0, return_en=1))
+        self.assertTrue(result.erasure_overload)
+        self.assertEqual((result.half_iters, result.success), (0, False))
+        self.assertEqual(result.return_frame, True)
+        self.assertTrue(np.array_equal(result.return_values, np.zeros(word.shape)))
+
+    def test_shortened_odd_frame(self):
+        # (64,57) rows shortened to 56 and (128,120) columns to 104, seven and thirteen words
+        rng = np.random.default_rng(44)
+        desc = block_desc(1, row_code=0, row_short=1, col_short=3, stride=3, offset=101, early_term_en=0, max_half_iters=3, return_en=1)
+        n_c, n_r = 104, 56
+        word, llr = noisy_block(rng, 1, 0.9, row_code=0, row_short=1, col_short=3)
+        self.assertEqual(word.shape, (n_c, n_r))
+        result = model.decode_block(llr, np.zeros(word.shape, dtype=bool), desc)
+        self.assertTrue(result.return_frame)
+        self.assertEqual(result.return_values.shape, (n_c, n_r))
+        beats = model.return_beats(result, desc)
+        self.assertEqual(len(beats), n_c * 4)
+        self.assertEqual([b["tuser"] for b in beats].count(1), 1)
+        self.assertEqual([b["tlast"] for b in beats].count(1), 1)
+        self.assertEqual((beats[0]["tuser"], beats[-1]["tlast"]), (1, 1))
+        for index, beat in enumerate(beats):
+            lanes = beat["tdata"].to_bytes(16, "little")
+            self.assertTrue(all(lane & 0x80 == 0 for lane in lanes))
+            if index % 4 == 3:
+                self.assertEqual(lanes[8:], bytes(8))
+        self.assertTrue(np.array_equal(frame_values(beats, desc, n_c, n_r), result.return_values))
+        self.assertEqual(model.interleave_rows(desc, n_c)[:2], [101, 0])
+        expected = np.clip(result.halves[2].extrinsics + result.halves[1].extrinsics, -31, 31)
+        self.assertTrue(np.array_equal(result.return_values, expected))
+
+
 def main():
     suite = unittest.defaultTestLoader.loadTestsFromModule(sys.modules[__name__])
     result = unittest.TextTestRunner(verbosity=2).run(suite)

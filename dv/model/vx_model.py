@@ -26,6 +26,7 @@ STATUS_LAYOUT = (
     ("success", 0, 20, 1),
     ("erasure_overload", 0, 21, 1),
     ("framing_error", 0, 22, 1),
+    ("return_frame", 0, 23, 1),
     ("corrected_bits", 0, 32, 17),
     ("erasure_count", 1, 0, 17),
     ("fail_row_count", 1, 32, 9),
@@ -598,7 +599,7 @@ DEFAULT_DESCRIPTOR = {
     "beta_table": [0] * MAX_HALF_ITERS,
 }
 
-# row_short and col_short are 0 when a descriptor leaves them out
+# row_short, col_short and return_en are 0 when a descriptor leaves them out
 
 
 def row_code_of(desc):
@@ -653,6 +654,8 @@ class BlockResult:
     dead_cols: Optional[np.ndarray] = None
     load_row_valid: Optional[np.ndarray] = None
     load_col_valid: Optional[np.ndarray] = None
+    return_frame: bool = False
+    return_values: Optional[np.ndarray] = None
 
     def status(self):
         return {name: int(getattr(self, name)) for name in STATUS_FIELDS}
@@ -712,6 +715,7 @@ def decode_block(llr, erased, desc, details=False):
     max_half_iters = int(desc["max_half_iters"])
     assert 0 <= max_half_iters <= MAX_HALF_ITERS
     early_term = bool(desc["early_term_en"])
+    return_en = bool(desc.get("return_en", 0))
 
     # loading
     channel_hard = (llr < 0).astype(np.uint8)
@@ -753,7 +757,8 @@ def decode_block(llr, erased, desc, details=False):
             decisions = batch.decision if is_row else batch.decision.T
             decisions = np.ascontiguousarray(decisions)
             new_ext = batch.ext if is_row else batch.ext.T
-            ext_stored = h < max_half_iters - 1
+            # the return frame may need the extrinsics of the last allowed half-iteration
+            ext_stored = h < max_half_iters - 1 or return_en
             if ext_stored:
                 ext = np.ascontiguousarray(new_ext)
 
@@ -803,10 +808,12 @@ def decode_block(llr, erased, desc, details=False):
         fail_cols = fail_cols | dead_columns
     corrected = int(last_diff.sum()) if last_diff is not None else 0
     assert corrected == int((decisions != channel_hard).sum())
+    success = bool(converged and not overload)
+    returned = return_en and not success
     return BlockResult(
         tag=int(desc["tag"]),
         half_iters=half_iters,
-        success=bool(converged and not overload),
+        success=success,
         erasure_overload=bool(overload),
         framing_error=bool(desc.get("framing_error", False)),
         corrected_bits=corrected,
@@ -825,7 +832,21 @@ def decode_block(llr, erased, desc, details=False):
         dead_cols=dead_columns,
         load_row_valid=load_row_valid,
         load_col_valid=load_col_valid,
+        return_frame=returned,
+        return_values=return_values(halves, llr.shape) if returned else None,
     )
+
+
+def return_values(halves, shape):
+    """T of a return frame, (n_c', n_r') in row order: the extrinsics of the
+    last row and the last column half-iteration run, added and saturated. A
+    dimension without a half-iteration adds 0."""
+    total = np.zeros(shape, dtype=np.int64)
+    for dimension in ("row", "col"):
+        run = [half for half in halves if half.dimension == dimension]
+        if run:
+            total += run[-1].extrinsics
+    return saturate(total)
 
 
 def baseline_descriptor(desc):
@@ -931,6 +952,22 @@ def llr_stream_beats(soft, erased, desc, filler=None):
         data = int.from_bytes(raw[IN_LANES * index : IN_LANES * (index + 1)], "little")
         beats.append(_beat(data, index == 0, index == count - 1))
     return beats
+
+
+def return_frame_beats(values, desc):
+    """Return output beats of a frame of T values given in row order. The
+    frame has the layout of an LLR input block with every erasure bit zero,
+    and lanes 8 to 15 of the last beat of a line are zero when n_r'/8 is odd."""
+    values = np.asarray(values, dtype=np.int64)
+    assert np.all(np.abs(values) <= LLR_MAX)
+    return llr_stream_beats(values, np.zeros(values.shape, dtype=bool), desc)
+
+
+def return_beats(result, desc):
+    """The return frame of a decoded block, empty when it sends none."""
+    if not result.return_frame:
+        return []
+    return return_frame_beats(result.return_values, desc)
 
 
 def split_blocks(beats):
