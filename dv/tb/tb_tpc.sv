@@ -7,7 +7,9 @@ module tb_tpc;
   localparam int unsigned MAX_BLOCKS = 416;
   localparam int unsigned MAX_ENC = 16384;
   localparam int unsigned MAX_NOISE = 524288;
-  localparam int unsigned PLAN_WORDS = 37;
+  localparam int unsigned MAX_RET = 262144;
+  localparam int unsigned RET_W = 128;
+  localparam int unsigned PLAN_WORDS = 43;
   localparam int unsigned ENGINE_W = NUM_ENGINES * $bits(engine_out_t);
   localparam int unsigned ENGINE_ROW_W = ENGINE_W + 32;
   localparam int unsigned ENGINE_MASK = ENGINE_W;
@@ -49,12 +51,19 @@ module tb_tpc;
   localparam int unsigned PLAN_ENABLE_READS = 34;
   localparam int unsigned PLAN_REFUSED_PUSHES = 35;
   localparam int unsigned PLAN_RATE_GROUPS = 36;
+  localparam int unsigned PLAN_NUM_RET = 37;
+  localparam int unsigned PLAN_STAT_RETURNED = 38;
+  localparam int unsigned PLAN_RET_READY = 39;
+  localparam int unsigned PLAN_RET_HOLD_FRAME = 40;
+  localparam int unsigned PLAN_RET_HOLD_CYCLES = 41;
+  localparam int unsigned PLAN_RET_LOOP = 42;
 
   // streams that can trigger a reset
   localparam int unsigned STREAM_LLR = 0;
   localparam int unsigned STREAM_DEC_OUT = 1;
   localparam int unsigned STREAM_ENC_IN = 2;
   localparam int unsigned STREAM_ENC_OUT = 3;
+  localparam int unsigned STREAM_RET = 4;
 
   // block flags from the model
   localparam int unsigned FLAG_EARLY_EXIT = 0;
@@ -75,6 +84,8 @@ module tb_tpc;
   localparam int unsigned FLAG_ROW_ODD = 22;
   localparam int unsigned FLAG_COL_ODD = 23;
   localparam int unsigned FLAG_SIZE_CHANGE = 24;
+  localparam int unsigned FLAG_RETURN_EN = 25;
+  localparam int unsigned FLAG_RETURN_FRAME = 26;
 
   // refused push rows
   localparam int unsigned REFUSED_KIND = 224;
@@ -101,6 +112,7 @@ module tb_tpc;
   localparam int unsigned RESET_STREAM = 32;
   localparam int unsigned RESET_TAIL = 40;
   localparam int unsigned RESET_APB = 41;
+  localparam int unsigned RESET_DRAIN = 42;
   localparam int unsigned RESET_DEC_FIRST = 64;
   localparam int unsigned RESET_ENC_FIRST = 96;
   localparam int unsigned RESET_APB_WAIT = 200;
@@ -118,6 +130,7 @@ module tb_tpc;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h050;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h054;
   localparam logic [11:0] ADDR_STAT = 12'h060;
+  localparam logic [11:0] ADDR_STAT_RETURNED = 12'h080;
   localparam logic [11:0] ADDR_LAST_STATUS = 12'h100;
   localparam logic [31:0] ID_VALUE = 32'h5658_0101;
   localparam logic [31:0] CONFIG_VALUE = 32'h0000_0410;
@@ -167,6 +180,12 @@ module tb_tpc;
   logic [OUT_USER_W-1:0] m_dec_tuser;
   logic m_dec_tlast;
 
+  logic m_ret_tvalid;
+  logic m_ret_tready;
+  logic [RET_W-1:0] m_ret_tdata;
+  logic m_ret_tuser;
+  logic m_ret_tlast;
+
   logic s_enc_tvalid;
   logic s_enc_tready;
   logic [AXIS_OUT_W-1:0] s_enc_tdata;
@@ -201,6 +220,11 @@ module tb_tpc;
       .m_dec_tdata(m_dec_tdata),
       .m_dec_tuser(m_dec_tuser),
       .m_dec_tlast(m_dec_tlast),
+      .m_ret_tvalid(m_ret_tvalid),
+      .m_ret_tready(m_ret_tready),
+      .m_ret_tdata(m_ret_tdata),
+      .m_ret_tuser(m_ret_tuser),
+      .m_ret_tlast(m_ret_tlast),
       .s_enc_tvalid(s_enc_tvalid),
       .s_enc_tready(s_enc_tready),
       .s_enc_tdata(s_enc_tdata),
@@ -229,6 +253,8 @@ module tb_tpc;
   logic [67:0] enc_out[MAX_ENC];
   logic [7:0] noise[MAX_NOISE];
   logic [127:0] reset_table[MAX_RESETS];
+  logic [127:0] ret_block[MAX_BLOCKS];
+  logic [RET_W+1:0] ret_out[MAX_RET];
 
   string test_name;
   string vector_folder;
@@ -243,6 +269,7 @@ module tb_tpc;
   int unsigned num_enc_out;
   int unsigned num_refused;
   int unsigned num_rate_groups;
+  int unsigned num_ret;
   logic loop_mode;
 
   // the pending reset, and the first blocks and beats after the last one taken
@@ -252,6 +279,7 @@ module tb_tpc;
   int unsigned reset_beat;
   logic reset_apb;
   logic reset_tail;
+  logic reset_drain;
   int unsigned reset_markers[MAX_RESETS];
   int unsigned dec_section_end;
   int unsigned enc_section_end;
@@ -300,6 +328,43 @@ module tb_tpc;
   // first status beat of a decoded block
   function automatic int unsigned status_start(int unsigned block);
     return out_start(block) + out_count(block) - STATUS_BEATS;
+  endfunction
+
+  // return frame of a block, and the llr beats of the next round and its channel in the loop
+  function automatic int unsigned ret_start(int unsigned block);
+    if (block >= num_dec_blocks) return num_ret;
+    return int'(ret_block[block][31:0]);
+  endfunction
+
+  function automatic int unsigned ret_count(int unsigned block);
+    return int'(ret_block[block][63:32]);
+  endfunction
+
+  function automatic logic [31:0] ret_derived(int unsigned block);
+    return ret_block[block][95:64];
+  endfunction
+
+  function automatic int unsigned ret_channel(int unsigned block);
+    return int'(ret_block[block][127:96]);
+  endfunction
+
+  function automatic int unsigned next_frame_block(int unsigned block);
+    for (int unsigned b = block; b < num_dec_blocks; b++) begin
+      if (ret_count(b) != 0) return b;
+    end
+    return num_dec_blocks;
+  endfunction
+
+  // the llr source stops at the next round that is still to be formed
+  function automatic int unsigned next_loop_gate(int unsigned block);
+    for (int unsigned b = block; b < num_dec_blocks; b++) begin
+      if (ret_derived(b) != NONE) return int'(ret_derived(b));
+    end
+    return num_llr;
+  endfunction
+
+  function automatic int unsigned dec_out_limit(int unsigned block);
+    return block < num_dec_blocks ? out_start(block) : num_out;
   endfunction
 
   // scoreboard state, every variable set at time zero
@@ -365,7 +430,8 @@ module tb_tpc;
   logic dec_out_in_block;
   logic enc_in_in_block;
   logic enc_out_in_block;
-  logic [3:0] reset_mid;
+  logic ret_in_block;
+  logic [4:0] reset_mid;
   logic reset_sampled;
 
   // interrupt and error expectations
@@ -400,7 +466,7 @@ module tb_tpc;
   logic block_done_pulse;
   logic [31:0] block_done_flags;
 
-  int unsigned stream_errors[4];
+  int unsigned stream_errors[5];
 
   // encoder framing events, each checked over APB before the next block is let in
   localparam int unsigned ENC_FRAMING_SETTLE = 4;
@@ -410,13 +476,15 @@ module tb_tpc;
   logic [15:0] framing_tag_seen[MAX_BLOCKS];
 
   // stress settings, read from stress.hex where a test has one
-  localparam int unsigned STRESS_WORDS = 12;
+  localparam int unsigned STRESS_WORDS = 14;
   localparam int unsigned STRESS_PERIOD = 0;
   localparam int unsigned STRESS_LOW = 1;
   localparam int unsigned STRESS_HIGH = 5;
   localparam int unsigned STRESS_FULL_PUSHES = 9;
   localparam int unsigned STRESS_READ_PERIOD = 10;
   localparam int unsigned STRESS_QUEUE_CHECKS = 11;
+  localparam int unsigned STRESS_RET_LOW = 12;
+  localparam int unsigned STRESS_RET_HIGH = 13;
   logic [31:0] stress[STRESS_WORDS];
   logic [31:0] enc_push_delay[MAX_BLOCKS];
   int unsigned percent_period;
@@ -452,6 +520,31 @@ module tb_tpc;
   int unsigned read_enc_level;
   logic [IRQ_W-1:0] read_irq_status;
   logic [4:0] read_error;
+  int unsigned read_ret_done;
+
+  // return output
+  int unsigned ret_pointer;
+  int unsigned ret_frame_block;
+  int unsigned ret_frames_done;
+  int unsigned ret_done_register;
+  int unsigned ret_checked;
+  int unsigned ret_errors;
+  int unsigned ret_checks;
+  int unsigned ret_ready_percent;
+  logic ret_jumped;
+  logic ret_done_pulse;
+  int unsigned ret_last_cycle;
+  int unsigned loop_errors;
+  int unsigned loop_beats;
+
+  // a return output held back by the host
+  int unsigned ret_hold_frame;
+  int unsigned ret_hold_cycles;
+  int unsigned ret_hold_left;
+  int unsigned ret_hold_block;
+  int unsigned llr_stall_run;
+  logic ret_hold_active;
+  logic ret_hold_done;
 
   // enable counter pairs read while blocks decode
   int unsigned enable_reads;
@@ -581,6 +674,25 @@ module tb_tpc;
     m_dec_tready = 1'b0;
     s_enc_tvalid = 1'b0;
     m_enc_tready = 1'b0;
+    m_ret_tready = 1'b0;
+    ret_in_block = 1'b0;
+    read_ret_done = 0;
+    ret_pointer = 0;
+    ret_frames_done = 0;
+    ret_done_register = 0;
+    ret_checked = 0;
+    ret_errors = 0;
+    ret_checks = 0;
+    ret_jumped = 1'b0;
+    ret_done_pulse = 1'b0;
+    ret_last_cycle = 0;
+    loop_errors = 0;
+    loop_beats = 0;
+    ret_hold_left = 0;
+    ret_hold_block = 0;
+    llr_stall_run = 0;
+    ret_hold_active = 1'b0;
+    ret_hold_done = 1'b0;
   end
 
   task automatic fail_now(string reason);
@@ -632,12 +744,14 @@ module tb_tpc;
       reset_beat = reset_table[reset_index][31:0];
       reset_stream = 32'(reset_table[reset_index][RESET_STREAM+:8]);
       reset_apb = reset_table[reset_index][RESET_APB];
+      reset_drain = reset_table[reset_index][RESET_DRAIN];
       dec_section_end = reset_table[reset_index][RESET_DEC_FIRST+:32];
       enc_section_end = reset_table[reset_index][RESET_ENC_FIRST+:32];
     end else begin
       reset_beat = NONE;
       reset_stream = STREAM_LLR;
       reset_apb = 1'b0;
+      reset_drain = 1'b0;
       dec_section_end = num_dec_blocks;
       enc_section_end = num_enc_blocks;
     end
@@ -648,6 +762,7 @@ module tb_tpc;
       STREAM_LLR: return "llr input";
       STREAM_DEC_OUT: return "decoded output";
       STREAM_ENC_IN: return "encoder input";
+      STREAM_RET: return "return output";
       default: return "encoder output";
     endcase
   endfunction
@@ -657,12 +772,13 @@ module tb_tpc;
     int unsigned framing;
     string what;
     for (int unsigned r = 0; r < num_resets; r++) begin
-      $display("%s: reset %0d after %s beat %0d, then decoder block %0d and encoder block %0d%s%s",
+      $display("%s: reset %0d after %s beat %0d, then decoder block %0d and encoder block %0d%s%s%s",
                test_name, r + 1, stream_name(32'(reset_table[r][RESET_STREAM+:8])),
                reset_table[r][31:0], reset_table[r][RESET_DEC_FIRST+:32],
                reset_table[r][RESET_ENC_FIRST+:32],
                reset_table[r][RESET_TAIL] ? ", cut blocks offered on" : "",
-               reset_table[r][RESET_APB] ? ", during an apb access" : "");
+               reset_table[r][RESET_APB] ? ", during an apb access" : "",
+               reset_table[r][RESET_DRAIN] ? ", once the outputs have drained" : "");
     end
     framing = 0;
     for (int unsigned b = 0; b < num_dec_blocks; b++) begin
@@ -708,10 +824,14 @@ module tb_tpc;
     enable_reads = plan[PLAN_ENABLE_READS];
     num_refused = plan[PLAN_REFUSED_PUSHES];
     num_rate_groups = plan[PLAN_RATE_GROUPS];
+    num_ret = plan[PLAN_NUM_RET];
+    ret_ready_percent = plan[PLAN_RET_READY];
+    ret_hold_frame = plan[PLAN_RET_HOLD_FRAME];
+    ret_hold_cycles = plan[PLAN_RET_HOLD_CYCLES];
     if (num_llr > MAX_LLR || num_dec_blocks > MAX_BLOCKS || num_out > MAX_OUT ||
         num_engine > MAX_ENGINE || num_enc_blocks > MAX_BLOCKS || num_enc_in > MAX_ENC ||
         num_enc_out > MAX_ENC || plan[PLAN_NUM_NOISE] > MAX_NOISE || num_resets > MAX_RESETS ||
-        num_refused > MAX_REFUSED || num_rate_groups > MAX_RATE_GROUPS) begin
+        num_refused > MAX_REFUSED || num_rate_groups > MAX_RATE_GROUPS || num_ret > MAX_RET) begin
       fail_now("vectors exceed the testbench arrays");
     end
     if (num_dec_blocks == 0 && num_enc_blocks == 0) fail_now("vectors hold no block");
@@ -726,6 +846,9 @@ module tb_tpc;
     $readmemh({case_folder, "/enc_in.hex"}, enc_in);
     $readmemh({case_folder, "/enc_out.hex"}, enc_out);
     $readmemh({case_folder, "/noise.hex"}, noise);
+    for (int unsigned b = 0; b < MAX_BLOCKS; b++) ret_block[b] = 'x;
+    $readmemh({case_folder, "/ret_block.hex"}, ret_block);
+    $readmemh({case_folder, "/ret_out.hex"}, ret_out);
     for (int unsigned r = 0; r < MAX_RESETS; r++) reset_table[r] = 'x;
     $readmemh({case_folder, "/reset.hex"}, reset_table);
     for (int unsigned r = 0; r < MAX_REFUSED; r++) refused_rows[r] = 'x;
@@ -754,11 +877,16 @@ module tb_tpc;
       fail_now("refused push table incomplete");
     if (num_rate_groups != 0 && $isunknown(rate_rows[num_rate_groups-1]))
       fail_now("rate table incomplete");
+    if (num_dec_blocks != 0 && $isunknown(ret_block[num_dec_blocks-1]))
+      fail_now("return frame table incomplete");
+    if (num_ret != 0 && $isunknown(ret_out[num_ret-1])) fail_now("return vectors incomplete");
     llr_available = loop_mode ? 0 : num_llr;
+    if (plan[PLAN_RET_LOOP][0]) llr_available = next_loop_gate(0);
+    ret_frame_block = next_frame_block(0);
     llr_enabled   = !plan[PLAN_REGISTER_CHECKS][0] && num_refused == 0;
     enc_enabled   = !plan[PLAN_REGISTER_CHECKS][0] && num_refused == 0;
-    $display("%s: %0d decoder blocks, %0d output beats, %0d engine beats, %0d encoder blocks",
-             test_name, num_dec_blocks, num_out, num_engine, num_enc_blocks);
+    $display("%s: %0d decoder blocks, %0d output beats, %0d engine beats, %0d encoder blocks, %0d return beats",
+             test_name, num_dec_blocks, num_out, num_engine, num_enc_blocks, num_ret);
     find_reset_markers();
     pending_reset();
     show_events();
@@ -788,6 +916,7 @@ module tb_tpc;
         STREAM_LLR: reset_reached = s_llr_tvalid && s_llr_tready && llr_pointer >= reset_beat;
         STREAM_DEC_OUT: reset_reached = m_dec_tvalid && m_dec_tready && out_pointer >= reset_beat;
         STREAM_ENC_IN: reset_reached = s_enc_tvalid && s_enc_tready && enc_in_pointer >= reset_beat;
+        STREAM_RET: reset_reached = m_ret_tvalid && m_ret_tready && ret_pointer >= reset_beat;
         default: reset_reached = m_enc_tvalid && m_enc_tready && enc_out_pointer >= reset_beat;
       endcase
     end
@@ -802,6 +931,11 @@ module tb_tpc;
     if (reset_trigger) reset_request <= 1'b1;
     else if (reset_reached) reset_late <= 1'b1;
   end
+
+  // The sinks hold tready low from the trigger to the reset, unless the reset
+  // waits for the outputs to drain.
+  logic sink_hold;
+  assign sink_hold = (reset_request || reset_trigger) && !reset_drain;
 
   // reset with a falling edge after time zero, then once for every row of the reset table
   initial begin
@@ -818,6 +952,13 @@ module tb_tpc;
     rst_n <= 1'b1;
     while (reset_index < num_resets) begin
       wait (reset_request);
+      if (reset_drain) begin
+        wait (out_pointer >= dec_out_limit(dec_section_end) &&
+              ret_pointer >= ret_start(dec_section_end) &&
+              enc_out_pointer >= (enc_section_end < num_enc_blocks ?
+                  enc_out_start(enc_section_end) : num_enc_out));
+        @(posedge clk);
+      end
 
       // asserted between edges, as an asynchronous reset can be, at the middle
       // of a cycle with an apb access where the table asks for one
@@ -830,7 +971,9 @@ module tb_tpc;
       end else begin
         #2;
       end
-      reset_mid = {enc_out_in_block, enc_in_in_block, dec_out_in_block, llr_in_block};
+      reset_mid = {
+        ret_in_block, enc_out_in_block, enc_in_in_block, dec_out_in_block, llr_in_block
+      };
       $display("%s: reset %0d of %0d at cycle %0d, %s beat %0d%s", test_name, reset_index + 1,
                num_resets, cycle, stream_name(reset_stream), reset_beat,
                psel ? ", apb access cut" : "");
@@ -870,6 +1013,7 @@ module tb_tpc;
       dec_out_in_block <= 1'b0;
       enc_in_in_block <= 1'b0;
       enc_out_in_block <= 1'b0;
+      ret_in_block <= 1'b0;
     end else begin
       if (s_llr_tvalid && s_llr_tready) begin
         llr_in_block <= !s_llr_tlast && !llr_in[llr_pointer][128+KIND_END] &&
@@ -880,6 +1024,7 @@ module tb_tpc;
         enc_in_in_block <= !s_enc_tlast && (s_enc_tuser || enc_in_in_block);
       end
       if (m_enc_tvalid && m_enc_tready) enc_out_in_block <= !m_enc_tlast;
+      if (m_ret_tvalid && m_ret_tready) ret_in_block <= !m_ret_tlast;
     end
     if (reset_taken) reset_sampled <= 1'b1;
   end
@@ -935,6 +1080,7 @@ module tb_tpc;
     read_enc_level = enc_level_register;
     read_irq_status = irq_status_model;
     read_error = error_model;
+    read_ret_done = ret_done_register;
     read_data = prdata;
     error = pslverr;
 
@@ -1273,7 +1419,7 @@ module tb_tpc;
       logic hold;
       next = (m_dec_tvalid && m_dec_tready) ? out_pointer + 1 : out_pointer;
       hold = race_armed && !race_release && next < num_out && dec_out[next][66];
-      m_dec_tready <= !reset_request && !reset_trigger && !hold && ($urandom_range(
+      m_dec_tready <= !sink_hold && !hold && ($urandom_range(
           99
       ) < dec_ready_percent);
       if (m_dec_tvalid && m_dec_tready) begin
@@ -1307,6 +1453,144 @@ module tb_tpc;
         end
         out_pointer <= out_pointer + 1;
       end
+    end
+  end
+
+  // return output sink
+  function automatic int unsigned frame_line_length(int unsigned block);
+    return line_n(code_e'(dec_desc[block][1:0]), short_t'(dec_desc[block][24:20]));
+  endfunction
+
+  // The read channel's next round of a block, lane by lane: the channel value
+  // as the formatter takes it plus the returned value, saturated, with the
+  // erasure bit and the lanes past the end of a line zero.
+  function automatic logic [RET_W-1:0] next_round_beat(logic [RET_W-1:0] channel,
+                                                       logic [RET_W-1:0] returned,
+                                                       int unsigned beat, int unsigned length);
+    logic [RET_W-1:0] formed;
+    int unsigned per_line;
+    per_line = (length + 15) / 16;
+    formed = '0;
+    for (int unsigned lane = 0; lane < 16; lane++) begin
+      int value;
+      if (16 * (beat % per_line) + lane >= length) continue;
+      value = channel[8*lane+7] ? 0 : int'($signed(channel[8*lane+:7]));
+      if (value > LLR_MAX) value = LLR_MAX;
+      if (value < -LLR_MAX) value = -LLR_MAX;
+      value += int'($signed(returned[8*lane+:7]));
+      if (value > LLR_MAX) value = LLR_MAX;
+      if (value < -LLR_MAX) value = -LLR_MAX;
+      formed[8*lane+:8] = {1'b0, 7'(value)};
+    end
+    return formed;
+  endfunction
+
+  always @(posedge clk) begin
+    ret_done_pulse <= 1'b0;
+    if (!tb_rst_n) begin
+      // ready through a reset, so that the port sees tready in the first cycle after it
+      m_ret_tready <= reset_taken;
+      if (reset_taken && !ret_jumped) begin
+        ret_jumped <= 1'b1;
+        ret_pointer <= ret_start(first_after_reset);
+        ret_frame_block <= next_frame_block(first_after_reset);
+        ret_frames_done <= 0;
+      end
+    end else begin
+      m_ret_tready <= !sink_hold && !ret_hold_active && ($urandom_range(99) < ret_ready_percent);
+      if (m_ret_tvalid && m_ret_tready) begin
+        ret_checks <= ret_checks + 1;
+        if (ret_pointer >= num_ret || ret_frame_block >= num_dec_blocks) begin
+          $display("error: return beat %h user %b last %b after the last expected beat", m_ret_tdata,
+                   m_ret_tuser, m_ret_tlast);
+          ret_errors <= ret_errors + 1;
+        end else begin
+          int unsigned beat;
+          beat = ret_pointer - ret_start(ret_frame_block);
+          if (m_ret_tdata !== ret_out[ret_pointer][RET_W-1:0] ||
+              {m_ret_tlast, m_ret_tuser} !== ret_out[ret_pointer][RET_W+:2]) begin
+            $display("error: tag %h return beat %0d of %0d: data %h user %b last %b, expected %h user %b last %b",
+                     dec_desc[ret_frame_block][63:48], beat, ret_count(ret_frame_block),
+                     m_ret_tdata, m_ret_tuser, m_ret_tlast, ret_out[ret_pointer][RET_W-1:0],
+                     ret_out[ret_pointer][RET_W], ret_out[ret_pointer][RET_W+1]);
+            ret_errors <= ret_errors + 1;
+          end
+          if (ret_frame_block >= section_start() + llr_blocks_started) begin
+            $display("error: return beat of tag %h before the first llr beat of its block",
+                     dec_desc[ret_frame_block][63:48]);
+            ret_errors <= ret_errors + 1;
+          end
+
+          // the next round of the loop, formed from the frame as received
+          if (ret_derived(ret_frame_block) != NONE) begin
+            int unsigned target;
+            logic [RET_W-1:0] formed;
+            target = int'(ret_derived(ret_frame_block)) + beat;
+            formed = next_round_beat(llr_in[ret_channel(ret_frame_block)+beat][RET_W-1:0],
+                                     m_ret_tdata, beat, frame_line_length(ret_frame_block));
+            loop_beats <= loop_beats + 1;
+            if (formed !== llr_in[target][RET_W-1:0]) begin
+              $display("error: tag %h next round beat %0d formed %h, the model has %h",
+                       dec_desc[ret_frame_block][63:48], beat, formed, llr_in[target][RET_W-1:0]);
+              loop_errors <= loop_errors + 1;
+            end
+            llr_in[target][RET_W-1:0] = formed;
+            if (m_ret_tlast) llr_available <= next_loop_gate(ret_frame_block + 1);
+          end
+        end
+        if (m_ret_tlast) begin
+          ret_frames_done <= ret_frames_done + 1;
+          ret_frame_block <= next_frame_block(ret_frame_block + 1);
+          ret_done_pulse <= 1'b1;
+          ret_last_cycle <= cycle;
+        end
+        ret_pointer <= ret_pointer + 1;
+      end
+    end
+    ret_done_register <= ret_frames_done;
+  end
+
+  // A held return output must stop the decoder once the three buffers are
+  // taken, so no block past the two behind the held one may start.
+  always @(posedge clk) begin
+    if (!tb_rst_n) begin
+      ret_hold_active <= 1'b0;
+      llr_stall_run   <= 0;
+    end else begin
+      llr_stall_run <= s_llr_tvalid && !s_llr_tready ? llr_stall_run + 1 : 0;
+      if (!ret_hold_active && !ret_hold_done && ret_hold_frame != NONE && m_ret_tvalid &&
+          ret_frames_done == ret_hold_frame) begin
+        ret_hold_active <= 1'b1;
+        ret_hold_left <= ret_hold_cycles;
+        ret_hold_block <= ret_frame_block;
+        $display("%s: return output held for %0d cycles from cycle %0d, frame of tag %h", test_name,
+                 ret_hold_cycles, cycle, dec_desc[ret_frame_block][63:48]);
+      end else if (ret_hold_active) begin
+        if (s_llr_tvalid && s_llr_tready && s_llr_tuser &&
+            section_start() + llr_blocks_started >= ret_hold_block + 3) begin
+          $display("error: cycle %0d llr block %0d started while the frame of block %0d is held",
+                   cycle, section_start() + llr_blocks_started, ret_hold_block);
+          ret_errors <= ret_errors + 1;
+        end
+        if (ret_hold_left == 0) begin
+          ret_hold_active <= 1'b0;
+          ret_hold_done   <= 1'b1;
+          $display("%s: llr input stalled for the last %0d cycles of the hold", test_name,
+                   llr_stall_run);
+          if (llr_stall_run < ret_hold_cycles / 2) begin
+            $display("error: the decoder did not stall behind the held return output");
+            ret_errors <= ret_errors + 1;
+          end
+        end else begin
+          ret_hold_left <= ret_hold_left - 1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (percent_period != 0 && cycle % percent_period == 0) begin
+      ret_ready_percent <= $urandom_range(stress[STRESS_RET_HIGH], stress[STRESS_RET_LOW]);
     end
   end
 
@@ -1424,7 +1708,7 @@ module tb_tpc;
         enc_blocks_done <= 0;
       end
     end else begin
-      m_enc_tready <= !reset_request && !reset_trigger && ($urandom_range(99) < enc_ready_percent);
+      m_enc_tready <= !sink_hold && ($urandom_range(99) < enc_ready_percent);
       if (m_enc_tvalid && m_enc_tready) begin
         enc_checks <= enc_checks + 1;
         if (enc_out_pointer >= num_enc_out) begin
@@ -1771,6 +2055,7 @@ module tb_tpc;
       ADDR_STAT + 12'hc: return 32'(model_sum(read_dec_done, 16, 4));
       ADDR_STAT + 12'h10: return 32'(model_sum(read_dec_done, 32, 17));
       ADDR_STAT + 12'h14: return 32'(model_sum(read_dec_done, 22, 1));
+      ADDR_STAT_RETURNED: return read_ret_done;
       default: return 'x;
     endcase
   endfunction
@@ -1801,6 +2086,7 @@ module tb_tpc;
         check_now(ADDR_STAT, "STAT_DEC_BLOCKS");
         check_now(ADDR_STAT + 12'h4, "STAT_DEC_FAILED");
         check_now(ADDR_STAT + 12'h8, "STAT_ENC_BLOCKS");
+        check_now(ADDR_STAT_RETURNED, "STAT_RETURNED");
       end
       2: begin
         check_now(ADDR_STAT + 12'hc, "STAT_HALF_ITERS while decoding");
@@ -1996,6 +2282,7 @@ module tb_tpc;
     for (int unsigned i = 0; i < STAT_COUNT; i++) begin
       apb_check(ADDR_STAT + 12'(4 * i), plan[PLAN_STATS+i], names[i]);
     end
+    apb_check(ADDR_STAT_RETURNED, plan[PLAN_STAT_RETURNED], "STAT_RETURNED");
     apb_check(ADDR_ERROR, {27'd0, error_model}, "ERROR");
     if (plan[PLAN_ENC_FRAMING_TAG] != NONE) begin
       apb_check(ADDR_ENC_FRAMING_TAG, plan[PLAN_ENC_FRAMING_TAG], "ENC_FRAMING_TAG at the end");
@@ -2036,11 +2323,15 @@ module tb_tpc;
         dec_pushed = first_after_reset;
         enc_pushed = enc_first_after_reset;
         status_checked = 0;
+        ret_checked = 0;
         enable_previous = 0;
         section_rounds = 0;
         after_release();
       end else if (status_checked < dec_blocks_done) begin
         check_last_status();
+      end else if (ret_checked < ret_frames_done) begin
+        check_now(ADDR_STAT_RETURNED, "STAT_RETURNED");
+        if (!apb_aborted) ret_checked = read_ret_done;
       end else if (framing_checked < framing_seen && framing_settle == 0) begin
         check_enc_framing();
       end else if (enable_reads_done < enable_reads && cycle >= next_enable_read &&
@@ -2090,7 +2381,8 @@ module tb_tpc;
           push_encoder(enc_pushed);
           if (!apb_aborted) enc_pushed++;
         end
-      end else if (out_pointer == num_out && enc_out_pointer == num_enc_out &&
+      end else if (out_pointer == num_out && enc_out_pointer == num_enc_out && ret_pointer == num_ret &&
+                   ret_checked == ret_frames_done &&
                    (engine_pointer == num_engine || engine_check == 0) &&
                    status_checked == dec_blocks_done &&
                    framing_checked == framing_seen && framing_settle == 0) begin
@@ -2107,7 +2399,7 @@ module tb_tpc;
   end
 
   // cover points of the test plan
-  localparam int unsigned NUM_COVERS = 51;
+  localparam int unsigned NUM_COVERS = 63;
   localparam int unsigned COVER_CODES = 0;
   localparam int unsigned COVER_EARLY_EXIT = 9;
   localparam int unsigned COVER_ZERO_EXIT = 10;
@@ -2148,6 +2440,16 @@ module tb_tpc;
   localparam int unsigned COVER_REFUSED_SHORTENING = 48;
   localparam int unsigned COVER_REFUSED_STRIDE = 49;
   localparam int unsigned COVER_SIZE_CHANGE = 50;
+  localparam int unsigned COVER_RET_FRAME = 51;
+  localparam int unsigned COVER_RET_LIMIT = 52;
+  localparam int unsigned COVER_RET_ODD = 56;
+  localparam int unsigned COVER_RET_STALL = 57;
+  localparam int unsigned COVER_RET_RESET_MID = 58;
+  localparam int unsigned COVER_RET_SUCCESS = 59;
+  localparam int unsigned COVER_RET_BACK_TO_BACK = 60;
+  localparam int unsigned COVER_RET_AFTER_RESET = 61;
+  localparam int unsigned COVER_RET_DECODER_STALL = 62;
+  localparam int unsigned BACK_TO_BACK_CYCLES = 16;
 
   logic [NUM_COVERS-1:0] cover_hit;
   int unsigned cover_count[NUM_COVERS];
@@ -2156,6 +2458,12 @@ module tb_tpc;
   logic first_dec_beat_after_reset;
   logic half_group_beat;
   int unsigned llr_block_index;
+  logic ret_done_event;
+  logic [3:0] frame_limit;
+
+  assign ret_done_event = tb_rst_n && m_ret_tvalid && m_ret_tready && m_ret_tlast &&
+      ret_frame_block < num_dec_blocks;
+  assign frame_limit = ret_frame_block < num_dec_blocks ? dec_desc[ret_frame_block][7:4] : '0;
 
   assign half_group_beat = tb_rst_n && u_dut.engine_out_valid == 16'h00ff &&
       engine_pointer < num_engine;
@@ -2217,6 +2525,23 @@ module tb_tpc;
     // a block of another size starts while the one before it is still in flight
     cover_hit[COVER_SIZE_CHANGE] = llr_first_taken && llr_block_index < num_dec_blocks &&
         dec_flags[llr_block_index][FLAG_SIZE_CHANGE] && out_block < llr_block_index;
+
+    // return output
+    cover_hit[COVER_RET_FRAME] = ret_done_event;
+    cover_hit[COVER_RET_LIMIT+0] = ret_done_event && frame_limit == 4'd0;
+    cover_hit[COVER_RET_LIMIT+1] = ret_done_event && frame_limit == 4'd1;
+    cover_hit[COVER_RET_LIMIT+2] = ret_done_event && frame_limit == 4'd2;
+    cover_hit[COVER_RET_LIMIT+3] = ret_done_event && frame_limit == 4'd8;
+    cover_hit[COVER_RET_ODD] = ret_done_event && dec_flags[ret_frame_block][FLAG_ROW_ODD] &&
+        dec_flags[ret_frame_block][FLAG_COL_ODD];
+    cover_hit[COVER_RET_STALL] = tb_rst_n && m_ret_tvalid && !m_ret_tready;
+    cover_hit[COVER_RET_RESET_MID] = reset_taken && !reset_sampled && reset_mid[STREAM_RET];
+    cover_hit[COVER_RET_SUCCESS] = block_done_pulse && block_done_flags[FLAG_SUCCESS] &&
+        block_done_flags[FLAG_RETURN_EN];
+    cover_hit[COVER_RET_BACK_TO_BACK] = tb_rst_n && m_ret_tvalid && m_ret_tuser &&
+        ret_frames_done != 0 && cycle - ret_last_cycle <= BACK_TO_BACK_CYCLES;
+    cover_hit[COVER_RET_AFTER_RESET] = first_cycle_after_reset && m_ret_tready;
+    cover_hit[COVER_RET_DECODER_STALL] = ret_hold_active && s_llr_tvalid && !s_llr_tready;
   end
 
   for (genvar i = 0; i < NUM_COVERS; i++) begin : g_cover
@@ -2272,6 +2597,18 @@ module tb_tpc;
     cover_name[COVER_REFUSED_SHORTENING] = "push refused, shortening out of range";
     cover_name[COVER_REFUSED_STRIDE] = "push refused, stride not coprime with the rows";
     cover_name[COVER_SIZE_CHANGE] = "block size change between back-to-back blocks";
+    cover_name[COVER_RET_FRAME] = "return frame sent";
+    cover_name[COVER_RET_LIMIT+0] = "return frame after a half-iteration limit of 0";
+    cover_name[COVER_RET_LIMIT+1] = "return frame after a half-iteration limit of 1";
+    cover_name[COVER_RET_LIMIT+2] = "return frame after a half-iteration limit of 2";
+    cover_name[COVER_RET_LIMIT+3] = "return frame after a half-iteration limit of 8";
+    cover_name[COVER_RET_ODD] = "return frame with odd word counts in both dimensions";
+    cover_name[COVER_RET_STALL] = "return output stall";
+    cover_name[COVER_RET_RESET_MID] = "reset in mid-frame, return output";
+    cover_name[COVER_RET_SUCCESS] = "success with the return enabled, no frame";
+    cover_name[COVER_RET_BACK_TO_BACK] = "return frames back to back";
+    cover_name[COVER_RET_AFTER_RESET] = "return output ready in the first cycle after reset";
+    cover_name[COVER_RET_DECODER_STALL] = "llr input stalled behind a held return output";
   end
 
   // The counters move in the driver tasks at a rising edge, so their change
@@ -2376,6 +2713,23 @@ module tb_tpc;
       .tuser(m_enc_tuser),
       .tlast(m_enc_tlast),
       .errors(stream_errors[3])
+  );
+
+  tb_axis_check #(
+      .DATA_W(RET_W),
+      .USER_W(1),
+      .DUT_DRIVES_VALID(1'b1),
+      .NAME("m_ret")
+  ) u_ret_check (
+      .clk(clk),
+      .rst_n(tb_rst_n),
+      .closed(ports_closed && started),
+      .tvalid(m_ret_tvalid),
+      .tready(m_ret_tready),
+      .tdata(m_ret_tdata),
+      .tuser(m_ret_tuser),
+      .tlast(m_ret_tlast),
+      .errors(stream_errors[4])
   );
 
   property apb_closed;
@@ -2497,8 +2851,8 @@ module tb_tpc;
     int unsigned all_checks;
     all_errors = apb_errors + out_errors + engine_errors + enc_errors + irq_errors +
         assert_errors + queue_errors + stream_errors[0] + stream_errors[1] + stream_errors[2] +
-        stream_errors[3];
-    all_checks = apb_checks + out_checks + engine_checks + enc_checks + irq_checks;
+        stream_errors[3] + stream_errors[4] + ret_errors + loop_errors;
+    all_checks = apb_checks + out_checks + engine_checks + enc_checks + irq_checks + ret_checks;
     if (all_errors > max_errors) begin
       cover_summary();
       fail_now($sformatf("%0d errors, stopped early", all_errors));
@@ -2507,14 +2861,16 @@ module tb_tpc;
       if (plan[PLAN_MEASURE_FIRST] != NONE) void'(throughput_met());
       cover_summary();
       fail_now($sformatf(
-               "watchdog at cycle %0d: %0d of %0d decoded beats, %0d of %0d engine beats, %0d of %0d encoder beats",
+               "watchdog at cycle %0d: %0d of %0d decoded beats, %0d of %0d engine beats, %0d of %0d encoder beats, %0d of %0d return beats",
                cycle,
                out_pointer,
                num_out,
                engine_pointer,
                num_engine,
                enc_out_pointer,
-               num_enc_out
+               num_enc_out,
+               ret_pointer,
+               num_ret
                ));
     end
     if (finished) begin
@@ -2567,8 +2923,19 @@ module tb_tpc;
             test_name, random_reads_done, full_pushes_done, delayed_pushes);
       end
       cover_summary();
-      $display("%s: %0d checks, %0d decoded beats, %0d engine beats, %0d encoder beats, %0d cycles",
-               test_name, all_checks, out_pointer, engine_pointer, enc_out_pointer, cycle);
+      if (plan[PLAN_RET_LOOP][0]) begin
+        $display("%s: %0d beats of later rounds formed from return frames", test_name, loop_beats);
+        if (loop_beats == 0) begin
+          $display("error: no round of the loop was formed");
+          all_errors++;
+        end
+      end
+      if (ret_hold_frame != NONE && !ret_hold_done) begin
+        $display("error: the return output was never held");
+        all_errors++;
+      end
+      $display("%s: %0d checks, %0d decoded beats, %0d engine beats, %0d encoder beats, %0d return beats, %0d cycles",
+               test_name, all_checks, out_pointer, engine_pointer, enc_out_pointer, ret_pointer, cycle);
       if (all_errors == 0 && all_checks != 0) begin
         $display("TEST PASSED %s", test_name);
         $finish;

@@ -29,6 +29,8 @@ STRESS_WORDS = (
     "full_pushes",
     "read_period",
     "queue_checks",
+    "ret_ready_low",
+    "ret_ready_high",
 )
 
 # registered tests: name, seed and simulated cycle budget
@@ -53,6 +55,10 @@ FRAMING_CASES = ("early tlast", "late tlast", "missing tlast", "start marker")
 RESET_PROBABILITY = 0.05
 SECTION_BLOCKS = 2
 STRAY_PROBABILITY = 0.15
+
+# The return enable comes from a third generator, so that a seed keeps its blocks and events.
+RETURN_STREAM = 2
+RETURN_PROBABILITY = 0.33
 
 
 def estimate_cycles(desc, rates):
@@ -220,6 +226,7 @@ def reset_point(events, case, dec_blocks, enc_blocks):
 def case_random(name, seed, budget, registered=False):
     rng = np.random.default_rng(SEED_BASE + seed)
     events = np.random.default_rng([SEED_BASE + seed, EVENT_STREAM])
+    returns = np.random.default_rng([SEED_BASE + seed, RETURN_STREAM])
     case = vectors.Case(name)
     low, high = random_rates(rng)
     mean_rates = [(a + b) // 2 for a, b in zip(low, high)]
@@ -231,6 +238,7 @@ def case_random(name, seed, budget, registered=False):
         if len(blocks) >= 4 and used + estimate_cycles(desc, mean_rates) > budget:
             break
         erased, kind = random_erasures(rng, desc)
+        desc["return_en"] = int(returns.random() < RETURN_PROBABILITY)
         blocks.append((random_channel(rng, desc), erased, desc, kind))
         used += estimate_cycles(desc, mean_rates)
 
@@ -300,6 +308,9 @@ def case_random(name, seed, budget, registered=False):
 
     # one round of refused pushes is sure to find room at the start of a section of five blocks
     rounds = sum(1 for first, end in zip(bounds, bounds[1:]) if end - first > QUEUE_DEPTH)
+    ret_low = int(returns.integers(50, 91))
+    ret_high = int(returns.integers(ret_low, 101))
+    case.ret_ready = (ret_low + ret_high) // 2
     case.irq_enable = int(rng.integers(0, 16))
     case.percents = tuple(mean_rates)
     case.watchdog = 4 * used + 100000
@@ -310,6 +321,8 @@ def case_random(name, seed, budget, registered=False):
         "full_pushes": min(int(rng.integers(2, 7)), max(1, (len(case.dec_descs) - 4) // 3), rounds),
         "read_period": int(rng.choice([50, 200, 600])),
         "queue_checks": 1,
+        "ret_ready_low": ret_low,
+        "ret_ready_high": ret_high,
     }
     case.enc_push_delays = [
         NONE if rng.random() < 0.7 else int(rng.choice([0, 1, 2, 5, 30, EARLY + 2, EARLY + 6]))
@@ -319,11 +332,13 @@ def case_random(name, seed, budget, registered=False):
         case.enc_push_delays[block] = LLR_GATE | beat
     results = case.dec_results
     summary = " ".join(
-        f"{mode_name(desc)}:{result.half_iters}{'s' if result.success else 'f'}:{kind}"
+        f"{mode_name(desc)}:{result.half_iters}{'s' if result.success else 'f'}{'r' if result.return_frame else ''}:{kind}"
         for desc, result, kind in zip(case.dec_descs, results, kinds)
     )
     framing = sum(1 for result in results if result.framing_error)
-    print(f"{name}: seed {seed}, about {used} cycles, {len(case.resets)} resets, {framing} framing errors, {summary}")
+    frames = sum(1 for result in results if result.return_frame)
+    print(f"{name}: seed {seed}, about {used} cycles, {len(case.resets)} resets, {framing} framing errors, "
+          f"{frames} return frames, {summary}")
     if registered:
         sent = sum(1 for block in checked if results[block].framing_error)
         assert case.resets and sent, f"{name} has no reset or no framing error that is sure to be sent"
@@ -371,6 +386,8 @@ def case_encoder_stall():
         enc_ready_low=20,
         enc_ready_high=100,
         queue_checks=1,
+        ret_ready_low=100,
+        ret_ready_high=100,
     )
     return case
 

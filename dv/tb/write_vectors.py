@@ -34,6 +34,7 @@ STREAM_LLR = 0
 STREAM_DEC_OUT = 1
 STREAM_ENC_IN = 2
 STREAM_ENC_OUT = 3
+STREAM_RET = 4
 
 # per-block flags for the cover points
 FLAG_EARLY_EXIT = 1 << 0
@@ -54,6 +55,8 @@ FLAG_COL_SHORT = 1 << 21
 FLAG_ROW_ODD = 1 << 22
 FLAG_COL_ODD = 1 << 23
 FLAG_SIZE_CHANGE = 1 << 24
+FLAG_RETURN_EN = 1 << 25
+FLAG_RETURN_FRAME = 1 << 26
 
 # refused push rows
 REFUSED_DECODER = 0
@@ -118,6 +121,12 @@ PLAN_WORDS = (
     "enable_reads",
     "refused_pushes",
     "rate_groups",
+    "num_ret",
+    "stat_returned",
+    "ret_ready_percent",
+    "ret_hold_frame",
+    "ret_hold_cycles",
+    "ret_loop",
 )
 
 
@@ -244,6 +253,7 @@ def dec_registers(desc):
         | desc["early_term_en"] << 16
         | desc["skip_en"] << 17
         | desc["reduce_en"] << 18
+        | desc.get("return_en", 0) << 19
         | shortening_bits(desc)
     )
     desc1 = desc["stride"] | desc["offset"] << 8 | desc["tag"] << 16
@@ -413,6 +423,10 @@ def block_flags(result, desc):
         flags |= FLAG_ROW_ODD
     if n_c // SHORT_UNIT % 2:
         flags |= FLAG_COL_ODD
+    if desc.get("return_en", 0):
+        flags |= FLAG_RETURN_EN
+    if result.return_frame:
+        flags |= FLAG_RETURN_FRAME
     return flags
 
 
@@ -446,6 +460,10 @@ class Case:
         self.percents = (70, 70, 70, 70)
         self.refused = []
         self.rate_groups = []
+        self.ret_ready = 70
+        self.ret_hold = (NONE, 0)
+        # a block whose frame forms the next round of the read channel: block -> (next block, channel block)
+        self.loop_links = {}
         self.garbage = np.random.default_rng(zlib.crc32(name.encode()))
 
     # decoder blocks on the LLR stream
@@ -454,8 +472,8 @@ class Case:
             kind = (KIND_USER if beat["tuser"] else 0) | (KIND_LAST if beat["tlast"] else 0)
             self.llr.append((kind, beat["tdata"]))
 
-    def add_block(self, soft, erased, desc):
-        beats = llr_beats(soft, erased, desc, self.garbage)
+    def add_block(self, soft, erased, desc, garbage=True):
+        beats = llr_beats(soft, erased, desc, self.garbage if garbage else None)
 
         # the model must read back what the stream carries, whatever the ignored lanes hold
         llr, erased_read, framing_error = model.llr_block_from_beats(beats, desc)
@@ -466,17 +484,18 @@ class Case:
         self.dec_descs.append(desc)
         return beats
 
-    def mark_reset(self, at, tail=1, apb=0):
+    def mark_reset(self, at, tail=1, apb=0, drain=0):
         """Reset just after beat offset of block on stream (at), ahead of the blocks that follow.
 
-        With tail set the sources offer the rest of a cut block after the reset, and with apb
-        set the reset waits for an APB access in flight.
+        With tail set the sources offer the rest of a cut block after the reset, with apb
+        set the reset waits for an APB access in flight, and with drain set it waits until
+        every output beat of the blocks before it has been taken.
         """
         self.llr.append((KIND_RESET, 0))
         self.first_after_reset = len(self.dec_descs)
         self.enc_first_after_reset = len(self.enc_descs)
         self.resets.append(
-            {"at": at, "tail": tail, "apb": apb, "dec_first": self.first_after_reset,
+            {"at": at, "tail": tail, "apb": apb, "drain": drain, "dec_first": self.first_after_reset,
              "enc_first": self.enc_first_after_reset, "marker": len(self.llr) - 1}
         )
 
@@ -611,6 +630,19 @@ class Case:
             out_words.extend(beat["tdata"] | (beat["tuser"] | beat["tlast"] << 2) << 64 for beat in beats)
             engine.extend(words)
 
+        # return frames, and for a loop the llr beats of the next round and of its channel block
+        ret_words = []
+        ret_table = []
+        for index, (result, desc) in enumerate(zip(self.dec_results, self.dec_descs)):
+            beats = model.return_beats(result, desc)
+            derived = channel = NONE
+            if index in self.loop_links:
+                target, source = self.loop_links[index]
+                assert beats, (self.name, index)
+                derived, channel = self.block_llr_start[target], self.block_llr_start[source]
+            ret_table.append(len(ret_words) | len(beats) << 32 | derived << 64 | channel << 96)
+            ret_words.extend(beat["tdata"] | (beat["tuser"] | beat["tlast"] << 1) << 128 for beat in beats)
+
         enc_table = []
         out_start = 0
         for desc, (in_start, in_count) in zip(self.enc_descs, self.enc_in_blocks):
@@ -631,19 +663,23 @@ class Case:
             elif stream == STREAM_DEC_OUT:
                 beat = (table[block] & NONE) + offset
                 assert offset < table[block] >> 32 & NONE, (self.name, reset)
+            elif stream == STREAM_RET:
+                beat = (ret_table[block] & NONE) + offset
+                assert offset < ret_table[block] >> 32 & NONE, (self.name, reset)
             elif stream == STREAM_ENC_IN:
                 beat = (enc_table[block] & NONE) + offset
                 assert offset < enc_table[block] >> 32 & NONE, (self.name, reset)
             else:
                 beat = (enc_table[block] >> 64 & NONE) + offset
                 assert offset < enc_table[block] >> 96, (self.name, reset)
-            if stream in (STREAM_LLR, STREAM_DEC_OUT):
+            if stream in (STREAM_LLR, STREAM_DEC_OUT, STREAM_RET):
                 assert dec_first <= block < reset["dec_first"], (self.name, reset)
             else:
                 assert enc_first <= block < reset["enc_first"], (self.name, reset)
             dec_first, enc_first = reset["dec_first"], reset["enc_first"]
             reset_rows.append(
-                beat | stream << 32 | reset["tail"] << 40 | reset["apb"] << 41 | dec_first << 64 | enc_first << 96
+                beat | stream << 32 | reset["tail"] << 40 | reset["apb"] << 41 | reset["drain"] << 42
+                | dec_first << 64 | enc_first << 96
             )
 
         flags = []
@@ -669,6 +705,7 @@ class Case:
             "stat_half_iters": sum(result.half_iters for result in post),
             "stat_corrected": sum(result.corrected_bits for result in post),
             "stat_dec_framing": sum(1 for result in post if result.framing_error),
+            "stat_returned": sum(1 for result in post if result.return_frame),
             "stat_enable_lo": enable & NONE,
             "stat_enable_hi": enable >> 32,
             "irq_status": (1 if post else 0)
@@ -705,6 +742,11 @@ class Case:
             "enable_reads": self.enable_reads,
             "refused_pushes": len(self.refused),
             "rate_groups": len(self.rate_groups),
+            "num_ret": len(ret_words),
+            "ret_ready_percent": self.ret_ready,
+            "ret_hold_frame": self.ret_hold[0],
+            "ret_hold_cycles": self.ret_hold[1],
+            "ret_loop": int(bool(self.loop_links)),
             **stats,
         }
         model.write_memh(os.path.join(folder, "plan.hex"), [plan[name] for name in PLAN_WORDS], 32, header)
@@ -719,6 +761,8 @@ class Case:
         model.write_memh(os.path.join(folder, "reset.hex"), reset_rows or [0], 128, header)
         model.write_memh(os.path.join(folder, "dec_block.hex"), table, 128, header)
         model.write_memh(os.path.join(folder, "dec_flags.hex"), flags, 32, header)
+        model.write_memh(os.path.join(folder, "ret_block.hex"), ret_table or [0], 128, header)
+        model.write_memh(os.path.join(folder, "ret_out.hex"), ret_words or [0], 130, header)
         model.write_memh(os.path.join(folder, "enc_block.hex"), enc_table or [0], 128, header)
         model.write_memh(os.path.join(folder, "dec_out.hex"), out_words, 68, header)
         model.write_memh(os.path.join(folder, "engine.hex"), engine or [0], ENGINE_ROW_BITS, header)
@@ -757,7 +801,8 @@ class Case:
             rate_rows.append(first | count << 16 | figure << 32)
         model.write_memh(os.path.join(folder, "rate.hex"), rate_rows or [0], 96, header)
         summary = ", ".join(
-            f"{result.tag:04x}:{result.half_iters}{'s' if result.success else 'f'}" for result in self.dec_results[:40]
+            f"{result.tag:04x}:{result.half_iters}{'s' if result.success else 'f'}{'r' if result.return_frame else ''}"
+            for result in self.dec_results[:40]
         )
         if len(self.dec_results) > 40:
             failed = sum(1 for result in self.dec_results if not result.success)
@@ -1747,6 +1792,341 @@ def case_short_encoder():
     return case
 
 
+# return path
+
+
+def add_failing(case, desc, ebn0_db, rng, erased=None, tries=60):
+    """A noisy block that the model decodes without success."""
+    n_c, n_r = block_shape(desc)
+    erased = np.zeros((n_c, n_r), dtype=bool) if erased is None else erased
+    for _ in range(tries):
+        _, codeword = desc_codeword(desc, rng)
+        soft = noisy_soft(codeword, desc_sigma(desc, ebn0_db), rng)
+        result = model.decode_block(model.formatter_llr(soft, erased), erased, desc)
+        if not result.success or half_iteration_limit is not None:
+            case.add_block(soft, erased, desc)
+            return soft
+    raise SystemExit(f"no failing block at {ebn0_db} dB for {desc}")
+
+
+def add_succeeding(case, desc, ebn0_db, rng, tries=60):
+    for _ in range(tries):
+        _, codeword = desc_codeword(desc, rng)
+        soft = noisy_soft(codeword, desc_sigma(desc, ebn0_db), rng)
+        erased = np.zeros(soft.shape, dtype=bool)
+        result = model.decode_block(model.formatter_llr(soft, erased), erased, desc)
+        if result.success or half_iteration_limit is not None:
+            case.add_block(soft, erased, desc)
+            return soft
+    raise SystemExit(f"no succeeding block at {ebn0_db} dB for {desc}")
+
+
+def add_eight_halves(case, row_code, col_code, tag, rng):
+    """A block that runs eight half-iterations with the return off, leaving
+    both extrinsic copies written."""
+    desc = dec_descriptor(row_code, col_code, tag, early_term_en=0, max_half_iters=8, stride=3, offset=tag & 0x3F)
+    add_noisy(case, desc, 3.5, rng)
+
+
+def return_descriptor(rng, row_code, col_code, tag, row_short=0, col_short=0, **fields):
+    return short_descriptor(rng, row_code, col_code, row_short, col_short, tag, return_en=1, **fields)
+
+
+def check_frames(case, expected):
+    """Half-iterations run and the frame of every block, None for no frame."""
+    for result, (half_iters, frame) in zip(case.dec_results, expected):
+        if half_iteration_limit is not None:
+            return
+        assert half_iters is None or result.half_iters == half_iters, (case.name, hex(result.tag), result.half_iters)
+        assert result.return_frame == (frame is not None), (case.name, hex(result.tag))
+        if frame == "zero":
+            assert not result.return_values.any(), (case.name, hex(result.tag))
+
+
+def case_return_r9():
+    """Return frames after limits 0, 1, 2 and 8, after an overloaded block that
+    took the zero-iteration exit and after an early tlast, each behind a block
+    that ran eight half-iterations with the return off, then the first block
+    after a reset."""
+    rng = np.random.default_rng(1701)
+    case = Case("top_return_r9")
+    tag = 0x2000
+    expected = []
+
+    def previous(row_code=0, col_code=0):
+        nonlocal tag
+        add_eight_halves(case, row_code, col_code, tag, rng)
+        expected.append((8, None))
+        tag += 1
+
+    for row_code, col_code, limit, ebn0_db in [(0, 0, 0, 3.0), (0, 0, 1, 3.0), (0, 0, 2, 2.5), (1, 1, 8, 2.0)]:
+        previous(row_code, col_code)
+        desc = return_descriptor(rng, row_code, col_code, tag, max_half_iters=limit, early_term_en=int(limit == 8))
+        add_failing(case, desc, ebn0_db, rng)
+        expected.append((limit, "zero" if limit == 0 else "frame"))
+        tag += 1
+
+    # eight erased rows whose codeword bits are zero: every line is a codeword at loading
+    previous()
+    desc = return_descriptor(rng, 0, 0, tag, max_half_iters=8, early_term_en=1)
+    user = rng.integers(0, 2, user_shape(desc)).astype(np.uint8)
+    rows = np.sort(rng.choice(user.shape[0], 8, replace=False))
+    user[rows] = 0
+    codeword = model.encode_block(user, desc)
+    erased = np.zeros(codeword.shape, dtype=bool)
+    erased[rows] = True
+    case.add_block(clean_soft(codeword, rng), erased, desc)
+    expected.append((0, "zero"))
+    tag += 1
+
+    # an early tlast after 25 lines, the rest erased
+    previous()
+    desc = return_descriptor(rng, 0, 0, tag, max_half_iters=3)
+    _, codeword = desc_codeword(desc, rng)
+    beats = model.llr_stream_beats(noisy_soft(codeword, desc_sigma(desc, 3.5), rng), np.zeros(codeword.shape, dtype=bool), desc)
+    beats = beats[: 25 * line_in_beats(desc)]
+    beats[-1]["tlast"] = 1
+    case.block_llr_start.append(len(case.llr))
+    case.add_llr_beats(beats)
+    case.dec_descs.append(desc)
+    expected.append((None, "frame"))
+    tag += 1
+
+    # the copies hold this block's extrinsics when the reset comes
+    previous()
+    case.mark_reset((STREAM_LLR, len(case.dec_descs) - 1, 0), tail=0, drain=1)
+    for limit in (1, 2):
+        desc = return_descriptor(rng, 0, 0, tag, max_half_iters=limit, early_term_en=0)
+        add_failing(case, desc, 3.0, rng)
+        expected.append((limit, "frame"))
+        tag += 1
+    case.decode_stream()
+    check_frames(case, expected)
+    assert half_iteration_limit is not None or case.dec_results[11].framing_error and case.dec_results[9].erasure_overload
+    case.irq_enable = 0x7
+    case.percents = (85, 70, 70, 70)
+    case.watchdog = 300000
+    return case
+
+
+def case_return_success():
+    """Blocks with the return enabled that succeed, and failing blocks without it."""
+    rng = np.random.default_rng(1702)
+    case = Case("top_return_success")
+    tag = 0x2100
+    expected = []
+    for row_code, col_code, fields in [
+        (0, 0, dict()),
+        (1, 1, dict(early_term_en=0)),
+        (0, 1, dict(max_half_iters=2, early_term_en=0)),
+    ]:
+        add_succeeding(case, return_descriptor(rng, row_code, col_code, tag, **fields), 4.5, rng)
+        expected.append((None, None))
+        tag += 1
+
+    # clean blocks: the zero-iteration exit and a limit of 0
+    for fields in (dict(), dict(max_half_iters=0, early_term_en=0)):
+        desc = return_descriptor(rng, 1, 0, tag, **fields)
+        _, codeword = desc_codeword(desc, rng)
+        case.add_block(clean_soft(codeword, rng), np.zeros(codeword.shape, dtype=bool), desc)
+        expected.append((0, None))
+        tag += 1
+
+    # failing blocks without the bit around one with it
+    for row_code, col_code, limit, return_en in [(0, 0, 1, 0), (0, 0, 2, 1), (1, 0, 3, 0), (0, 0, 0, 0)]:
+        desc = short_descriptor(rng, row_code, col_code, 0, 0, tag, max_half_iters=limit, early_term_en=0, return_en=return_en)
+        add_failing(case, desc, 2.5, rng)
+        expected.append((limit, "frame" if return_en else None))
+        tag += 1
+    add_succeeding(case, return_descriptor(rng, 2, 0, tag), 4.5, rng)
+    expected.append((None, None))
+    case.decode_stream()
+    check_frames(case, expected)
+    case.irq_enable = 0x7
+    case.watchdog = 300000
+    return case
+
+
+def case_return_short():
+    """Return frames of shortened blocks with odd word counts in both dimensions."""
+    rng = np.random.default_rng(1703)
+    case = Case("top_return_short")
+    tag = 0x2200
+    expected = []
+    for row_code, col_code, row_short, col_short, limit, ebn0_db in [
+        (0, 0, 1, 1, 2, 2.5),
+        (0, 1, 3, 3, 1, 3.0),
+        (2, 1, 1, 5, 3, 2.5),
+        (1, 2, 1, 7, 8, 2.0),
+        (0, 0, 3, 1, 0, 3.0),
+    ]:
+        desc = return_descriptor(rng, row_code, col_code, tag, row_short, col_short, max_half_iters=limit,
+                                 early_term_en=int(limit == 8))
+        n_c, n_r = block_shape(desc)
+        assert shortening_off or (n_c // SHORT_UNIT % 2 and n_r // SHORT_UNIT % 2), desc
+        add_failing(case, desc, ebn0_db, rng)
+        expected.append((limit, "zero" if limit == 0 else "frame"))
+        tag += 1
+    case.decode_stream()
+    check_frames(case, expected)
+    case.irq_enable = 0x7
+    case.watchdog = 300000
+    return case
+
+
+def case_return_backpressure():
+    """Random ready on the return output, then a hold of tready longer than a block."""
+    rng = np.random.default_rng(1704)
+    case = Case("top_return_backpressure")
+    tag = 0x2300
+    for index in range(9):
+        row_code, col_code = [(0, 0), (1, 0), (0, 1)][index % 3]
+        desc = return_descriptor(rng, row_code, col_code, tag, max_half_iters=2 + index % 3, early_term_en=index % 2)
+        add_failing(case, desc, 2.5, rng)
+        tag += 1
+    case.decode_stream()
+    assert half_iteration_limit is not None or all(result.return_frame for result in case.dec_results)
+
+    # every block from the held frame on sends a frame, so the three buffers stay taken
+    case.ret_hold = (1, 30000)
+    case.ret_ready = 35
+    case.percents = (90, 60, 70, 70)
+    case.irq_enable = 0x7
+    case.watchdog = 400000
+    return case
+
+
+def case_return_reset():
+    """A reset in the middle of a return frame, then blocks checked."""
+    rng = np.random.default_rng(1705)
+    case = Case("top_return_reset")
+    tag = 0x2400
+    for index in range(5):
+        desc = return_descriptor(rng, 0, 0, tag, max_half_iters=[2, 3, 8, 1, 2][index], early_term_en=0)
+        add_failing(case, desc, 2.5, rng)
+        tag += 1
+    case.mark_reset((STREAM_RET, 2, int(rng.integers(20, 200))), tail=1)
+    for index, (row_code, col_code) in enumerate([(0, 0), (1, 1), (0, 1), (1, 0), (0, 0)]):
+        desc = return_descriptor(rng, row_code, col_code, tag, max_half_iters=[3, 8, 2, 8, 1][index])
+        if index % 2:
+            add_succeeding(case, desc, 4.5, rng)
+        else:
+            add_failing(case, desc, 2.5, rng)
+        tag += 1
+    case.decode_stream()
+    assert half_iteration_limit is not None or all(result.return_frame for result in case.dec_results[:5])
+    case.irq_enable = 0x7
+    case.percents = (80, 60, 70, 70)
+    case.ret_ready = 60
+    case.watchdog = 300000
+    return case
+
+
+def sign7(lanes):
+    return np.where(lanes & 0x40, lanes.astype(np.int64) - 128, lanes.astype(np.int64))
+
+
+def beat_lanes(beat):
+    return np.frombuffer(beat["tdata"].to_bytes(model.IN_LANES, "little"), dtype=np.uint8)
+
+
+def next_round_beats(channel, frame, desc):
+    """The read channel's next block, lane by lane as the testbench forms it:
+    the channel value as the formatter takes it (0 when erased, saturated
+    otherwise) plus the returned value, saturated, with the erasure bit and
+    the lanes past the end of a line zero."""
+    n_r = block_shape(desc)[1]
+    per_line = line_in_beats(desc)
+    assert len(channel) == len(frame)
+    beats = []
+    for index, (source, returned) in enumerate(zip(channel, frame)):
+        lanes = beat_lanes(source)
+        value = np.where(lanes & 0x80, 0, np.clip(sign7(lanes & 0x7F), -model.LLR_MAX, model.LLR_MAX))
+        total = np.clip(value + sign7(beat_lanes(returned)), -model.LLR_MAX, model.LLR_MAX)
+        inside = model.IN_LANES * (index % per_line) + np.arange(model.IN_LANES) < n_r
+        data = np.where(inside, total & 0x7F, 0).astype(np.uint8)
+        beats.append({"tdata": int.from_bytes(data.tobytes(), "little"), "tuser": source["tuser"], "tlast": source["tlast"]})
+    return beats
+
+
+def case_return_loop():
+    """Turbo equalization through the testbench's read channel: each round's
+    frame and the channel values form the next round of the block."""
+    rng = np.random.default_rng(1706)
+    case = Case("top_return_loop")
+    rounds = 3
+    chains = []
+    for index, (code, limit, ebn0_db) in enumerate([(0, 2, 3.0), (1, 3, 3.0)]):
+        zeros = None
+        for _ in range(200):
+            desc = return_descriptor(rng, code, code, 0x2500 + 16 * index, max_half_iters=limit, early_term_en=1)
+            _, codeword = desc_codeword(desc, rng)
+            channel = noisy_soft(codeword, desc_sigma(desc, ebn0_db), rng)
+            zeros = np.zeros(channel.shape, dtype=bool)
+            llr = model.formatter_llr(channel, zeros)
+            softs, results = [channel], []
+            for step in range(rounds):
+                soft = softs[-1]
+                results.append(model.decode_block(model.formatter_llr(soft, zeros), zeros, dict(desc, tag=desc["tag"] + step)))
+                if results[-1].success:
+                    break
+                softs.append(np.clip(llr + results[-1].return_values, -model.LLR_MAX, model.LLR_MAX))
+            if len(results) == rounds and not results[0].success and not results[1].success:
+                break
+        else:
+            raise SystemExit(f"no block for {rounds} rounds of the loop with code {code}")
+        chains.append((desc, softs[:rounds], zeros))
+
+    # rounds of all chains in turn, so that a frame arrives before its next round is sent
+    first = {}
+    for step in range(rounds):
+        for index, (desc, softs, zeros) in enumerate(chains):
+            block = len(case.dec_descs)
+            if step == 0:
+                first[index] = block
+            else:
+                case.loop_links[block - len(chains)] = (block, first[index])
+            case.add_block(softs[step], zeros, dict(desc, tag=desc["tag"] + step), garbage=step == 0)
+    case.decode_stream()
+
+    # the lane rule on the beats gives the model's next rounds
+    starts = case.block_llr_start + [len(case.llr)]
+    beats_of = lambda block: [{"tdata": data, "tuser": kind & KIND_USER, "tlast": (kind >> 1) & 1}
+                              for kind, data in case.llr[starts[block]:starts[block + 1]]]
+    order = []
+    for block, (target, source) in sorted(case.loop_links.items()):
+        frame = model.return_beats(case.dec_results[block], case.dec_descs[block])
+        formed = next_round_beats(beats_of(source), frame, case.dec_descs[block])
+        assert [beat["tdata"] for beat in formed] == [beat["tdata"] for beat in beats_of(target)], (block, target)
+        order.append(starts[target])
+    assert order == sorted(order)
+    for block in range(len(chains), len(case.dec_descs)):
+        assert half_iteration_limit is not None or not case.dec_results[block - len(chains)].success
+    case.irq_enable = 0x7
+    case.percents = (90, 70, 70, 70)
+    case.ret_ready = 70
+    case.watchdog = 300000
+    return case
+
+
+def case_return_throughput():
+    """(256,239)-squared blocks at eight half-iterations that fail and send a frame, 10% stalls on every stream."""
+    rng = np.random.default_rng(1707)
+    case = Case("top_return_throughput")
+    blocks = 6
+    for index in range(blocks):
+        desc = dec_descriptor(2, 2, 0x2600 + index, early_term_en=0, stride=2 * index + 1, offset=index, return_en=1)
+        add_failing(case, desc, 3.0, rng, tries=4)
+    case.decode_stream()
+    assert half_iteration_limit is not None or all(
+        result.half_iters == 8 and result.return_frame for result in case.dec_results)
+    case.measure = (2, blocks - 2)
+    case.percents = (90, 90, 90, 90)
+    case.ret_ready = 90
+    case.watchdog = 120000 + 12000 * blocks
+    return case
+
+
 CASES = {
     "top_smoke": case_smoke,
     "top_modes": case_modes,
@@ -1779,6 +2159,13 @@ CASES = {
     "top_short_corners": case_short_corners,
     "top_short_rate": case_short_rate,
     "top_short_encoder": case_short_encoder,
+    "top_return_r9": case_return_r9,
+    "top_return_success": case_return_success,
+    "top_return_short": case_return_short,
+    "top_return_backpressure": case_return_backpressure,
+    "top_return_reset": case_return_reset,
+    "top_return_loop": case_return_loop,
+    "top_return_throughput": case_return_throughput,
 }
 
 
