@@ -148,12 +148,13 @@ pass.
      - input formatter assertions on the load-done timing, run by
        top_erasures, top_erasure_marking and top_erasure_staggered
 
-Shortened codes
----------------
+Shortened codes and return path
+-------------------------------
 
-The plan for shortened component codes was reviewed in the same way before
-its design work. The rows below keep the identifiers of that review, which
-are separate from those of the table above.
+The plans for shortened component codes and for the extrinsic return path
+were reviewed in the same way before their design work. The rows below keep
+the identifiers of that review, which are separate from those of the table
+above.
 
 .. list-table::
    :header-rows: 1
@@ -164,6 +165,24 @@ are separate from those of the table above.
      - severity
      - fix
      - covered by
+   * - R9
+     - The return pass adds an extrinsic copy that the block never wrote.
+       A block that ran eight half-iterations with the return off leaves
+       the extrinsics of its half-iterations 6 and 5 in the two copies. A
+       following block with the return on fails at a limit of 1, and its
+       frame is its own W0 plus the stale W5. With a limit of 0 the frame
+       is the two stale values, and after a reset it is unknown.
+     - high
+     - A copy is read only when a half-iteration of the block wrote it, the
+       row copy after one or more half-iterations and the column copy after
+       two or more, and counts as zero otherwise. After zero
+       half-iterations the pass writes zeros without reading (decoding
+       rules, Return frame).
+     - top_return_r9 (limits 0, 1, 2 and 8, an overloaded block at the
+       zero-iteration exit and a block cut by an early ``tlast``, each
+       behind a block of eight half-iterations with the return off, and the
+       first blocks after a reset), top_return_short, top_return_reset,
+       top_return_loop, model test
    * - R10
      - When n_r'/8 is odd, the missing second word of a line's last beat
        lands on a live word. With n_r' = 248, word 31 of row 3 is bank 11 at
@@ -189,3 +208,15 @@ are separate from those of the table above.
        (256,239)-squared mode, and the specification gives measured cycles
        per block for shortened modes.
      - top_short_rate (table in the README), top_throughput unchanged
+   * - R12
+     - The return pass writes the LLR store, against the rule that the
+       channel LLRs of a block are written once and only extrinsics are
+       rewritten.
+     - low
+     - No change of structure. The store is written only after the block's
+       decoding has ended and then holds the return values, so the channel
+       LLRs of a block are still written once and decoding still rewrites
+       only extrinsics. A separate return store would cost about 786 kbit.
+     - the return-frame tests of R9, and the scheduler's assertion that the
+       return pass writes the LLR store only for a buffer whose decoding
+       has ended (microarchitecture, Return path)
