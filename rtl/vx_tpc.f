@@ -18,6 +18,7 @@ rtl/engine/vx_metric_competitors.sv
 rtl/engine/vx_metric_extrinsic.sv
 rtl/engine/vx_metric_unit.sv
 rtl/engine/vx_engine.sv
+rtl/array/vx_array_port_regs.sv
 rtl/array/vx_array_row_base.sv
 rtl/array/vx_array_half_group.sv
 rtl/array/vx_array_region_map.sv
@@ -25,7 +26,10 @@ rtl/array/vx_array_beat_map.sv
 rtl/array/vx_array_gather.sv
 rtl/array/vx_array_scatter.sv
 rtl/array/vx_array_bank_group.sv
+rtl/array/vx_array_stores.sv
+rtl/array/vx_array_lane_select.sv
 rtl/array/vx_array_region_check.sv
+rtl/array/vx_array_beat_check.sv
 rtl/array/vx_soft_array.sv
 rtl/decoder/vx_formatter_checks.sv
 rtl/decoder/vx_input_formatter.sv

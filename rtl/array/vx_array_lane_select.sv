@@ -1,0 +1,161 @@
+module vx_array_lane_select (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            read_valid,
+    input  logic                                            read_column,
+    input  logic                                            read_swap,
+    input  logic                                            read_ext_enable,
+    input  logic                                            read_ext_copy,
+    input  logic               [                       1:0] decode_buffer,
+    input  logic                                            unload_valid,
+    input  logic               [                       1:0] unload_buffer,
+    input  logic               [                       3:0] unload_bank,
+    input  logic                                            unload_single,
+    input  vx_pkg::soft_rsp_t  [   vx_pkg::NUM_BUFFERS-1:0] llr_response,
+    input  vx_pkg::bit_rsp_t   [   vx_pkg::NUM_BUFFERS-1:0] decision_response,
+    input  vx_pkg::soft_rsp_t  [vx_pkg::NUM_EXT_COPIES-1:0] ext_response,
+    output vx_pkg::engine_in_t [                      15:0] read_data,
+    output logic               [                      15:0] unload_data
+);
+
+  import vx_pkg::*;
+
+  localparam int unsigned HALF = NUM_BANKS / 2;
+
+  typedef logic [NUM_BANKS-1:0][LANES-1:0][LLR_W-1:0] soft_words_t;
+  typedef logic [NUM_BANKS-1:0][LANES-1:0] bit_words_t;
+  typedef logic [NUM_ENGINES-1:0][LANES-1:0][LLR_W-1:0] engine_soft_t;
+
+  // read return selects, one stage per bank register and RAM
+  typedef struct packed {
+    logic       column;
+    logic       swap;
+    logic       ext_enable;
+    logic       ext_copy;
+    logic [1:0] buffer;
+  } read_select_t;
+
+  typedef struct packed {
+    logic [1:0] buffer;
+    logic [3:0] bank;
+    logic       single;
+  } unload_select_t;
+
+  read_select_t   read_select;
+  read_select_t   read_access_select;
+  read_select_t   read_return_select;
+  unload_select_t unload_select;
+  unload_select_t unload_access_select;
+  unload_select_t unload_return_select;
+  logic           read_access_valid;
+  logic           read_return_valid;
+  logic           unload_access_valid;
+  logic           unload_return_valid;
+
+  assign read_select = '{
+          column: read_column,
+          swap: read_swap,
+          ext_enable: read_ext_enable,
+          ext_copy: read_ext_copy,
+          buffer: decode_buffer
+      };
+  assign unload_select = '{buffer: unload_buffer, bank: unload_bank, single: unload_single};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_access_valid <= 1'b0;
+      read_return_valid <= 1'b0;
+      unload_access_valid <= 1'b0;
+      unload_return_valid <= 1'b0;
+      read_access_select <= '0;
+      read_return_select <= '0;
+      unload_access_select <= '0;
+      unload_return_select <= '0;
+    end else begin
+      read_access_valid   <= read_valid;
+      read_return_valid   <= read_access_valid;
+      unload_access_valid <= unload_valid;
+      unload_return_valid <= unload_access_valid;
+      if (read_valid) begin
+        read_access_select <= read_select;
+      end
+      if (read_access_valid) begin
+        read_return_select <= read_access_select;
+      end
+      if (unload_valid) begin
+        unload_access_select <= unload_select;
+      end
+      if (unload_access_valid) begin
+        unload_return_select <= unload_access_select;
+      end
+    end
+  end
+
+  soft_words_t  read_llr_words;
+  soft_words_t  read_ext_words;
+  bit_words_t   unload_words;
+  engine_soft_t read_llr_lanes;
+  engine_soft_t read_ext_lanes;
+
+  always_comb begin
+    read_llr_words = '0;
+    unload_words   = '0;
+    for (int k = 0; k < NUM_BUFFERS; k++) begin
+      if (read_return_select.buffer == 2'(k)) begin
+        read_llr_words = llr_response[k].rdata;
+      end
+      if (unload_return_select.buffer == 2'(k)) begin
+        unload_words = decision_response[k].rdata;
+      end
+    end
+  end
+
+  // half-iteration 0 has no extrinsic, so the read returns zero
+  assign read_ext_words = read_return_select.ext_enable ?
+      ext_response[read_return_select.ext_copy].rdata : '0;
+
+  vx_array_gather #(
+      .LANE_W(LLR_W)
+  ) llr_gather (
+      .column(read_return_select.column),
+      .swap(read_return_select.swap),
+      .bank_word(read_llr_words),
+      .engine_word(read_llr_lanes)
+  );
+
+  vx_array_gather #(
+      .LANE_W(LLR_W)
+  ) ext_gather (
+      .column(read_return_select.column),
+      .swap(read_return_select.swap),
+      .bank_word(read_ext_words),
+      .engine_word(read_ext_lanes)
+  );
+
+  // output registers
+  engine_in_t [NUM_ENGINES-1:0] read_output;
+
+  always_ff @(posedge clk) begin
+    if (read_return_valid) begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        read_output[e].llr <= read_llr_lanes[e];
+        read_output[e].ext <= read_ext_lanes[e];
+      end
+    end
+    if (unload_return_valid) begin
+      // the second word of a single-word beat was not read, so it is sent as zero
+      unload_data <= {
+        unload_return_select.single ? '0 : unload_words[unload_return_select.bank^4'(HALF)],
+        unload_words[unload_return_select.bank]
+      };
+    end
+  end
+
+  // One more stage toward the engines, so that layout can place a register
+  // on the way to each of them. It has no enable, to keep a select net from
+  // spanning the engines, and repeats the stage before it one cycle later.
+  always_ff @(posedge clk) begin
+    read_data <= read_output;
+  end
+
+endmodule
