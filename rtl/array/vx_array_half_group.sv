@@ -6,19 +6,9 @@ module vx_array_half_group (
 
   import vx_pkg::*;
 
-  logic [4:0] groups;
-
-  always_comb begin
-    case (code)
-      CODE_N64:  groups = 5'd4;
-      CODE_N128: groups = 5'd8;
-      default:   groups = 5'd16;
-    endcase
-  end
-
   // Lines that are an odd multiple of 8 leave the last group with eight of
   // them. An even shortening has no such group and gives 31, which no 4-bit
   // group index matches.
-  assign group = shortening[0] ? groups - ((5'(shortening) + 1'b1) >> 1) : 5'd31;
+  assign group = shortening[0] ? 5'(line_words(code, shortening) >> 1) : 5'd31;
 
 endmodule

@@ -8,34 +8,26 @@ module vx_array_row_base (
   import vx_pkg::*;
 
   localparam int unsigned ROW_BLOCKS = MAX_N / NUM_BANKS;
-  localparam int unsigned SHORTENINGS = 1 << SHORT_W;
+  localparam int unsigned SHAPES = 4 << SHORT_W;
 
-  typedef logic [SHORTENINGS-1:0][ROW_BLOCKS-1:0][BANK_ADDR_W-1:0] dropped_table_t;
+  typedef logic [SHAPES-1:0][ROW_BLOCKS-1:0][BANK_ADDR_W-1:0] base_table_t;
 
-  function automatic dropped_table_t dropped_table();
-    dropped_table_t words;
-    for (int unsigned s = 0; s < SHORTENINGS; s++) begin
-      for (int unsigned r = 0; r < ROW_BLOCKS; r++) begin
-        words[s][r] = BANK_ADDR_W'(s * r);
+  function automatic base_table_t base_table();
+    base_table_t words;
+    for (int unsigned c = 0; c < 4; c++) begin
+      for (int unsigned s = 0; s < (1 << SHORT_W); s++) begin
+        for (int unsigned r = 0; r < ROW_BLOCKS; r++) begin
+          words[(c<<SHORT_W)+s][r] = BANK_ADDR_W'(r * line_words(code_e'(c), short_t'(s)));
+        end
       end
     end
     return words;
   endfunction
 
-  // The words that the shortening removes ahead of a row block come from a
-  // constant table, so that the request path holds no multiplier.
-  localparam dropped_table_t DROPPED = dropped_table();
+  // The words ahead of a row block come from a constant table of code,
+  // shortening and row block, so that the request path holds no multiplier.
+  localparam base_table_t BASE = base_table();
 
-  logic [2:0] word_shift;
-
-  always_comb begin
-    case (row_code)
-      CODE_N64:  word_shift = 3'd3;
-      CODE_N128: word_shift = 3'd4;
-      default:   word_shift = 3'd5;
-    endcase
-  end
-
-  assign base = (BANK_ADDR_W'(row_block) << word_shift) - DROPPED[row_short][row_block];
+  assign base = BASE[{row_code, row_short}][row_block];
 
 endmodule
