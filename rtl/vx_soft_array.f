@@ -9,6 +9,7 @@ rtl/array/vx_array_beat_map.sv
 rtl/array/vx_array_gather.sv
 rtl/array/vx_array_scatter.sv
 rtl/array/vx_array_bank_group.sv
+rtl/array/vx_array_return_pass.sv
 rtl/array/vx_array_stores.sv
 rtl/array/vx_array_lane_select.sv
 rtl/array/vx_array_region_check.sv

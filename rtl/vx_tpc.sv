@@ -345,13 +345,25 @@ module vx_tpc
       .write_ext_enable(write_ext_enable),
       .write_ext_copy  (write_ext_copy),
       .write_data      (engine_out),
+      .pass_valid      (1'b0),
+      .pass_region     ('0),
+      .pass_read_copy  ('0),
       .unload_valid    (array_unload_valid),
       .unload_buffer   (array_unload_buffer),
       .unload_row_code (array_unload_row_code),
       .unload_row_short(array_unload_row_short),
       .unload_row      (array_unload_row),
       .unload_beat     (array_unload_beat),
-      .unload_data     (array_unload_data)
+      .unload_data     (array_unload_data),
+      .return_valid    (1'b0),
+      .return_buffer   ('0),
+      .return_row_code (CODE_N64),
+      .return_row_short('0),
+      .return_row      ('0),
+      .return_beat     ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      .return_data     ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // output unit

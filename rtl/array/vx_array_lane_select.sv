@@ -1,21 +1,26 @@
 module vx_array_lane_select (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            read_valid,
-    input  logic                                            read_column,
-    input  logic                                            read_swap,
-    input  logic                                            read_ext_enable,
-    input  logic                                            read_ext_copy,
-    input  logic               [                       1:0] decode_buffer,
-    input  logic                                            unload_valid,
-    input  logic               [                       1:0] unload_buffer,
-    input  logic               [                       3:0] unload_bank,
-    input  logic                                            unload_single,
-    input  vx_pkg::soft_rsp_t  [   vx_pkg::NUM_BUFFERS-1:0] llr_response,
-    input  vx_pkg::bit_rsp_t   [   vx_pkg::NUM_BUFFERS-1:0] decision_response,
-    input  vx_pkg::soft_rsp_t  [vx_pkg::NUM_EXT_COPIES-1:0] ext_response,
-    output vx_pkg::engine_in_t [                      15:0] read_data,
-    output logic               [                      15:0] unload_data
+    input  logic                                                               clk,
+    input  logic                                                               rst_n,
+    input  logic                                                               read_valid,
+    input  logic                                                               read_column,
+    input  logic                                                               read_swap,
+    input  logic                                                               read_ext_enable,
+    input  logic                                                               read_ext_copy,
+    input  logic               [                       1:0]                    decode_buffer,
+    input  logic                                                               unload_valid,
+    input  logic               [                       1:0]                    unload_buffer,
+    input  logic               [                       3:0]                    unload_bank,
+    input  logic                                                               unload_single,
+    input  logic                                                               return_valid,
+    input  logic               [                       1:0]                    return_buffer,
+    input  logic               [                       3:0]                    return_bank,
+    input  logic                                                               return_single,
+    input  vx_pkg::soft_rsp_t  [   vx_pkg::NUM_BUFFERS-1:0]                    llr_response,
+    input  vx_pkg::bit_rsp_t   [   vx_pkg::NUM_BUFFERS-1:0]                    decision_response,
+    input  vx_pkg::soft_rsp_t  [vx_pkg::NUM_EXT_COPIES-1:0]                    ext_response,
+    output vx_pkg::engine_in_t [                      15:0]                    read_data,
+    output logic               [                      15:0]                    unload_data,
+    output logic               [     vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] return_data
 );
 
   import vx_pkg::*;
@@ -39,18 +44,23 @@ module vx_array_lane_select (
     logic [1:0] buffer;
     logic [3:0] bank;
     logic       single;
-  } unload_select_t;
+  } beat_select_t;
 
-  read_select_t   read_select;
-  read_select_t   read_access_select;
-  read_select_t   read_return_select;
-  unload_select_t unload_select;
-  unload_select_t unload_access_select;
-  unload_select_t unload_return_select;
-  logic           read_access_valid;
-  logic           read_return_valid;
-  logic           unload_access_valid;
-  logic           unload_return_valid;
+  read_select_t read_select;
+  read_select_t read_access_select;
+  read_select_t read_return_select;
+  beat_select_t unload_select;
+  beat_select_t unload_access_select;
+  beat_select_t unload_return_select;
+  beat_select_t return_select;
+  beat_select_t return_access_select;
+  beat_select_t return_ram_select;
+  logic         read_access_valid;
+  logic         read_return_valid;
+  logic         unload_access_valid;
+  logic         unload_return_valid;
+  logic         return_access_valid;
+  logic         return_ram_valid;
 
   assign read_select = '{
           column: read_column,
@@ -60,6 +70,7 @@ module vx_array_lane_select (
           buffer: decode_buffer
       };
   assign unload_select = '{buffer: unload_buffer, bank: unload_bank, single: unload_single};
+  assign return_select = '{buffer: return_buffer, bank: return_bank, single: return_single};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,6 +82,10 @@ module vx_array_lane_select (
       read_return_select <= '0;
       unload_access_select <= '0;
       unload_return_select <= '0;
+      return_access_valid <= 1'b0;
+      return_ram_valid <= 1'b0;
+      return_access_select <= '0;
+      return_ram_select <= '0;
     end else begin
       read_access_valid   <= read_valid;
       read_return_valid   <= read_access_valid;
@@ -88,24 +103,37 @@ module vx_array_lane_select (
       if (unload_access_valid) begin
         unload_return_select <= unload_access_select;
       end
+      return_access_valid <= return_valid;
+      return_ram_valid <= return_access_valid;
+      if (return_valid) begin
+        return_access_select <= return_select;
+      end
+      if (return_access_valid) begin
+        return_ram_select <= return_access_select;
+      end
     end
   end
 
   soft_words_t  read_llr_words;
   soft_words_t  read_ext_words;
   bit_words_t   unload_words;
+  soft_words_t  return_words;
   engine_soft_t read_llr_lanes;
   engine_soft_t read_ext_lanes;
 
   always_comb begin
     read_llr_words = '0;
     unload_words   = '0;
+    return_words   = '0;
     for (int k = 0; k < NUM_BUFFERS; k++) begin
       if (read_return_select.buffer == 2'(k)) begin
         read_llr_words = llr_response[k].rdata;
       end
       if (unload_return_select.buffer == 2'(k)) begin
         unload_words = decision_response[k].rdata;
+      end
+      if (return_ram_select.buffer == 2'(k)) begin
+        return_words = llr_response[k].rdata;
       end
     end
   end
@@ -147,6 +175,12 @@ module vx_array_lane_select (
       unload_data <= {
         unload_return_select.single ? '0 : unload_words[unload_return_select.bank^4'(HALF)],
         unload_words[unload_return_select.bank]
+      };
+    end
+    if (return_ram_valid) begin
+      return_data <= {
+        return_ram_select.single ? '0 : return_words[return_ram_select.bank^4'(HALF)],
+        return_words[return_ram_select.bank]
       };
     end
   end

@@ -23,12 +23,21 @@ module vx_array_port_regs (
     input  logic                            write_ext_enable,
     input  logic                            write_ext_copy,
     input  vx_pkg::engine_out_t [15:0]      write_data,
+    input  logic                            pass_valid,
+    input  vx_pkg::region_t                 pass_region,
+    input  logic                [ 1:0]      pass_read_copy,
     input  logic                            unload_valid,
     input  logic                [ 1:0]      unload_buffer,
     input  vx_pkg::code_e                   unload_row_code,
     input  vx_pkg::short_t                  unload_row_short,
     input  vx_pkg::pos_t                    unload_row,
     input  logic                [ 3:0]      unload_beat,
+    input  logic                            return_valid,
+    input  logic                [ 1:0]      return_buffer,
+    input  vx_pkg::code_e                   return_row_code,
+    input  vx_pkg::short_t                  return_row_short,
+    input  vx_pkg::pos_t                    return_row,
+    input  logic                [ 3:0]      return_beat,
     output logic                            load_valid_q,
     output logic                [ 1:0]      load_buffer_q,
     output vx_pkg::code_e                   load_row_code_q,
@@ -51,12 +60,21 @@ module vx_array_port_regs (
     output logic                            write_ext_enable_q,
     output logic                            write_ext_copy_q,
     output vx_pkg::engine_out_t [15:0]      write_data_q,
+    output logic                            pass_valid_q,
+    output vx_pkg::region_t                 pass_region_q,
+    output logic                [ 1:0]      pass_read_copy_q,
     output logic                            unload_valid_q,
     output logic                [ 1:0]      unload_buffer_q,
     output vx_pkg::code_e                   unload_row_code_q,
     output vx_pkg::short_t                  unload_row_short_q,
     output vx_pkg::pos_t                    unload_row_q,
-    output logic                [ 3:0]      unload_beat_q
+    output logic                [ 3:0]      unload_beat_q,
+    output logic                            return_valid_q,
+    output logic                [ 1:0]      return_buffer_q,
+    output vx_pkg::code_e                   return_row_code_q,
+    output vx_pkg::short_t                  return_row_short_q,
+    output vx_pkg::pos_t                    return_row_q,
+    output logic                [ 3:0]      return_beat_q
 );
 
   import vx_pkg::*;
@@ -85,12 +103,21 @@ module vx_array_port_regs (
       write_region_q     <= '0;
       write_ext_enable_q <= 1'b0;
       write_ext_copy_q   <= 1'b0;
+      pass_valid_q       <= 1'b0;
+      pass_region_q      <= '0;
+      pass_read_copy_q   <= '0;
       unload_valid_q     <= 1'b0;
       unload_buffer_q    <= '0;
       unload_row_code_q  <= CODE_N64;
       unload_row_short_q <= '0;
       unload_row_q       <= '0;
       unload_beat_q      <= '0;
+      return_valid_q     <= 1'b0;
+      return_buffer_q    <= '0;
+      return_row_code_q  <= CODE_N64;
+      return_row_short_q <= '0;
+      return_row_q       <= '0;
+      return_beat_q      <= '0;
     end else begin
       load_valid_q       <= load_valid;
       load_buffer_q      <= load_buffer;
@@ -111,12 +138,21 @@ module vx_array_port_regs (
       write_region_q     <= write_region;
       write_ext_enable_q <= write_ext_enable;
       write_ext_copy_q   <= write_ext_copy;
+      pass_valid_q       <= pass_valid;
+      pass_region_q      <= pass_region;
+      pass_read_copy_q   <= pass_read_copy;
       unload_valid_q     <= unload_valid;
       unload_buffer_q    <= unload_buffer;
       unload_row_code_q  <= unload_row_code;
       unload_row_short_q <= unload_row_short;
       unload_row_q       <= unload_row;
       unload_beat_q      <= unload_beat;
+      return_valid_q     <= return_valid;
+      return_buffer_q    <= return_buffer;
+      return_row_code_q  <= return_row_code;
+      return_row_short_q <= return_row_short;
+      return_row_q       <= return_row;
+      return_beat_q      <= return_beat;
     end
   end
 

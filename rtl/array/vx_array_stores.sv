@@ -22,10 +22,22 @@ module vx_array_stores #(
     input vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] write_addr,
     input logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LANES*vx_pkg::LLR_W-1:0] write_ext_words,
     input logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LANES-1:0] write_decision_words,
+    input logic [vx_pkg::NUM_EXT_COPIES-1:0] pass_read_hit,
+    input logic [vx_pkg::NUM_BANKS-1:0] pass_read_enable,
+    input vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] pass_read_addr,
+    input logic pass_write_valid,
+    input logic [1:0] pass_write_buffer,
+    input logic [vx_pkg::NUM_BANKS-1:0] pass_write_enable,
+    input vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] pass_write_addr,
+    input logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LANES*vx_pkg::LLR_W-1:0] pass_write_words,
     input logic unload_valid,
     input logic [1:0] unload_buffer,
     input logic [vx_pkg::NUM_BANKS-1:0] unload_enable,
     input vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] unload_addr,
+    input logic return_valid,
+    input logic [1:0] return_buffer,
+    input logic [vx_pkg::NUM_BANKS-1:0] return_enable,
+    input vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] return_addr,
     output vx_pkg::soft_rsp_t [vx_pkg::NUM_BUFFERS-1:0] llr_response,
     output vx_pkg::bit_rsp_t [vx_pkg::NUM_BUFFERS-1:0] decision_response,
     output vx_pkg::soft_rsp_t [vx_pkg::NUM_EXT_COPIES-1:0] ext_response
@@ -38,14 +50,18 @@ module vx_array_stores #(
   logic [NUM_BUFFERS-1:0] read_hit;
   logic [NUM_BUFFERS-1:0] write_hit;
   logic [NUM_BUFFERS-1:0] unload_hit;
+  logic [NUM_BUFFERS-1:0] pass_write_hit;
+  logic [NUM_BUFFERS-1:0] return_hit;
   logic [NUM_EXT_COPIES-1:0] ext_read_hit;
   logic [NUM_EXT_COPIES-1:0] ext_write_hit;
 
   for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer_hit
-    assign load_hit[k]   = load_valid && (load_buffer == 2'(k));
-    assign read_hit[k]   = read_valid && (decode_buffer == 2'(k));
-    assign write_hit[k]  = write_valid && (decode_buffer == 2'(k));
+    assign load_hit[k] = load_valid && (load_buffer == 2'(k));
+    assign read_hit[k] = read_valid && (decode_buffer == 2'(k));
+    assign write_hit[k] = write_valid && (decode_buffer == 2'(k));
     assign unload_hit[k] = unload_valid && (unload_buffer == 2'(k));
+    assign pass_write_hit[k] = pass_write_valid && (pass_write_buffer == 2'(k));
+    assign return_hit[k] = return_valid && (return_buffer == 2'(k));
   end
 
   for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_copy_hit
@@ -60,10 +76,19 @@ module vx_array_stores #(
 
   for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer
     always_comb begin
-      llr_request[k].enable = (load_hit[k] ? load_enable : '0) | (read_hit[k] ? read_enable : '0);
-      llr_request[k].write  = load_hit[k];
-      llr_request[k].addr   = load_hit[k] ? load_addr : read_addr;
-      llr_request[k].wdata  = load_llr_words;
+      llr_request[k].enable = (load_hit[k] ? load_enable : '0) | (read_hit[k] ? read_enable : '0) |
+          (pass_write_hit[k] ? pass_write_enable : '0) | (return_hit[k] ? return_enable : '0);
+      llr_request[k].write = load_hit[k] || pass_write_hit[k];
+      if (load_hit[k]) begin
+        llr_request[k].addr = load_addr;
+      end else if (pass_write_hit[k]) begin
+        llr_request[k].addr = pass_write_addr;
+      end else if (return_hit[k]) begin
+        llr_request[k].addr = return_addr;
+      end else begin
+        llr_request[k].addr = read_addr;
+      end
+      llr_request[k].wdata = load_hit[k] ? load_llr_words : pass_write_words;
     end
 
     always_comb begin
@@ -106,9 +131,15 @@ module vx_array_stores #(
   for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_copy
     always_comb begin
       ext_request[c].enable = (ext_read_hit[c] ? read_enable : '0) |
-          (ext_write_hit[c] ? write_enable : '0);
+          (ext_write_hit[c] ? write_enable : '0) | (pass_read_hit[c] ? pass_read_enable : '0);
       ext_request[c].write = ext_write_hit[c];
-      ext_request[c].addr = ext_write_hit[c] ? write_addr : read_addr;
+      if (ext_write_hit[c]) begin
+        ext_request[c].addr = write_addr;
+      end else if (pass_read_hit[c]) begin
+        ext_request[c].addr = pass_read_addr;
+      end else begin
+        ext_request[c].addr = read_addr;
+      end
       ext_request[c].wdata = write_ext_words;
     end
 
@@ -125,74 +156,112 @@ module vx_array_stores #(
   end
 
 `ifndef SYNTHESIS
-  // port contention
-  logic [NUM_BUFFERS-1:0][NUM_BANKS-1:0] llr_read_banks;
-  logic [NUM_BUFFERS-1:0][NUM_BANKS-1:0] llr_write_banks;
-  logic [NUM_BUFFERS-1:0][NUM_BANKS-1:0] decision_read_banks;
-  logic [NUM_BUFFERS-1:0][NUM_BANKS-1:0] decision_load_banks;
-  logic [NUM_BUFFERS-1:0][NUM_BANKS-1:0] decision_write_banks;
-  logic [NUM_EXT_COPIES-1:0][NUM_BANKS-1:0] ext_read_banks;
-  logic [NUM_EXT_COPIES-1:0][NUM_BANKS-1:0] ext_write_banks;
-  logic bank_conflict;
+  // Banks that each port requests in each store. A bank takes at most one
+  // access per cycle. A store is never read and written in one cycle, and
+  // never written by two ports, because its banks share one write flag and
+  // one write word select.
+  typedef logic [NUM_BANKS-1:0] bank_mask_t;
+  typedef bank_mask_t [1:0] side_masks_t;
+  typedef bank_mask_t [3:0] port_masks_t;
 
-  always_comb begin
-    bank_conflict = 1'b0;
-    for (int k = 0; k < NUM_BUFFERS; k++) begin
-      llr_read_banks[k] = {NUM_BANKS{read_hit[k]}};
-      llr_write_banks[k] = load_hit[k] ? load_enable : '0;
-      decision_read_banks[k] = unload_hit[k] ? unload_enable : '0;
-      decision_load_banks[k] = load_hit[k] ? load_enable : '0;
-      decision_write_banks[k] = {NUM_BANKS{write_hit[k]}};
-      bank_conflict |= |(llr_read_banks[k] & llr_write_banks[k]);
-      bank_conflict |= |(decision_read_banks[k] & (decision_load_banks[k] | decision_write_banks[k]));
-      bank_conflict |= |(decision_load_banks[k] & decision_write_banks[k]);
+  function automatic logic bank_shared(port_masks_t masks);
+    bank_mask_t seen;
+    logic shared;
+    seen   = '0;
+    shared = 1'b0;
+    for (int p = 0; p < 4; p++) begin
+      shared |= |(seen & masks[p]);
+      seen |= masks[p];
     end
-    for (int c = 0; c < NUM_EXT_COPIES; c++) begin
-      ext_read_banks[c]  = {NUM_BANKS{ext_read_hit[c]}};
-      ext_write_banks[c] = {NUM_BANKS{ext_write_hit[c]}};
-      bank_conflict |= |(ext_read_banks[c] & ext_write_banks[c]);
-    end
-  end
+    return shared;
+  endfunction
 
-  a_no_bank_conflict :
-  assert property (@(posedge clk) disable iff (!rst_n) !bank_conflict);
-
-  // bank enables of every store against the banks that the ports address
-  for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer_enable_check
+  for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer_check
     logic load_here;
     logic read_here;
     logic write_here;
     logic unload_here;
+    logic pass_here;
+    logic return_here;
+    side_masks_t llr_reads;
+    side_masks_t llr_writes;
+    side_masks_t decision_reads;
+    side_masks_t decision_writes;
 
-    assign load_here   = load_valid && load_buffer == 2'(k);
-    assign read_here   = read_valid && decode_buffer == 2'(k);
-    assign write_here  = write_valid && decode_buffer == 2'(k);
+    assign load_here = load_valid && load_buffer == 2'(k);
+    assign read_here = read_valid && decode_buffer == 2'(k);
+    assign write_here = write_valid && decode_buffer == 2'(k);
     assign unload_here = unload_valid && unload_buffer == 2'(k);
+    assign pass_here = pass_write_valid && pass_write_buffer == 2'(k);
+    assign return_here = return_valid && return_buffer == 2'(k);
+
+    assign llr_reads = {read_here ? read_enable : '0, return_here ? return_enable : '0};
+    assign llr_writes = {load_here ? load_enable : '0, pass_here ? pass_write_enable : '0};
+    assign decision_reads = {bank_mask_t'(0), unload_here ? unload_enable : '0};
+    assign decision_writes = {load_here ? load_enable : '0, write_here ? write_enable : '0};
+
+    a_llr_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n) !bank_shared({llr_reads, llr_writes}))
+    else $error("vx_array_stores: a bank of LLR store %0d takes two accesses", k);
+
+    a_llr_read_or_write :
+    assert property (@(posedge clk) disable iff (!rst_n) !(|llr_reads && |llr_writes))
+    else $error("vx_array_stores: LLR store %0d is read and written in one cycle", k);
+
+    a_llr_one_writer :
+    assert property (@(posedge clk) disable iff (!rst_n) !(|llr_writes[0] && |llr_writes[1]))
+    else $error("vx_array_stores: LLR store %0d is written by two ports", k);
 
     a_llr_banks_requested :
     assert property (@(posedge clk) disable iff (!rst_n)
-        llr_request[k].enable == ((load_here ? load_enable : '0) | (read_here ? read_enable : '0)))
+        llr_request[k].enable == (llr_reads[0] | llr_reads[1] | llr_writes[0] | llr_writes[1]))
     else $error("vx_array_stores: LLR store %0d enables banks %b", k, llr_request[k].enable);
+
+    a_decision_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n) !bank_shared(
+        {decision_reads, decision_writes}
+    ))
+    else $error("vx_array_stores: a bank of decision store %0d takes two accesses", k);
+
+    a_decision_read_or_write :
+    assert property (@(posedge clk) disable iff (!rst_n) !(|decision_reads && |decision_writes))
+    else $error("vx_array_stores: decision store %0d is read and written in one cycle", k);
+
+    a_decision_one_writer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(|decision_writes[0] && |decision_writes[1]))
+    else $error("vx_array_stores: decision store %0d is written by two ports", k);
 
     a_decision_banks_requested :
     assert property (@(posedge clk) disable iff (!rst_n)
-        decision_request[k].enable == ((load_here ? load_enable : '0)
-        | (write_here ? write_enable : '0) | (unload_here ? unload_enable : '0)))
+        decision_request[k].enable == (decision_reads[0] | decision_writes[0] | decision_writes[1]))
     else
       $error("vx_array_stores: decision store %0d enables banks %b", k, decision_request[k].enable);
   end
 
-  // the extrinsic read of half-iteration 0 is not requested
-  for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_copy_enable_check
+  // the extrinsic read of half-iteration 0 and an unselected copy of the pass are not requested
+  for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_copy_check
     logic read_here;
     logic write_here;
+    side_masks_t ext_reads;
+    side_masks_t ext_writes;
 
     assign read_here  = read_valid && read_ext_enable && read_ext_copy == 1'(c);
     assign write_here = write_valid && write_ext_enable && write_ext_copy == 1'(c);
+    assign ext_reads  = {read_here ? read_enable : '0, pass_read_hit[c] ? pass_read_enable : '0};
+    assign ext_writes = {bank_mask_t'(0), write_here ? write_enable : '0};
+
+    a_ext_one_access :
+    assert property (@(posedge clk) disable iff (!rst_n) !bank_shared({ext_reads, ext_writes}))
+    else $error("vx_array_stores: a bank of extrinsic copy %0d takes two accesses", c);
+
+    a_ext_read_or_write :
+    assert property (@(posedge clk) disable iff (!rst_n) !(|ext_reads && |ext_writes))
+    else $error("vx_array_stores: extrinsic copy %0d is read and written in one cycle", c);
 
     a_ext_banks_requested :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ext_request[c].enable == ((read_here ? read_enable : '0) | (write_here ? write_enable : '0)))
+        ext_request[c].enable == (ext_reads[0] | ext_reads[1] | ext_writes[0]))
     else $error("vx_array_stores: extrinsic copy %0d enables banks %b", c, ext_request[c].enable);
   end
 `endif

@@ -1,38 +1,48 @@
 module vx_soft_array #(
     parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            load_valid,
-    input  logic                [ 1:0]      load_buffer,
-    input  vx_pkg::code_e                   load_row_code,
-    input  vx_pkg::short_t                  load_row_short,
-    input  vx_pkg::pos_t                    load_row,
-    input  logic                [ 3:0]      load_beat,
-    input  logic                [15:0][5:0] load_llr,
-    input  logic                [15:0]      load_hard,
-    input  logic                [ 1:0]      decode_buffer,
-    input  vx_pkg::code_e                   decode_row_code,
-    input  vx_pkg::short_t                  decode_row_short,
-    input  vx_pkg::code_e                   decode_col_code,
-    input  vx_pkg::short_t                  decode_col_short,
-    input  logic                            read_valid,
-    input  vx_pkg::region_t                 read_region,
-    input  logic                            read_ext_enable,
-    input  logic                            read_ext_copy,
-    output vx_pkg::engine_in_t  [15:0]      read_data,
-    input  logic                            write_valid,
-    input  vx_pkg::region_t                 write_region,
-    input  logic                            write_ext_enable,
-    input  logic                            write_ext_copy,
-    input  vx_pkg::engine_out_t [15:0]      write_data,
-    input  logic                            unload_valid,
-    input  logic                [ 1:0]      unload_buffer,
-    input  vx_pkg::code_e                   unload_row_code,
-    input  vx_pkg::short_t                  unload_row_short,
-    input  vx_pkg::pos_t                    unload_row,
-    input  logic                [ 3:0]      unload_beat,
-    output logic                [15:0]      unload_data
+    input  logic                                                           clk,
+    input  logic                                                           rst_n,
+    input  logic                                                           load_valid,
+    input  logic                [                  1:0]                    load_buffer,
+    input  vx_pkg::code_e                                                  load_row_code,
+    input  vx_pkg::short_t                                                 load_row_short,
+    input  vx_pkg::pos_t                                                   load_row,
+    input  logic                [                  3:0]                    load_beat,
+    input  logic                [                 15:0][              5:0] load_llr,
+    input  logic                [                 15:0]                    load_hard,
+    input  logic                [                  1:0]                    decode_buffer,
+    input  vx_pkg::code_e                                                  decode_row_code,
+    input  vx_pkg::short_t                                                 decode_row_short,
+    input  vx_pkg::code_e                                                  decode_col_code,
+    input  vx_pkg::short_t                                                 decode_col_short,
+    input  logic                                                           read_valid,
+    input  vx_pkg::region_t                                                read_region,
+    input  logic                                                           read_ext_enable,
+    input  logic                                                           read_ext_copy,
+    output vx_pkg::engine_in_t  [                 15:0]                    read_data,
+    input  logic                                                           write_valid,
+    input  vx_pkg::region_t                                                write_region,
+    input  logic                                                           write_ext_enable,
+    input  logic                                                           write_ext_copy,
+    input  vx_pkg::engine_out_t [                 15:0]                    write_data,
+    input  logic                                                           pass_valid,
+    input  vx_pkg::region_t                                                pass_region,
+    input  logic                [                  1:0]                    pass_read_copy,
+    input  logic                                                           unload_valid,
+    input  logic                [                  1:0]                    unload_buffer,
+    input  vx_pkg::code_e                                                  unload_row_code,
+    input  vx_pkg::short_t                                                 unload_row_short,
+    input  vx_pkg::pos_t                                                   unload_row,
+    input  logic                [                  3:0]                    unload_beat,
+    output logic                [                 15:0]                    unload_data,
+    input  logic                                                           return_valid,
+    input  logic                [                  1:0]                    return_buffer,
+    input  vx_pkg::code_e                                                  return_row_code,
+    input  vx_pkg::short_t                                                 return_row_short,
+    input  vx_pkg::pos_t                                                   return_row,
+    input  logic                [                  3:0]                    return_beat,
+    output logic                [vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] return_data
 );
 
   import vx_pkg::*;
@@ -70,12 +80,21 @@ module vx_soft_array #(
   logic                    write_ext_enable_q;
   logic                    write_ext_copy_q;
   engine_out_t [15:0]      write_data_q;
+  logic                    pass_valid_q;
+  region_t                 pass_region_q;
+  logic        [ 1:0]      pass_read_copy_q;
   logic                    unload_valid_q;
   logic        [ 1:0]      unload_buffer_q;
   code_e                   unload_row_code_q;
   short_t                  unload_row_short_q;
   pos_t                    unload_row_q;
   logic        [ 3:0]      unload_beat_q;
+  logic                    return_valid_q;
+  logic        [ 1:0]      return_buffer_q;
+  code_e                   return_row_code_q;
+  short_t                  return_row_short_q;
+  pos_t                    return_row_q;
+  logic        [ 3:0]      return_beat_q;
 
   vx_array_port_regs port_regs (
       .clk(clk),
@@ -102,12 +121,21 @@ module vx_soft_array #(
       .write_ext_enable(write_ext_enable),
       .write_ext_copy(write_ext_copy),
       .write_data(write_data),
+      .pass_valid(pass_valid),
+      .pass_region(pass_region),
+      .pass_read_copy(pass_read_copy),
       .unload_valid(unload_valid),
       .unload_buffer(unload_buffer),
       .unload_row_code(unload_row_code),
       .unload_row_short(unload_row_short),
       .unload_row(unload_row),
       .unload_beat(unload_beat),
+      .return_valid(return_valid),
+      .return_buffer(return_buffer),
+      .return_row_code(return_row_code),
+      .return_row_short(return_row_short),
+      .return_row(return_row),
+      .return_beat(return_beat),
       .load_valid_q(load_valid_q),
       .load_buffer_q(load_buffer_q),
       .load_row_code_q(load_row_code_q),
@@ -130,12 +158,21 @@ module vx_soft_array #(
       .write_ext_enable_q(write_ext_enable_q),
       .write_ext_copy_q(write_ext_copy_q),
       .write_data_q(write_data_q),
+      .pass_valid_q(pass_valid_q),
+      .pass_region_q(pass_region_q),
+      .pass_read_copy_q(pass_read_copy_q),
       .unload_valid_q(unload_valid_q),
       .unload_buffer_q(unload_buffer_q),
       .unload_row_code_q(unload_row_code_q),
       .unload_row_short_q(unload_row_short_q),
       .unload_row_q(unload_row_q),
-      .unload_beat_q(unload_beat_q)
+      .unload_beat_q(unload_beat_q),
+      .return_valid_q(return_valid_q),
+      .return_buffer_q(return_buffer_q),
+      .return_row_code_q(return_row_code_q),
+      .return_row_short_q(return_row_short_q),
+      .return_row_q(return_row_q),
+      .return_beat_q(return_beat_q)
   );
 
   // Half-empty groups of the decode port, from the block shape. The extra
@@ -177,6 +214,9 @@ module vx_soft_array #(
   bank_mask_t  unload_enable;
   bank_addrs_t unload_addr;
   logic        unload_single;
+  bank_mask_t  return_enable;
+  bank_addrs_t return_addr;
+  logic        return_single;
   bank_mask_t  read_enable;
   bank_addrs_t read_addr;
   bank_mask_t  write_enable;
@@ -202,6 +242,17 @@ module vx_soft_array #(
       .bank_enable(unload_enable),
       .bank_addr(unload_addr),
       .single_word(unload_single)
+  );
+
+  vx_array_beat_map return_map (
+      .valid(return_valid_q),
+      .row(return_row_q),
+      .beat(return_beat_q),
+      .row_code(return_row_code_q),
+      .row_short(return_row_short_q),
+      .bank_enable(return_enable),
+      .bank_addr(return_addr),
+      .single_word(return_single)
   );
 
   vx_array_region_map read_map (
@@ -266,6 +317,39 @@ module vx_soft_array #(
   bit_rsp_t [NUM_BUFFERS-1:0] decision_response;
   soft_rsp_t [NUM_EXT_COPIES-1:0] ext_response;
 
+  // return pass
+  logic [NUM_EXT_COPIES-1:0] pass_read_hit;
+  bank_mask_t pass_read_enable;
+  bank_addrs_t pass_read_addr;
+  logic pass_write_valid;
+  logic [1:0] pass_write_buffer;
+  bank_mask_t pass_write_enable;
+  bank_addrs_t pass_write_addr;
+  soft_words_t pass_write_words;
+
+  vx_array_return_pass return_pass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(pass_valid_q),
+      .region(pass_region_q),
+      .read_copy(pass_read_copy_q),
+      .buffer(decode_buffer_q),
+      .row_code(decode_row_code_q),
+      .row_short(decode_row_short_q),
+      .row_half_group(row_half_group_q),
+      .col_code(decode_col_code_q),
+      .col_short(decode_col_short_q),
+      .ext_response(ext_response),
+      .read_hit(pass_read_hit),
+      .read_enable(pass_read_enable),
+      .read_addr(pass_read_addr),
+      .write_valid(pass_write_valid),
+      .write_buffer(pass_write_buffer),
+      .write_enable(pass_write_enable),
+      .write_addr(pass_write_addr),
+      .write_words(pass_write_words)
+  );
+
   vx_array_stores #(
       .DEPTH(DEPTH)
   ) stores (
@@ -290,10 +374,22 @@ module vx_soft_array #(
       .write_addr(write_addr),
       .write_ext_words(write_ext_words),
       .write_decision_words(write_decision_words),
+      .pass_read_hit(pass_read_hit),
+      .pass_read_enable(pass_read_enable),
+      .pass_read_addr(pass_read_addr),
+      .pass_write_valid(pass_write_valid),
+      .pass_write_buffer(pass_write_buffer),
+      .pass_write_enable(pass_write_enable),
+      .pass_write_addr(pass_write_addr),
+      .pass_write_words(pass_write_words),
       .unload_valid(unload_valid_q),
       .unload_buffer(unload_buffer_q),
       .unload_enable(unload_enable),
       .unload_addr(unload_addr),
+      .return_valid(return_valid_q),
+      .return_buffer(return_buffer_q),
+      .return_enable(return_enable),
+      .return_addr(return_addr),
       .llr_response(llr_response),
       .decision_response(decision_response),
       .ext_response(ext_response)
@@ -313,16 +409,24 @@ module vx_soft_array #(
       .unload_buffer(unload_buffer_q),
       .unload_bank(unload_row_q[3:0]),
       .unload_single(unload_single),
+      .return_valid(return_valid_q),
+      .return_buffer(return_buffer_q),
+      .return_bank(return_row_q[3:0]),
+      .return_single(return_single),
       .llr_response(llr_response),
       .decision_response(decision_response),
       .ext_response(ext_response),
       .read_data(read_data),
-      .unload_data(unload_data)
+      .unload_data(unload_data),
+      .return_data(return_data)
   );
 
-  // the scheduler and the output unit time their beats by these
-  if (ARRAY_READ_LATENCY != 5 || ARRAY_UNLOAD_LATENCY != 4) begin : g_latency_check
-    $error("vx_soft_array: read latencies differ from ARRAY_READ_LATENCY and ARRAY_UNLOAD_LATENCY");
+  // the scheduler, the output unit and the return unit time their beats by these
+  if (ARRAY_READ_LATENCY != 5 || ARRAY_UNLOAD_LATENCY != 4 || ARRAY_RETURN_LATENCY != 4)
+  begin : g_latency_check
+    $error(
+        "vx_soft_array: read latencies differ from ARRAY_READ_LATENCY, ARRAY_UNLOAD_LATENCY and ARRAY_RETURN_LATENCY"
+    );
   end
 
 `ifndef SYNTHESIS

@@ -1,0 +1,189 @@
+module vx_array_return_pass (
+    input logic clk,
+    input logic rst_n,
+    input logic valid,
+    input vx_pkg::region_t region,
+    input logic [1:0] read_copy,
+    input logic [1:0] buffer,
+    input vx_pkg::code_e row_code,
+    input vx_pkg::short_t row_short,
+    input logic [4:0] row_half_group,
+    input vx_pkg::code_e col_code,
+    input vx_pkg::short_t col_short,
+    input vx_pkg::soft_rsp_t [vx_pkg::NUM_EXT_COPIES-1:0] ext_response,
+    output logic [vx_pkg::NUM_EXT_COPIES-1:0] read_hit,
+    output logic [vx_pkg::NUM_BANKS-1:0] read_enable,
+    output vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] read_addr,
+    output logic write_valid,
+    output logic [1:0] write_buffer,
+    output logic [vx_pkg::NUM_BANKS-1:0] write_enable,
+    output vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] write_addr,
+    output logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LANES*vx_pkg::LLR_W-1:0] write_words
+);
+
+  import vx_pkg::*;
+
+  typedef logic [NUM_BANKS-1:0][LANES-1:0][LLR_W-1:0] soft_words_t;
+
+  // a pass request on its way to the write, with the row shape of its block
+  typedef struct packed {
+    logic       valid;
+    logic [3:0] group;
+    logic [4:0] step;
+    logic [1:0] read_copy;
+    logic [1:0] buffer;
+    code_e      row_code;
+    short_t     row_short;
+    logic [4:0] row_half_group;
+  } pass_stage_t;
+
+  // request register, bank registers, RAM read data, copy register, sum register
+  localparam int unsigned READ_STAGE = 0;
+  localparam int unsigned DATA_STAGE = 2;
+  localparam int unsigned WRITE_STAGE = 4;
+
+  pass_stage_t [WRITE_STAGE:0] stage_q;
+
+  // The pass reads one cycle later than a region read, which lands its write
+  // in the RAM exactly ARRAY_PASS_LATENCY cycles after the request.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q <= '0;
+    end else begin
+      stage_q[0] <= '{
+          valid: valid,
+          group: region.group,
+          step: region.step,
+          read_copy: read_copy,
+          buffer: buffer,
+          row_code: row_code,
+          row_short: row_short,
+          row_half_group: row_half_group
+      };
+      for (int s = 1; s <= WRITE_STAGE; s++) begin
+        stage_q[s] <= stage_q[s-1];
+      end
+    end
+  end
+
+  // read of the selected copies
+  region_t read_region;
+
+  assign read_region = '{
+          column: 1'b0,
+          group: stage_q[READ_STAGE].group,
+          step: stage_q[READ_STAGE].step
+      };
+
+  vx_array_region_map read_map (
+      .region(read_region),
+      .row_code(stage_q[READ_STAGE].row_code),
+      .row_short(stage_q[READ_STAGE].row_short),
+      .row_half_group(stage_q[READ_STAGE].row_half_group),
+      .column_half_group(5'd31),
+      .bank_enable(read_enable),
+      .bank_addr(read_addr)
+  );
+
+  for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_read_hit
+    assign read_hit[c] = stage_q[READ_STAGE].valid && stage_q[READ_STAGE].read_copy[c];
+  end
+
+  // a copy that is not read counts as zero
+  soft_words_t [NUM_EXT_COPIES-1:0] copy_words;
+  soft_words_t [NUM_EXT_COPIES-1:0] copy_q;
+
+  for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_copy
+    assign copy_words[c] = stage_q[DATA_STAGE].valid && stage_q[DATA_STAGE].read_copy[c] ?
+        ext_response[c].rdata : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    copy_q <= copy_words;
+  end
+
+  // saturated sum
+  soft_words_t sum_words;
+  soft_words_t sum_q;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_sum
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      llr_t first;
+      llr_t second;
+
+      assign first = copy_q[0][b][l];
+      assign second = copy_q[1][b][l];
+      assign sum_words[b][l] = sat_llr(10'(first) + 10'(second));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sum_q <= sum_words;
+  end
+
+  // write of the sum at the region of the read
+  region_t write_region;
+
+  assign write_region = '{
+          column: 1'b0,
+          group: stage_q[WRITE_STAGE].group,
+          step: stage_q[WRITE_STAGE].step
+      };
+
+  vx_array_region_map write_map (
+      .region(write_region),
+      .row_code(stage_q[WRITE_STAGE].row_code),
+      .row_short(stage_q[WRITE_STAGE].row_short),
+      .row_half_group(stage_q[WRITE_STAGE].row_half_group),
+      .column_half_group(5'd31),
+      .bank_enable(write_enable),
+      .bank_addr(write_addr)
+  );
+
+  assign write_valid  = stage_q[WRITE_STAGE].valid;
+  assign write_buffer = stage_q[WRITE_STAGE].buffer;
+  assign write_words  = sum_q;
+
+  // the request register, the bank registers and the RAM come before the data
+  if (NUM_EXT_COPIES != 2 || ARRAY_PASS_LATENCY != WRITE_STAGE + 3) begin : g_latency_check
+    $error("vx_array_return_pass: the pipeline differs from ARRAY_PASS_LATENCY");
+  end
+
+`ifndef SYNTHESIS
+  a_row_region :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> !region.column);
+
+  a_stage_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {stage_q[READ_STAGE].valid, stage_q[WRITE_STAGE].valid}
+  ));
+
+  // the regions of a pass cover the block once, on read and on write
+  vx_array_region_check read_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(stage_q[READ_STAGE].valid),
+      .region(read_region),
+      .row_code(stage_q[READ_STAGE].row_code),
+      .row_short(stage_q[READ_STAGE].row_short),
+      .col_code(col_code),
+      .col_short(col_short),
+      .bank_enable(read_enable),
+      .bank_addr(read_addr)
+  );
+
+  vx_array_region_check write_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(write_valid),
+      .region(write_region),
+      .row_code(stage_q[WRITE_STAGE].row_code),
+      .row_short(stage_q[WRITE_STAGE].row_short),
+      .col_code(col_code),
+      .col_short(col_short),
+      .bank_enable(write_enable),
+      .bank_addr(write_addr)
+  );
+`endif
+
+endmodule
