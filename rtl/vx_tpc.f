@@ -37,6 +37,8 @@ rtl/decoder/vx_input_formatter.sv
 rtl/decoder/vx_output_unit.sv
 rtl/decoder/vx_return_unit.sv
 rtl/decoder/vx_scheduler_slot_counter.sv
+rtl/decoder/vx_scheduler_ring.sv
+rtl/decoder/vx_scheduler_regions.sv
 rtl/decoder/vx_iteration_scheduler.sv
 rtl/decoder/vx_convergence_popcount.sv
 rtl/decoder/vx_convergence_syndrome.sv
