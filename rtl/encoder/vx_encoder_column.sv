@@ -57,11 +57,7 @@ module vx_encoder_column (
   // parent's count of user rows. With an odd n_r'/8 the last group holds
   // one word of columns.
   always_comb begin
-    case (row_code)
-      vx_pkg::CODE_N64: line_words = 6'd8 - 6'(row_short);
-      vx_pkg::CODE_N128: line_words = 6'd16 - 6'(row_short);
-      default: line_words = 6'd32 - 6'(row_short);
-    endcase
+    line_words = 6'(vx_pkg::line_words(row_code, row_short));
     last_group = GROUP_W'((line_words - 6'd1) >> 1);
     half_group = line_words[0];
     case (col_code)

@@ -72,11 +72,7 @@ module vx_encoder_output (
   // that lie past n_r' read nothing and give zeros, so that each line starts
   // on a new beat and keeps the rate of four cycles a beat.
   always_comb begin
-    case (row_code)
-      vx_pkg::CODE_N64: line_words = 6'd8 - 6'(row_short);
-      vx_pkg::CODE_N128: line_words = 6'd16 - 6'(row_short);
-      default: line_words = 6'd32 - 6'(row_short);
-    endcase
+    line_words = 6'(vx_pkg::line_words(row_code, row_short));
     case (col_code)
       vx_pkg::CODE_N64: row_mask = vx_pkg::POS_W'(63);
       vx_pkg::CODE_N128: row_mask = vx_pkg::POS_W'(127);
