@@ -37,13 +37,22 @@ module vx_encoder_column (
   logic [NUM_LANES-1:0][15:0] remainder_q;
   logic [NUM_LANES-1:0] data_parity_q;
 
-  logic [5:0] line_words;
-  logic [GROUP_W-1:0] last_group;
-  logic half_group;
-  logic [STEP_W-1:0] last_read_step;
-  logic [STEP_W-1:0] first_write_step;
-  logic [STEP_W-1:0] last_write_step;
-  logic [vx_pkg::POS_W-1:0] code_k;
+  logic [5:0] line_words_q;
+  logic [GROUP_W-1:0] last_group_q;
+  logic half_group_q;
+  logic [STEP_W-1:0] last_read_step_q;
+  logic [STEP_W-1:0] first_write_step_q;
+  logic [STEP_W-1:0] last_write_step_q;
+  logic [vx_pkg::POS_W-1:0] code_k_q;
+
+  logic [5:0] setup_line_words;
+  logic [GROUP_W-1:0] setup_last_group;
+  logic setup_half_group;
+  logic [STEP_W-1:0] setup_last_read_step;
+  logic [STEP_W-1:0] setup_first_write_step;
+  logic [STEP_W-1:0] setup_last_write_step;
+  logic [vx_pkg::POS_W-1:0] setup_code_k;
+
   logic [ROWS-1:0] partial_rows;
   logic [ROWS-1:0] row_valid;
   logic [NUM_LANES-1:0][ROWS-1:0] lane_bits;
@@ -57,33 +66,56 @@ module vx_encoder_column (
   // parent's count of user rows. With an odd n_r'/8 the last group holds
   // one word of columns.
   always_comb begin
-    line_words = 6'(vx_pkg::line_words(row_code, row_short));
-    last_group = GROUP_W'((line_words - 6'd1) >> 1);
-    half_group = line_words[0];
+    setup_line_words = 6'(vx_pkg::line_words(row_code, row_short));
+    setup_last_group = GROUP_W'((setup_line_words - 6'd1) >> 1);
+    setup_half_group = setup_line_words[0];
     case (col_code)
       vx_pkg::CODE_N64: begin
-        code_k = vx_pkg::POS_W'(57);
-        last_read_step = STEP_W'(7);
-        first_write_step = STEP_W'(7);
-        last_write_step = STEP_W'(7);
+        setup_code_k = vx_pkg::POS_W'(57);
+        setup_last_read_step = STEP_W'(7);
+        setup_first_write_step = STEP_W'(7);
+        setup_last_write_step = STEP_W'(7);
       end
       vx_pkg::CODE_N128: begin
-        code_k = vx_pkg::POS_W'(120);
-        last_read_step = STEP_W'(14);
-        first_write_step = STEP_W'(15);
-        last_write_step = STEP_W'(15);
+        setup_code_k = vx_pkg::POS_W'(120);
+        setup_last_read_step = STEP_W'(14);
+        setup_first_write_step = STEP_W'(15);
+        setup_last_write_step = STEP_W'(15);
       end
       default: begin
-        code_k = vx_pkg::POS_W'(239);
-        last_read_step = STEP_W'(29);
-        first_write_step = STEP_W'(29);
-        last_write_step = STEP_W'(31);
+        setup_code_k = vx_pkg::POS_W'(239);
+        setup_last_read_step = STEP_W'(29);
+        setup_first_write_step = STEP_W'(29);
+        setup_last_write_step = STEP_W'(31);
       end
     endcase
-    code_k = code_k - {col_short, 3'b000};
-    last_read_step = last_read_step - STEP_W'(col_short);
-    first_write_step = first_write_step - STEP_W'(col_short);
-    last_write_step = last_write_step - STEP_W'(col_short);
+    setup_code_k = setup_code_k - {col_short, 3'b000};
+    setup_last_read_step = setup_last_read_step - STEP_W'(col_short);
+    setup_first_write_step = setup_first_write_step - STEP_W'(col_short);
+    setup_last_write_step = setup_last_write_step - STEP_W'(col_short);
+  end
+
+  // The geometry is registered while the pass is idle, because the end of
+  // the pass starts the output pass within the cycle. The descriptor of the
+  // back buffer does not change from the start to the end of the pass.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_words_q <= '0;
+      last_group_q <= '0;
+      half_group_q <= 1'b0;
+      last_read_step_q <= '0;
+      first_write_step_q <= '0;
+      last_write_step_q <= '0;
+      code_k_q <= '0;
+    end else if (state_q == IDLE) begin
+      line_words_q <= setup_line_words;
+      last_group_q <= setup_last_group;
+      half_group_q <= setup_half_group;
+      last_read_step_q <= setup_last_read_step;
+      first_write_step_q <= setup_first_write_step;
+      last_write_step_q <= setup_last_write_step;
+      code_k_q <= setup_code_k;
+    end
   end
 
   // sequence
@@ -101,7 +133,7 @@ module vx_encoder_column (
       read_valid_q <= state_q == READ;
       read_step_q <= step_q;
       read_first_q <= step_q == '0;
-      read_partial_q <= step_q == last_read_step;
+      read_partial_q <= step_q == last_read_step_q;
       case (state_q)
         IDLE: begin
           if (start) begin
@@ -112,27 +144,27 @@ module vx_encoder_column (
           end
         end
         READ: begin
-          if (step_q == last_read_step) begin
+          if (step_q == last_read_step_q) begin
             state_q <= DRAIN;
           end else begin
             step_q <= step_q + 1'b1;
             if (step_q[0]) begin
-              region_base_q <= region_base_q + vx_pkg::bank_addr_t'(line_words);
+              region_base_q <= region_base_q + vx_pkg::bank_addr_t'(line_words_q);
             end
           end
         end
         DRAIN: begin
           state_q <= WRITE;
-          step_q  <= first_write_step;
-          if (first_write_step != step_q && step_q[0]) begin
-            region_base_q <= region_base_q + vx_pkg::bank_addr_t'(line_words);
+          step_q  <= first_write_step_q;
+          if (first_write_step_q != step_q && step_q[0]) begin
+            region_base_q <= region_base_q + vx_pkg::bank_addr_t'(line_words_q);
           end
         end
         default: begin
-          if (step_q == last_write_step) begin
+          if (step_q == last_write_step_q) begin
             step_q <= '0;
             region_base_q <= '0;
-            if (group_q == last_group) begin
+            if (group_q == last_group_q) begin
               state_q <= IDLE;
             end else begin
               state_q <= READ;
@@ -141,7 +173,7 @@ module vx_encoder_column (
           end else begin
             step_q <= step_q + 1'b1;
             if (step_q[0]) begin
-              region_base_q <= region_base_q + vx_pkg::bank_addr_t'(line_words);
+              region_base_q <= region_base_q + vx_pkg::bank_addr_t'(line_words_q);
             end
           end
         end
@@ -149,7 +181,7 @@ module vx_encoder_column (
     end
   end
 
-  assign done = (state_q == WRITE) && (step_q == last_write_step) && (group_q == last_group);
+  assign done = (state_q == WRITE) && (step_q == last_write_step_q) && (group_q == last_group_q);
 
   // lane select of the region, rows past k_c are stale and skipped
   // Only the last region of a column can hold such rows, so the division
@@ -184,7 +216,6 @@ module vx_encoder_column (
         .code(col_code),
         .state_in(remainder_in),
         .data(lane_bits[l]),
-        .data_valid('1),
         .state_out(full_remainder)
     );
 
@@ -197,7 +228,6 @@ module vx_encoder_column (
         .code(col_code),
         .state_in(remainder_in),
         .data(lane_bits[l]),
-        .data_valid('1),
         .state_out(partial_remainder)
     );
 
@@ -237,9 +267,9 @@ module vx_encoder_column (
       line_row = {step_q, row};
       req.addr[b] = region_base_q + vx_pkg::bank_addr_t'({group_q, word});
       case (state_q)
-        READ: req.enable[b] = !(half_group && (group_q == last_group) && word);
+        READ: req.enable[b] = !(half_group_q && (group_q == last_group_q) && word);
         WRITE:
-        req.enable[b] = (line_row >= code_k) && !(half_group && (group_q == last_group) && word);
+        req.enable[b] = (line_row >= code_k_q) && !(half_group_q && (group_q == last_group_q) && word);
         default: req.enable[b] = 1'b0;
       endcase
       for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
@@ -256,13 +286,13 @@ module vx_encoder_column (
   for (genvar i = 0; i < ROWS; i++) begin : g_row_checks
     user_rows_only :
     assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid_q |-> row_valid[i] == ({1'b0, read_step_q, 3'(i)} < {1'b0, code_k}))
+      read_valid_q |-> row_valid[i] == ({1'b0, read_step_q, 3'(i)} < {1'b0, code_k_q}))
     else $error("vx_encoder_column: row %0d of step %0d taken wrongly", i, read_step_q);
   end
 
   region_base_follows_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    state_q != IDLE |-> region_base_q == vx_pkg::bank_addr_t'(32'(step_q >> 1) * 32'(line_words)))
+    state_q != IDLE |-> region_base_q == vx_pkg::bank_addr_t'(32'(step_q >> 1) * 32'(line_words_q)))
   else $error("vx_encoder_column: region base %0d at step %0d", region_base_q, step_q);
 
   for (genvar b = 0; b < vx_pkg::NUM_BANKS; b++) begin : g_bank_checks
@@ -277,14 +307,14 @@ module vx_encoder_column (
     assert property (@(posedge clk) disable iff (!rst_n)
       req.enable[b] |-> request_row < 9'(vx_pkg::line_n(
         col_code, col_short
-    )) && request_word < 7'(line_words))
+    )) && request_word < 7'(line_words_q))
     else
       $error("vx_encoder_column: bank %0d requests row %0d word %0d", b, request_row, request_word);
   end
 
   parity_rows_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    state_q == WRITE |-> step_q >= first_write_step && step_q <= last_write_step)
+    state_q == WRITE |-> step_q >= first_write_step_q && step_q <= last_write_step_q)
   else $error("vx_encoder_column: write outside the parity rows");
 `endif
 

@@ -17,6 +17,7 @@ module vx_encoder_input (
     input  logic                  buffer_free_next,
     output logic           [15:0] fifo_bits,
     output logic           [ 6:0] fifo_count,
+    output logic           [ 6:0] fifo_count_next,
     input  logic                  take_valid,
     input  logic           [ 4:0] need,
     output logic                  framing_error,
@@ -81,7 +82,7 @@ module vx_encoder_input (
   // bit fifo room for a whole beat after this cycle's take
   // A take is zero or the whole of need. Both outcomes of the fifo are
   // formed from flops, and take_valid only selects between them at the end,
-  // because it arrives late and drives the whole fifo.
+  // because it drives the whole fifo.
   assign room_with_take = count_q <= COUNT_W'(ROOM_W) + COUNT_W'(need);
   assign room_without_take = count_q <= COUNT_W'(ROOM_W);
   assign space = take_valid ? room_with_take : room_without_take;
@@ -293,8 +294,9 @@ module vx_encoder_input (
     end
   end
 
-  assign fifo_bits  = bits_q[15:0];
+  assign fifo_bits = bits_q[15:0];
   assign fifo_count = count_q;
+  assign fifo_count_next = count_next;
 
 `ifndef SYNTHESIS
   // beats this cycle could take

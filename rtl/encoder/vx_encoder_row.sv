@@ -10,6 +10,7 @@ module vx_encoder_row (
     input  vx_pkg::short_t          col_short,
     input  logic             [15:0] fifo_bits,
     input  logic             [ 6:0] fifo_count,
+    input  logic             [ 6:0] fifo_count_next,
     output logic                    take_valid,
     output logic             [ 4:0] need,
     output logic                    block_issued,
@@ -56,6 +57,8 @@ module vx_encoder_row (
   logic step;
   logic [4:0] need_q;
   logic [CHUNK_W-1:0] need_mask_q;
+  logic enough_q;
+  logic [4:0] need_next;
   logic [4:0] next_need;
   logic [CHUNK_W-1:0] next_mask;
   logic [CHUNK_W-1:0] chunk_data;
@@ -150,8 +153,10 @@ module vx_encoder_row (
     endcase
   end
 
+  // The take is decided from a flag registered a cycle earlier, because it
+  // selects the whole bit fifo of the input stage within the cycle.
   assign need = need_q;
-  assign step = active && (fifo_count >= 7'(need));
+  assign step = active && enough_q;
   assign take_valid = step;
   assign chunk_data = (kind_q == CHUNK_HALF) ? {fifo_bits[7:0], 8'h00} : fifo_bits & need_mask_q;
   assign block_issued = step && (chunk_q == last_chunk) && (row_q == last_row);
@@ -180,7 +185,6 @@ module vx_encoder_row (
       .code(row_code),
       .state_in(remainder_in),
       .data(fifo_bits),
-      .data_valid('1),
       .state_out(full_remainder)
   );
 
@@ -193,7 +197,6 @@ module vx_encoder_row (
       .code(row_code),
       .state_in(remainder_in),
       .data(fifo_bits),
-      .data_valid('1),
       .state_out(partial_remainder)
   );
 
@@ -204,7 +207,6 @@ module vx_encoder_row (
       .code(row_code),
       .state_in('0),
       .data(fifo_bits[7:0]),
-      .data_valid('1),
       .state_out(half_remainder)
   );
 
@@ -217,6 +219,17 @@ module vx_encoder_row (
     endcase
   end
 
+  // need of the next cycle, which the take flag is compared with
+  always_comb begin
+    if (restart) begin
+      need_next = restart_need;
+    end else if (step) begin
+      need_next = next_need;
+    end else begin
+      need_next = need_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_q <= '0;
@@ -224,6 +237,7 @@ module vx_encoder_row (
       chunk_q <= '0;
       kind_q <= CHUNK_FULL;
       need_q <= 5'(CHUNK_W);
+      enough_q <= 1'b0;
       need_mask_q <= '1;
       first_chunk_q <= 1'b1;
       remainder_q <= '0;
@@ -242,18 +256,19 @@ module vx_encoder_row (
         end
       end
 
+      need_q   <= need_next;
+      enough_q <= fifo_count_next >= 7'(need_next);
+
       // the next block may have another shortening, so its first chunk is
       // loaded from the ring while the pass waits and at the end of a block
       if (restart) begin
         chunk_q <= restart_chunk;
         kind_q <= restart_kind;
-        need_q <= restart_need;
         need_mask_q <= restart_mask;
         first_chunk_q <= 1'b1;
       end else if (step) begin
         chunk_q <= next_chunk;
         kind_q <= next_kind;
-        need_q <= next_need;
         need_mask_q <= next_mask;
         first_chunk_q <= next_chunk == first_chunk;
       end
@@ -337,6 +352,10 @@ module vx_encoder_row (
   take_only_available :
   assert property (@(posedge clk) disable iff (!rst_n) step |-> 7'(need) <= fifo_count)
   else $error("vx_encoder_row: take beyond the bit fifo");
+
+  enough_follows_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) enough_q == (fifo_count >= 7'(need)))
+  else $error("vx_encoder_row: take flag differs from the bit fifo level");
 
   // user bits of the chunk counted from 8s and k
   logic [9:0] data_end;

@@ -46,6 +46,7 @@ module vx_product_encoder #(
   logic buffer_free_next;
   logic [15:0] fifo_bits;
   logic [6:0] fifo_count;
+  logic [6:0] fifo_count_next;
   logic take_valid;
   logic [4:0] need;
   logic row_active_q;
@@ -66,20 +67,14 @@ module vx_product_encoder #(
   vx_pkg::short_t row_short_q;
   vx_pkg::short_t col_short_q;
   vx_pkg::short_t next_row_short;
-  vx_pkg::code_e back_row_code;
-  vx_pkg::code_e back_col_code;
-  vx_pkg::short_t back_row_short;
-  vx_pkg::short_t back_col_short;
-  logic [vx_pkg::POS_W-1:0] back_stride;
-  logic [vx_pkg::POS_W-1:0] back_offset;
+  vx_pkg::code_e back_row_code_q;
+  vx_pkg::code_e back_col_code_q;
+  vx_pkg::short_t back_row_short_q;
+  vx_pkg::short_t back_col_short_q;
+  logic [vx_pkg::POS_W-1:0] back_stride_q;
+  logic [vx_pkg::POS_W-1:0] back_offset_q;
 
   assign buffer_free = buffer_state_q[alloc_pointer_q] == BUFFER_FREE;
-  assign back_row_code = buffer_desc_q[back_pointer_q].row_code;
-  assign back_col_code = buffer_desc_q[back_pointer_q].col_code;
-  assign back_row_short = buffer_desc_q[back_pointer_q].row_short;
-  assign back_col_short = buffer_desc_q[back_pointer_q].col_short;
-  assign back_stride = buffer_desc_q[back_pointer_q].stride;
-  assign back_offset = buffer_desc_q[back_pointer_q].offset;
 
   vx_encoder_input input_stage (
       .clk(clk),
@@ -100,6 +95,7 @@ module vx_product_encoder #(
       .buffer_free_next(buffer_free_next),
       .fifo_bits(fifo_bits),
       .fifo_count(fifo_count),
+      .fifo_count_next(fifo_count_next),
       .take_valid(take_valid),
       .need(need),
       .framing_error(framing_error),
@@ -118,6 +114,7 @@ module vx_product_encoder #(
       .col_short(col_short_q),
       .fifo_bits(fifo_bits),
       .fifo_count(fifo_count),
+      .fifo_count_next(fifo_count_next),
       .take_valid(take_valid),
       .need(need),
       .block_issued(block_issued),
@@ -130,10 +127,10 @@ module vx_product_encoder #(
       .clk(clk),
       .rst_n(rst_n),
       .start(column_start),
-      .row_code(back_row_code),
-      .row_short(back_row_short),
-      .col_code(back_col_code),
-      .col_short(back_col_short),
+      .row_code(back_row_code_q),
+      .row_short(back_row_short_q),
+      .col_code(back_col_code_q),
+      .col_short(back_col_short_q),
       .req(column_req),
       .rsp(back_rsp),
       .done(column_done)
@@ -143,12 +140,12 @@ module vx_product_encoder #(
       .clk(clk),
       .rst_n(rst_n),
       .start(output_start),
-      .row_code(back_row_code),
-      .row_short(back_row_short),
-      .col_code(back_col_code),
-      .col_short(back_col_short),
-      .stride(back_stride),
-      .offset(back_offset),
+      .row_code(back_row_code_q),
+      .row_short(back_row_short_q),
+      .col_code(back_col_code_q),
+      .col_short(back_col_short_q),
+      .stride(back_stride_q),
+      .offset(back_offset_q),
       .req(output_req),
       .rsp(back_rsp),
       .done(output_done),
@@ -202,9 +199,11 @@ module vx_product_encoder #(
   end
 
   // buffer ring
-  // The row pass reads its buffer's state and codes from flops loaded with
-  // the next state of the ring, because its take decides the whole input
-  // stage within the cycle.
+  // The row pass reads its buffer's state and codes, and the back end its
+  // descriptor, from flops loaded with the next state of the ring. The row
+  // pass's take decides the whole input stage within the cycle, and the back
+  // buffer pointer would otherwise select the descriptor for the column and
+  // output passes within the cycle.
   buffer_state_e buffer_state_next[NUM_TRANSPOSE_BUFFERS];
   vx_pkg::enc_desc_t buffer_desc_next[NUM_TRANSPOSE_BUFFERS];
   logic row_pointer_next;
@@ -248,6 +247,12 @@ module vx_product_encoder #(
       col_code_q <= vx_pkg::code_e'('0);
       row_short_q <= '0;
       col_short_q <= '0;
+      back_row_code_q <= vx_pkg::code_e'('0);
+      back_col_code_q <= vx_pkg::code_e'('0);
+      back_row_short_q <= '0;
+      back_col_short_q <= '0;
+      back_stride_q <= '0;
+      back_offset_q <= '0;
       for (int unsigned b = 0; b < NUM_TRANSPOSE_BUFFERS; b++) begin
         buffer_state_q[b] <= BUFFER_FREE;
         buffer_desc_q[b]  <= '0;
@@ -265,6 +270,12 @@ module vx_product_encoder #(
       col_code_q <= buffer_desc_next[row_pointer_next].col_code;
       row_short_q <= next_row_short;
       col_short_q <= buffer_desc_next[row_pointer_next].col_short;
+      back_row_code_q <= buffer_desc_next[back_pointer_next].row_code;
+      back_col_code_q <= buffer_desc_next[back_pointer_next].col_code;
+      back_row_short_q <= buffer_desc_next[back_pointer_next].row_short;
+      back_col_short_q <= buffer_desc_next[back_pointer_next].col_short;
+      back_stride_q <= buffer_desc_next[back_pointer_next].stride;
+      back_offset_q <= buffer_desc_next[back_pointer_next].offset;
     end
   end
 
@@ -296,6 +307,16 @@ module vx_product_encoder #(
     && row_short_q == buffer_desc_q[row_pointer_q].row_short
     && col_short_q == buffer_desc_q[row_pointer_q].col_short)
   else $error("vx_product_encoder: row pass flops differ from the buffer ring");
+
+  back_flops_follow_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    back_row_code_q == buffer_desc_q[back_pointer_q].row_code
+    && back_col_code_q == buffer_desc_q[back_pointer_q].col_code
+    && back_row_short_q == buffer_desc_q[back_pointer_q].row_short
+    && back_col_short_q == buffer_desc_q[back_pointer_q].col_short
+    && back_stride_q == buffer_desc_q[back_pointer_q].stride
+    && back_offset_q == buffer_desc_q[back_pointer_q].offset)
+  else $error("vx_product_encoder: back end flops differ from the buffer ring");
 
   output_handshake_held :
   assert property (@(posedge clk) disable iff (!rst_n)
