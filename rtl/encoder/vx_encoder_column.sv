@@ -290,6 +290,14 @@ module vx_encoder_column (
     else $error("vx_encoder_column: row %0d of step %0d taken wrongly", i, read_step_q);
   end
 
+  geometry_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q != IDLE |-> line_words_q == setup_line_words && last_group_q == setup_last_group
+    && half_group_q == setup_half_group && last_read_step_q == setup_last_read_step
+    && first_write_step_q == setup_first_write_step
+    && last_write_step_q == setup_last_write_step && code_k_q == setup_code_k)
+  else $error("vx_encoder_column: descriptor changed during the pass");
+
   region_base_follows_step :
   assert property (@(posedge clk) disable iff (!rst_n)
     state_q != IDLE |-> region_base_q == vx_pkg::bank_addr_t'(32'(step_q >> 1) * 32'(line_words_q)))
