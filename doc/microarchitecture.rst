@@ -563,6 +563,23 @@ the output pass forms the base address of its first row while it is idle,
 from the descriptor of the back end, which does not change during the
 column pass.
 
+The decisions that steer wide parts of the encoder are taken from flops.
+The take of the row pass selects the whole bit FIFO, so the row pass takes a
+chunk when its buffer is filling and a registered flag shows that the FIFO
+holds the chunk's need. The flag is formed in the cycle before from the next
+FIFO level and the next need, and an assertion checks it against the FIFO
+level. The row pass and the back end read their descriptors from flops that
+are loaded with the next state of the buffer ring, so the ring's pointers
+select no descriptor within the cycle. The column pass registers its
+geometry while it is idle, and the end of its last group, which starts the
+output pass, is decided from those registers.
+
+The divider forms each bit of the new remainder as the parity of a fixed set
+of remainder and data bits. Because the division is linear, the sets are
+derived at elaboration from the bitwise division of single bits. The row
+pass's loop through its remainder is therefore a few XOR levels deep, where
+the bitwise form gave a chain of about fifteen.
+
 The passes take the cycles below per block. The back end runs the column
 pass and then the output pass, and the row pass of the next block overlaps
 both. A (256,239)-squared block takes 4642 cycles between blocks in steady
