@@ -277,46 +277,50 @@ def preimage(code, target, excluded):
     return [j for j in range(code.n - 1) if (mask >> j) & 1]
 
 
-def case_beta_fallback(rng):
-    code = model.CODES[2]
+def failing_lines(rng, code_id, shortening, p, tries, wanted):
+    # Every pattern fails. The extension position among the least reliable
+    # halves the distinct pattern syndromes that all have to fail.
+    parent = model.CODES[code_id]
+    code = parent.shortened(shortening) if shortening else parent
     n = code.n
-    bases = np.arange(1 << 16)
+    bases = np.arange(1 << 16) if code.t == 2 else np.arange(1 << code.m)
+    patterns = np.arange(1 << p)
+    lines = []
+    for _ in range(tries):
+        low = list(rng.choice(n - 1, size=p - 1, replace=False)) + [n - 1]
+        s1 = np.repeat((bases & 0xFF)[:, None], patterns.size, axis=1)
+        s3 = np.repeat((bases >> 8)[:, None], patterns.size, axis=1)
+        for k, position in enumerate(low[:-1]):
+            flip = ((patterns >> k) & 1).astype(bool)
+            s1 = s1 ^ np.where(flip, int(code.element[position]), 0)[None, :]
+            s3 = s3 ^ np.where(flip, int(code.element_cubed[position]), 0)[None, :]
+        ok, _, _ = model.solve(s1, s3, code)
+        failing = np.nonzero(~ok.any(axis=1))[0]
+        if failing.size == 0:
+            continue
+        base = int(failing[rng.integers(0, failing.size)])
+        errors = preimage(code, base, set(low))
+        bits = codeword(rng, code_id, shortening)
+        R = (1 - 2 * bits) * rng.integers(8, LLR_MAX + 1, n)
+        R[errors] *= -1
+        for k, position in enumerate(low):
+            R[position] = (1 - 2 * bits[position]) * (k + 1)
+        R[n - 1] = 0
+        entry = line(code_id, p, R, np.zeros(n), rng, first_half=True, skip_en=False, shortening=shortening)
+        result = model.decode_line(R, np.zeros(n), entry)
+        assert result.decision_index is None
+        lines.append(entry)
+        if len(lines) == wanted:
+            break
+    return lines
+
+
+def case_beta_fallback(rng):
     lines = []
     for p in (3, 4, 5):
-        found = 0
-        for _ in range(64):
-            # the extension position among the least reliable halves the
-            # distinct pattern syndromes that all have to fail
-            low = list(rng.choice(n - 1, size=p - 1, replace=False)) + [n - 1]
-            patterns = np.arange(1 << p)
-            s1 = np.repeat((bases & 0xFF)[:, None], patterns.size, axis=1)
-            s3 = np.repeat((bases >> 8)[:, None], patterns.size, axis=1)
-            for k, position in enumerate(low):
-                if position == n - 1:
-                    continue
-                flip = ((patterns >> k) & 1).astype(bool)
-                s1 = s1 ^ np.where(flip, int(code.element[position]), 0)[None, :]
-                s3 = s3 ^ np.where(flip, int(code.element_cubed[position]), 0)[None, :]
-            ok, _, _ = model.solve(s1, s3, 2)
-            failing = np.nonzero(~ok.any(axis=1))[0]
-            if failing.size == 0:
-                continue
-            base = int(failing[rng.integers(0, failing.size)])
-            errors = preimage(code, base, set(low))
-            bits = codeword(rng, 2)
-            R = (1 - 2 * bits) * rng.integers(8, LLR_MAX + 1, n)
-            R[errors] *= -1
-            for k, position in enumerate(low):
-                R[position] = (1 - 2 * bits[position]) * (k + 1)
-            R[n - 1] = 0
-            candidate = line(2, p, R, np.zeros(n), rng, first_half=True, skip_en=False)
-            result = model.decode_line(R, np.zeros(n), candidate)
-            assert result.decision_index is None
-            lines.append(candidate)
-            found += 1
-            if found == (4 if p < 5 else 2):
-                break
-        assert found > 0, "no line without a valid candidate for p={}".format(p)
+        found = failing_lines(rng, 2, 0, p, tries=64, wanted=4 if p < 5 else 2)
+        assert found, "no line without a valid candidate for p={}".format(p)
+        lines += found
     return lines
 
 
@@ -476,46 +480,15 @@ def case_short_dropped_locator(rng):
 
 
 def case_short_beta(rng):
-    # every pattern fails, with the extension position among the least reliable
     lines = []
     for code_id, shortenings in SHORTENINGS.items():
-        found_code = 0
+        found = 0
         for shortening in shortenings:
-            code = model.CODES[code_id].shortened(shortening)
-            n = code.n
-            bases = np.arange(1 << 16) if code.t == 2 else np.arange(1 << code.m)
             for p in (3, 4, 5):
-                found = 0
-                for _ in range(48):
-                    low = list(rng.choice(n - 1, size=p - 1, replace=False)) + [n - 1]
-                    patterns = np.arange(1 << p)
-                    s1 = np.repeat((bases & 0xFF)[:, None], patterns.size, axis=1)
-                    s3 = np.repeat((bases >> 8)[:, None], patterns.size, axis=1)
-                    for k, position in enumerate(low[:-1]):
-                        flip = ((patterns >> k) & 1).astype(bool)
-                        s1 = s1 ^ np.where(flip, int(code.element[position]), 0)[None, :]
-                        s3 = s3 ^ np.where(flip, int(code.element_cubed[position]), 0)[None, :]
-                    ok, _, _ = model.solve(s1, s3, code)
-                    failing = np.nonzero(~ok.any(axis=1))[0]
-                    if failing.size == 0:
-                        continue
-                    base = int(failing[rng.integers(0, failing.size)])
-                    errors = preimage(code, base, set(low))
-                    bits = codeword(rng, code_id, shortening)
-                    R = (1 - 2 * bits) * rng.integers(8, LLR_MAX + 1, n)
-                    R[errors] *= -1
-                    for k, position in enumerate(low):
-                        R[position] = (1 - 2 * bits[position]) * (k + 1)
-                    R[n - 1] = 0
-                    entry = line(code_id, p, R, np.zeros(n), rng, first_half=True, skip_en=False, shortening=shortening)
-                    result = model.decode_line(R, np.zeros(n), entry)
-                    assert result.decision_index is None
-                    lines.append(entry)
-                    found += 1
-                    if found == 2:
-                        break
-                found_code += found
-        assert found_code > 0, "no shortened line of code {} without a valid candidate".format(code_id)
+                code_lines = failing_lines(rng, code_id, shortening, p, tries=48, wanted=2)
+                found += len(code_lines)
+                lines += code_lines
+        assert found > 0, "no shortened line of code {} without a valid candidate".format(code_id)
     return lines
 
 
