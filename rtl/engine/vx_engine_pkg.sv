@@ -116,9 +116,9 @@ package vx_engine_pkg;
     metric_t [SCAN_SLOTS-1:0] metric;
   } scan_result_t;
 
-  // words of a line, n'/8, the same as vx_pkg::line_words without its divide
+  // words of a line, n'/8, at the width of the engine
   function automatic words_t line_word_count(code_e code, short_t shortening);
-    return words_t'(code_n(code) >> LANE_W) - words_t'(shortening);
+    return words_t'(line_words(code, shortening));
   endfunction
 
   // cycles from the start of one stage of a line to the start of the next
