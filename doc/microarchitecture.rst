@@ -103,7 +103,9 @@ vx_input_formatter takes one LLR beat per cycle, converts its sixteen lanes
 port of the soft array one cycle later. A short block is completed with
 erased beats at one beat per cycle while s_llr_tready is low. The load
 checks in vx_formatter_checks follow the array writes and work out the load
-results of the block while it arrives.
+results of the block while it arrives. The row and column syndrome
+accumulators are placed in vx_formatter_syndromes, and the erasure counts
+with the dead row pass in vx_formatter_erasures.
 
 A block has n_c' lines of ceil(n_r'/16) beats, and every line starts on a
 new beat. Line i is row (offset + stride i) mod n_c'. The register block

@@ -27,6 +27,8 @@ rtl/array/vx_array_scatter.sv
 rtl/array/vx_array_bank_group.sv
 rtl/array/vx_array_region_check.sv
 rtl/array/vx_soft_array.sv
+rtl/decoder/vx_formatter_syndromes.sv
+rtl/decoder/vx_formatter_erasures.sv
 rtl/decoder/vx_formatter_checks.sv
 rtl/decoder/vx_input_formatter.sv
 rtl/decoder/vx_output_unit.sv

@@ -1,5 +1,7 @@
 rtl/vx_pkg.sv
 rtl/common/vx_ram_sp.sv
+rtl/decoder/vx_formatter_syndromes.sv
+rtl/decoder/vx_formatter_erasures.sv
 rtl/decoder/vx_formatter_checks.sv
 rtl/decoder/vx_input_formatter.sv
 rtl/decoder/vx_output_unit.sv
