@@ -227,7 +227,12 @@ load_ready were high and no block started. s_llr_tready is high while the
 unit is armed and holds no beat, or while a block is in progress. A block
 starts at the next beat with s_llr_tuser set, or at once from a beat held
 after a cut block. desc_pop is asserted in the cycle of the start beat and
-depends only on flops, s_llr_tvalid and s_llr_tuser. load_start follows one
+depends only on flops, s_llr_tvalid and s_llr_tuser. It is one gate after
+the two stream inputs, and the rest of the unit reads them through one gate
+each (a beat taken, a marked beat taken), because the path from the stream
+to the job queue has the least time of the unit. s_llr_tready is driven by
+a flop. The beat that cuts a block is captured in every cycle of a block
+rather than by the cut itself, for the same reason. load_start follows one
 cycle later, with the first array write. s_llr_tready therefore rises one
 cycle after desc_valid and load_ready are both high. After load_done,
 load_ready has already looked ahead, so the hold after a block is the one

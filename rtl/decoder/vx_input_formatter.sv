@@ -79,6 +79,11 @@ module vx_input_formatter #(
   logic held_valid_next;
   logic [AXIS_IN_W-1:0] beat_data;
   logic beat_last;
+  // The intake reads the stream through these two gates alone, so that
+  // s_llr_tvalid and s_llr_tuser drive little beside the desc_pop gate.
+  logic ready_q;
+  (* keep *) logic beat_taken;
+  (* keep *) logic marker_taken;
   logic start_beat;
   logic block_beat;
   logic marker_cut;
@@ -87,9 +92,11 @@ module vx_input_formatter #(
 
   assign beat_data = held_valid_q ? held_data_q : s_llr_tdata;
   assign beat_last = held_valid_q ? held_last_q : s_llr_tlast;
-  assign start_beat = held_start_q || (port_start_q && s_llr_tvalid && s_llr_tuser);
-  assign block_beat = state_q == INTAKE_BLOCK && s_llr_tvalid && !s_llr_tuser;
-  assign marker_cut = state_q == INTAKE_BLOCK && s_llr_tvalid && s_llr_tuser;
+  assign beat_taken = s_llr_tvalid && ready_q;
+  assign marker_taken = beat_taken && s_llr_tuser;
+  assign start_beat = held_start_q || (port_start_q && marker_taken);
+  assign block_beat = state_q == INTAKE_BLOCK && beat_taken && !marker_taken;
+  assign marker_cut = state_q == INTAKE_BLOCK && marker_taken;
   assign fill_beat = state_q == INTAKE_FILL;
   assign advance = start_beat || block_beat || fill_beat;
   assign held_valid_next = marker_cut || (held_valid_q && !start_beat);
@@ -105,17 +112,19 @@ module vx_input_formatter #(
       port_start_q <= 1'b0;
       held_start_q <= 1'b0;
       held_valid_q <= 1'b0;
+      ready_q <= 1'b0;
     end else begin
       port_start_q <= can_start_next && !held_valid_next;
       held_start_q <= can_start_next && held_valid_next;
       held_valid_q <= held_valid_next;
+      ready_q <= (can_start_next && !held_valid_next) || state_next == INTAKE_BLOCK;
     end
   end
 
-  assign s_llr_tready = port_start_q || state_q == INTAKE_BLOCK;
+  assign s_llr_tready = ready_q;
 
   always_ff @(posedge clk) begin
-    if (marker_cut) begin
+    if (state_q == INTAKE_BLOCK) begin
       held_data_q <= s_llr_tdata;
       held_last_q <= s_llr_tlast;
     end
@@ -275,12 +284,13 @@ module vx_input_formatter #(
   logic write_valid_q;
   logic [BEAT_W-1:0] write_beat_q;
   pos_t write_row_q;
-  // the array port has row and decision registers of its own, away from the
-  // load checks
+  // The array port has row and decision registers of its own, away from the
+  // load checks. The checks keep their own decisions too, which synthesis
+  // would otherwise take from the sign bits of array_load_llr.
   (* keep *) pos_t array_row_q;
   (* keep *) logic [LANES_IN-1:0] array_hard_q;
   llr_t [LANES_IN-1:0] write_llr_q;
-  logic [LANES_IN-1:0] write_hard_q;
+  (* keep *) logic [LANES_IN-1:0] write_hard_q;
   logic [LANES_IN-1:0] write_erased_q;
   logic write_first_line_q;
   logic write_line_first_q;
@@ -399,6 +409,10 @@ module vx_input_formatter #(
   a_pop_copies :
   assert property (@(posedge clk) disable iff (!rst_n)
       pop_port_q == port_start_q && pop_held_q == held_start_q);
+
+  a_ready_from_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_llr_tready == (port_start_q || state_q == INTAKE_BLOCK));
 
   a_ready_within_block :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == INTAKE_BLOCK |-> s_llr_tready);
