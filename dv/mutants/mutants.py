@@ -227,6 +227,10 @@ def run(args):
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         sys.exit("mutants: no row of a unit in CI")
+    # a test without its inputs fails for that reason alone, which is no kill
+    for folder in ("vectors", "cases"):
+        if not any((ROOT / "build" / folder).glob("*")):
+            sys.exit(f"mutants: build/{folder} is empty, write the test inputs first (make vectors)")
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, result in pool.map(lambda r: run_row(r, args), rows):
