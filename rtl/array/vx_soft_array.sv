@@ -424,34 +424,103 @@ module vx_soft_array #(
   // the scheduler, the output unit and the return unit time their beats by these
   if (ARRAY_READ_LATENCY != 5 || ARRAY_UNLOAD_LATENCY != 4 || ARRAY_RETURN_LATENCY != 4)
   begin : g_latency_check
-    $error(
-        "vx_soft_array: read latencies differ from ARRAY_READ_LATENCY, ARRAY_UNLOAD_LATENCY and ARRAY_RETURN_LATENCY"
-    );
+    $error("vx_soft_array: read latencies differ from those of vx_pkg");
   end
 
 `ifndef SYNTHESIS
   // buffer roles
+  logic decode_valid;
+
+  assign decode_valid = read_valid || write_valid || pass_valid;
+
   a_load_decode_buffers_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_valid && (read_valid || write_valid) |-> load_buffer != decode_buffer);
+      load_valid && decode_valid |-> load_buffer != decode_buffer);
 
   a_load_unload_buffers_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
       load_valid && unload_valid |-> load_buffer != unload_buffer);
 
+  a_load_return_buffers_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid && return_valid |-> load_buffer != return_buffer);
+
   a_decode_unload_buffers_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (read_valid || write_valid) && unload_valid |-> decode_buffer != unload_buffer);
+      decode_valid && unload_valid |-> decode_buffer != unload_buffer);
+
+  a_decode_return_buffers_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_valid && return_valid |-> decode_buffer != return_buffer);
+
+  // the output unit and the return unit both work on the buffer in the UNLOAD role
+  a_unload_return_same_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unload_valid && return_valid |-> unload_buffer == return_buffer);
 
   a_ext_copies_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid && read_ext_enable && write_valid && write_ext_enable
       |-> read_ext_copy != write_ext_copy);
 
+  // Requests in flight, by buffer. A pass request is in flight until its
+  // write has reached the RAM, and a region read or write until its data
+  // has left the array.
+  logic [ARRAY_PASS_LATENCY-1:0] pass_history_valid;
+  logic [ARRAY_PASS_LATENCY-1:0][1:0] pass_history_buffer;
+  logic [ARRAY_READ_LATENCY-1:0] region_history_valid;
+  logic [ARRAY_READ_LATENCY-1:0][1:0] region_history_buffer;
+  logic [NUM_BUFFERS-1:0] pass_in_flight;
+  logic [NUM_BUFFERS-1:0] region_in_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_history_valid <= '0;
+      pass_history_buffer <= '0;
+      region_history_valid <= '0;
+      region_history_buffer <= '0;
+    end else begin
+      pass_history_valid <= {pass_history_valid[ARRAY_PASS_LATENCY-2:0], pass_valid};
+      pass_history_buffer <= {pass_history_buffer[ARRAY_PASS_LATENCY-2:0], decode_buffer};
+      region_history_valid <= {
+        region_history_valid[ARRAY_READ_LATENCY-2:0], read_valid || write_valid
+      };
+      region_history_buffer <= {region_history_buffer[ARRAY_READ_LATENCY-2:0], decode_buffer};
+    end
+  end
+
+  always_comb begin
+    pass_in_flight   = '0;
+    region_in_flight = '0;
+    for (int k = 0; k < NUM_BUFFERS; k++) begin
+      for (int i = 0; i < ARRAY_PASS_LATENCY; i++) begin
+        pass_in_flight[k] |= pass_history_valid[i] && pass_history_buffer[i] == 2'(k);
+      end
+      for (int i = 0; i < ARRAY_READ_LATENCY; i++) begin
+        region_in_flight[k] |= region_history_valid[i] && region_history_buffer[i] == 2'(k);
+      end
+    end
+  end
+
+  a_pass_apart_from_regions :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid |-> !read_valid && !write_valid && !region_in_flight[decode_buffer])
+  else $error("vx_soft_array: return pass of buffer %0d meets a region in flight", decode_buffer);
+
+  a_regions_apart_from_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid || write_valid |-> !pass_in_flight[decode_buffer])
+  else $error("vx_soft_array: region of buffer %0d meets a return pass in flight", decode_buffer);
+
+  a_return_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_valid |-> !pass_in_flight[return_buffer])
+  else $error("vx_soft_array: return beat of buffer %0d before its pass has landed", return_buffer);
+
   // port arguments
   a_valids_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {load_valid, read_valid, write_valid, unload_valid}
+      {load_valid, read_valid, write_valid, pass_valid, unload_valid, return_valid}
   ));
 
   a_load_args :
@@ -472,9 +541,22 @@ module vx_soft_array #(
       unload_row_code, unload_row_short
   ));
 
+  a_return_args :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_valid |-> return_buffer < 2'(NUM_BUFFERS) && return_row_code != CODE_RESERVED
+      && 32'(return_row_short) <= short_max(
+      return_row_code
+  ) && 2 * 32'(return_beat) < line_words(
+      return_row_code, return_row_short
+  ));
+
+  a_pass_args :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid |-> !pass_region.column && pass_read_copy != 2'b10);
+
   a_decode_args :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid || write_valid |-> decode_buffer < 2'(NUM_BUFFERS)
+      decode_valid |-> decode_buffer < 2'(NUM_BUFFERS)
       && decode_row_code != CODE_RESERVED && decode_col_code != CODE_RESERVED
       && 32'(decode_row_short) <= short_max(
       decode_row_code
@@ -487,7 +569,7 @@ module vx_soft_array #(
 
   a_half_groups_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid_q || write_valid_q |-> row_half_group_q == row_half_group
+      read_valid_q || write_valid_q || pass_valid_q |-> row_half_group_q == row_half_group
       && column_half_group_q == column_half_group)
   else $error("vx_soft_array: region before the block shape reached the half-group registers");
 
@@ -543,6 +625,19 @@ module vx_soft_array #(
       .bank_enable(unload_enable),
       .bank_addr(unload_addr),
       .single_word(unload_single)
+  );
+
+  vx_array_beat_check return_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(return_valid_q),
+      .row(return_row_q),
+      .beat(return_beat_q),
+      .row_code(return_row_code_q),
+      .row_short(return_row_short_q),
+      .bank_enable(return_enable),
+      .bank_addr(return_addr),
+      .single_word(return_single)
   );
 `endif
 
