@@ -43,9 +43,10 @@ Buffer ring
 -----------
 
 The scheduler keeps the state of the three buffers (free, loading, loaded,
-decoding, decoded, unloading) and three ring pointers. Each unit takes the
-buffers in ring order 0, 1, 2, 0, so blocks leave in the order in which they
-were loaded.
+decoding, decoded, unloading) and three ring pointers in vx_scheduler_ring.
+Each unit takes the buffers in ring order 0, 1, 2, 0, so blocks leave in the
+order in which they were loaded, on the decoded output and on the return
+output alike.
 
 .. list-table::
    :header-rows: 1
@@ -71,13 +72,16 @@ were loaded.
        status record
    * - unload_done
      - output unit
-     - the last status beat has been sent and the buffer is free
+     - the last status beat has been sent
 
 Every signal of the ring is driven by a flop or by logic on flops, and no
 unit passes a ring input combinationally to a ring output. A buffer records
 load_info in every cycle in which it is loading and block_status in every
 cycle in which it is decoding, and keeps the values of the cycle in which it
-leaves that state, which is the cycle of load_done or block_done.
+leaves that state. That is the cycle of load_done, the cycle of block_done
+or, for a block with a return frame, the last cycle of its return pass. The
+controller holds block_status from block_done until the stop decision of
+the next block, so the record is that of block_done in every case.
 
 The input unit registers load_ready, so load_ready looks ahead while a
 block loads. The input unit starts the next block only after load_done, when
@@ -94,6 +98,15 @@ cycle in which unload_ready is high, and they hold until unload_done. The
 output unit can therefore start a block one cycle after the block is decoded
 at the earliest, and in the second cycle after the unload_done of the block
 before it.
+
+The return unit takes the same buffer through return_ready and
+return_done, given under Return path. A decoded buffer is freed, and
+unload_buffer moves on, once both units are done with it. unload_done and
+return_done can come in either order or in the same cycle, and the
+scheduler keeps a flag for the one seen first until the other arrives.
+Neither ready rises again before the buffer is freed, so neither unit sees
+the next block early. A block without a frame is freed by unload_done
+alone, in the same cycle as without the return path.
 
 Input unit
 ----------
@@ -384,9 +397,24 @@ half-iteration, and an assertion checks that every region write coincides
 with an output beat of engine 0. After the last write and the last report
 of the half-iteration the scheduler signals half_end and waits for the
 convergence controller's decision before it starts the next half-iteration
-or releases the buffer. The load information of the decoding buffer reaches
+or ends the block. The load information of the decoding buffer reaches
 the controller through a register (block_info), which holds it from
-block_start until the block is complete.
+block_start until the buffer is released.
+
+A half-iteration writes the extrinsic copy of its dimension (write_ext_copy
+is 0 for rows and 1 for columns) unless it is the last that the descriptor
+allows. With return_en set in the descriptor, the last one writes its copy
+as well. The region reads, line starts and region writes are sequenced by
+vx_scheduler_regions.
+
+After block_done of a block whose status has return_frame set, the
+scheduler runs the return pass described under Return path. The requests
+start in the cycle after block_done and follow in consecutive cycles, in
+the region order of a row half-iteration, and the buffer becomes decoded in
+the cycle after the last pass write lands. The pass of a (256,239)-squared
+block thus holds the DECODE role for 512 + ARRAY_PASS_LATENCY cycles more,
+and the next block starts decoding only after that. A block without a frame
+is released in the cycle of block_done.
 
 line_start and engine_in_valid have one bit per engine (bit e to engine e),
 and line_cfg is shared. line_cfg.shortening holds the shortening of the
@@ -430,7 +458,9 @@ engine report, and every region write of decisions. It accumulates the
 syndromes and parity of each line of the other dimension from the written
 decisions, eight accumulators per cycle. After block_start and after every
 half_end it gives one decision: stop, or run the next half-iteration with p
-or the reduced p. When it stops, it gives the status record of the block.
+or the reduced p. When it stops, it gives the status record of the block,
+in which return_frame is set when the descriptor's return_en is set and
+success is clear.
 
 block_start is registered at the controller's input, and block_info is
 taken one cycle after block_start. block_info must therefore hold its value
@@ -932,7 +962,12 @@ module that drives or takes it.
      input  logic decision_stop,
      input  logic decision_reduced,
      input  logic block_done,
-     input  vx_pkg::status_t block_status);
+     input  vx_pkg::status_t block_status,
+     output logic pass_valid,
+     output vx_pkg::region_t pass_region,
+     output logic [1:0] pass_read_copy,
+     output logic return_ready,
+     input  logic return_done);
 
    module vx_convergence_ctrl #(parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG) (
      input  logic clk,
