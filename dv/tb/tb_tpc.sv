@@ -999,6 +999,7 @@ module tb_tpc;
       dec_jumped = 1'b0;
       engine_jumped = 1'b0;
       enc_jumped = 1'b0;
+      ret_jumped = 1'b0;
       llr_reset_seen = 1'b0;
       enc_reset_seen = 1'b0;
       repeat (6) @(posedge clk);
