@@ -440,9 +440,12 @@ value is defined in the decoding rules, section Return frame.
 
 Frames leave in block order. A block's frame and its decoded output are
 sent independently, so the order of beats between the two streams is free.
-The buffer that holds a block is freed only when both have been sent. A
-host that holds `m_ret_tready` low therefore stops the decoder, once the
-three buffers are full, with `s_llr_tready` low, and no block is lost.
+The buffer that holds a block is freed only when both have been sent, and
+both streams serve the buffers in block order, so a later block's decoded
+output waits for the frame of an earlier block. A host that holds
+`m_ret_tready` low therefore stops the decoded output after the block whose
+frame is held and, once the three buffers are full, the LLR input with
+`s_llr_tready` low. No block is lost. No interrupt is raised for a frame.
 
 Encoder input
 -------------
