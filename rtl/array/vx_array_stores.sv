@@ -237,6 +237,12 @@ module vx_array_stores #(
         decision_request[k].enable == (decision_reads[0] | decision_writes[0] | decision_writes[1]))
     else
       $error("vx_array_stores: decision store %0d enables banks %b", k, decision_request[k].enable);
+
+    // checked from the second cycle of reset, which the port registers have reached
+    a_idle_in_reset :
+    assert property (@(posedge clk)
+        !rst_n ##1 !rst_n |-> llr_request[k].enable == '0 && decision_request[k].enable == '0)
+    else $error("vx_array_stores: a bank of buffer %0d is enabled in reset", k);
   end
 
   // the extrinsic read of half-iteration 0 and an unselected copy of the pass are not requested
@@ -263,6 +269,10 @@ module vx_array_stores #(
     assert property (@(posedge clk) disable iff (!rst_n)
         ext_request[c].enable == (ext_reads[0] | ext_reads[1] | ext_writes[0]))
     else $error("vx_array_stores: extrinsic copy %0d enables banks %b", c, ext_request[c].enable);
+
+    a_ext_idle_in_reset :
+    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> ext_request[c].enable == '0)
+    else $error("vx_array_stores: a bank of extrinsic copy %0d is enabled in reset", c);
   end
 `endif
 
