@@ -16,6 +16,8 @@ module tb_control_formal;
   logic ring_decide;
   logic ring_done;
   logic ring_unload_done;
+  logic ring_return_en;
+  logic ring_return_done;
 
   vx_control_ring_formal u_ring (
       .clk                (clk),
@@ -23,7 +25,9 @@ module tb_control_formal;
       .load_done_request  (ring_load_done),
       .decide_request     (ring_decide),
       .done_request       (ring_done),
-      .unload_done_request(ring_unload_done)
+      .unload_done_request(ring_unload_done),
+      .return_en_request  (ring_return_en),
+      .return_done_request(ring_return_done)
   );
 
   // success
@@ -62,6 +66,8 @@ module tb_control_formal;
   logic                        completion_load_start;
   logic                        completion_load_done;
   logic                        completion_unload_done;
+  logic                        completion_return_done;
+  logic                        completion_return_en;
   logic                        completion_early;
   logic [HALF_ITER_W-1:0]      completion_limit;
   logic [           63:0]      completion_rows;
@@ -74,6 +80,8 @@ module tb_control_formal;
       .load_start_request (completion_load_start),
       .load_done_request  (completion_load_done),
       .unload_done_request(completion_unload_done),
+      .return_done_request(completion_return_done),
+      .return_en          (completion_return_en),
       .early_term_en      (completion_early),
       .max_half_iters     (completion_limit),
       .load_rows          (completion_rows),
@@ -114,6 +122,8 @@ module tb_control_formal;
     ring_decide <= chance(30);
     ring_done <= chance(30);
     ring_unload_done <= chance(20);
+    ring_return_en <= chance(50);
+    ring_return_done <= chance(20);
 
     success_start <= chance(20);
     success_half_start <= chance(50);
@@ -134,6 +144,8 @@ module tb_control_formal;
     completion_load_start <= chance(30);
     completion_load_done <= chance(10);
     completion_unload_done <= chance(10);
+    completion_return_done <= chance(10);
+    completion_return_en <= chance(50);
     completion_early <= chance(50);
     completion_limit <= HALF_ITER_W'($urandom_range(MAX_HALF_ITERS, 0));
     completion_rows <= mostly_ones(50);
@@ -148,6 +160,8 @@ module tb_control_formal;
 
   // activity counts, so that a run that exercised nothing fails
   int unsigned ring_unloads;
+  int unsigned ring_returns;
+  int unsigned completion_passes[4];
   int unsigned success_blocks;
   int unsigned success_seen;
   int unsigned success_halves;
@@ -155,6 +169,8 @@ module tb_control_formal;
 
   initial begin
     ring_unloads = 0;
+    ring_returns = 0;
+    completion_passes = '{default: 0};
     success_blocks = 0;
     success_seen = 0;
     success_halves = 0;
@@ -163,6 +179,10 @@ module tb_control_formal;
 
   always @(posedge clk) begin
     if (u_ring.unload_done) ring_unloads++;
+    if (u_ring.return_done) ring_returns++;
+    if (u_completion.pass_valid && u_completion.pass_region == '0) begin
+      completion_passes[u_completion.pass_read_copy]++;
+    end
     if (u_success.block_done) begin
       success_blocks++;
       if (u_success.block_status.success) success_seen++;
@@ -176,14 +196,18 @@ module tb_control_formal;
     completion_idle = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "control_properties";
     repeat (CYCLES) @(posedge clk);
-    $display("ring: %0d blocks unloaded", ring_unloads);
+    $display("ring: %0d blocks unloaded, %0d frames returned", ring_unloads, ring_returns);
+    $display("completion: return passes after 0, 1 and 2 or more half-iterations: %0d %0d %0d",
+             completion_passes[0], completion_passes[1], completion_passes[3]);
     $display("success: %0d blocks, %0d with success, %0d half-iterations", success_blocks,
              success_seen, success_halves);
     for (int l = 0; l <= MAX_HALF_ITERS; l++) begin
       $display("completion: %0d blocks at limit %0d", completion_blocks[l], l);
       if (completion_blocks[l] == 0) completion_idle = 1'b1;
     end
-    if (ring_unloads > 100 && success_blocks > 20 && success_seen > 0 && success_halves > 50
+    if (ring_unloads > 100 && ring_returns > 30 && completion_passes[0] > 0
+        && completion_passes[1] > 0 && completion_passes[3] > 0 && completion_passes[2] == 0
+        && success_blocks > 20 && success_seen > 0 && success_halves > 50
         && !completion_idle)
     begin
       $display("TEST PASSED %s", test_name);

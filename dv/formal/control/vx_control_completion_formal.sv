@@ -1,10 +1,13 @@
 module vx_control_completion_formal #(
-    parameter bit EARLY_TERM = 1'b1
+    parameter bit EARLY_TERM = 1'b1,
+    parameter bit RETURN = 1'b1
 ) (
     input logic                                clk,
     input logic                                load_start_request,
     input logic                                load_done_request,
     input logic                                unload_done_request,
+    input logic                                return_done_request,
+    input logic                                return_en,
     input logic                                early_term_en,
     input logic [vx_pkg::HALF_ITER_W-1:0]      max_half_iters,
     input logic [                   63:0]      load_rows,
@@ -90,6 +93,11 @@ module vx_control_completion_formal #(
   logic                                decision_reduced;
   logic                                block_done;
   status_t                             block_status;
+  logic                                pass_valid;
+  region_t                             pass_region;
+  logic         [            1:0]      pass_read_copy;
+  logic                                return_ready;
+  logic                                return_done;
 
   // input unit with free timing
   logic                                loading = 1'b0;
@@ -105,6 +113,7 @@ module vx_control_completion_formal #(
     load_info.desc.reduced_p = P;
     load_info.desc.max_half_iters = max_half_iters;
     load_info.desc.early_term_en = EARLY_TERM && early_term_en;
+    load_info.desc.return_en = RETURN && return_en;
     load_info.row_valid = MAX_N'(load_rows);
     load_info.col_valid = MAX_N'(load_cols);
   end
@@ -119,6 +128,7 @@ module vx_control_completion_formal #(
   end
 
   assign unload_done = rst_n && unload_done_request && unload_ready;
+  assign return_done = rst_n && return_done_request && return_ready;
 
   // abstract engines
   // Output comes with the region write and each line is reported in the cycle
@@ -195,7 +205,12 @@ module vx_control_completion_formal #(
       .decision_stop   (decision_stop),
       .decision_reduced(decision_reduced),
       .block_done      (block_done),
-      .block_status    (block_status)
+      .block_status    (block_status),
+      .pass_valid      (pass_valid),
+      .pass_region     (pass_region),
+      .pass_read_copy  (pass_read_copy),
+      .return_ready    (return_ready),
+      .return_done     (return_done)
   );
 
   vx_convergence_ctrl u_convergence (
@@ -303,6 +318,9 @@ module vx_control_completion_formal #(
       if (block_done) begin
         assert (block_status.half_iters <= limit);
       end
+      if (pass_valid) begin
+        assert (pass_read_copy == {halves >= HALF_ITER_W'(2), halves != '0});
+      end
     end
   end
 
@@ -315,6 +333,10 @@ module vx_control_completion_formal #(
       decoding |-> TIMER_W'(phase_timer) < phase_bound(
       phase
   ));
+
+  a_pass_read_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid |-> pass_read_copy == {halves >= HALF_ITER_W'(2), halves != '0});
 
   a_half_iterations_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) half_start |-> halves < limit);

@@ -4,7 +4,9 @@ module vx_control_ring_formal (
     input logic load_done_request,
     input logic decide_request,
     input logic done_request,
-    input logic unload_done_request
+    input logic unload_done_request,
+    input logic return_en_request,
+    input logic return_done_request
 );
 
   import vx_pkg::*;
@@ -12,6 +14,16 @@ module vx_control_ring_formal (
   // tags count modulo four, which is enough to see a block of a ring of
   // three lost, repeated or out of order
   localparam int unsigned COUNT_W = 2;
+
+  // Blocks are (64,57)-squared codes shortened to 32 x 32, which keeps the
+  // return pass at two groups of four words.
+  localparam short_t SHORT = short_t'(short_max(CODE_N64));
+  localparam int unsigned PASS_WORDS = line_words(CODE_N64, SHORT);
+  localparam int unsigned PASS_GROUPS = line_n(CODE_N64, SHORT) / NUM_ENGINES;
+  localparam int unsigned PASS_REQUESTS = PASS_GROUPS * PASS_WORDS;
+  localparam int unsigned WORD_SHIFT = $clog2(PASS_WORDS);
+  localparam int unsigned PASS_W = $clog2(PASS_REQUESTS + 1);
+  localparam int unsigned LANDING_W = $clog2(ARRAY_PASS_LATENCY + 1);
 
   // reset in the first cycle, as an edge in simulation
 `ifdef SYNTHESIS
@@ -31,45 +43,52 @@ module vx_control_ring_formal (
   end
 `endif
 
-  logic                         load_ready;
-  logic       [            1:0] load_buffer;
-  logic                         load_start;
-  logic                         load_done;
-  load_info_t                   load_info;
-  logic                         unload_ready;
-  logic       [            1:0] unload_buffer;
-  dec_desc_t                    unload_desc;
-  status_t                      unload_status;
-  logic                         unload_done;
-  logic       [            1:0] decode_buffer;
-  code_e                        decode_row_code;
-  short_t                       decode_row_short;
-  code_e                        decode_col_code;
-  short_t                       decode_col_short;
-  logic                         read_valid;
-  region_t                      read_region;
-  logic                         read_ext_enable;
-  logic                         read_ext_copy;
-  logic                         write_valid;
-  region_t                      write_region;
-  logic                         write_ext_enable;
-  logic                         write_ext_copy;
-  logic       [NUM_ENGINES-1:0] line_start;
-  half_cfg_t                    line_cfg;
-  logic       [NUM_ENGINES-1:0] engine_in_valid;
-  logic                         block_start;
-  load_info_t                   block_info;
-  logic                         half_start;
-  logic       [HALF_ITER_W-1:0] half_index;
-  logic                         half_end;
-  logic                         decision_valid;
-  logic                         block_done;
-  status_t                      block_status;
+  logic                          load_ready;
+  logic       [             1:0] load_buffer;
+  logic                          load_start;
+  logic                          load_done;
+  load_info_t                    load_info;
+  logic                          unload_ready;
+  logic       [             1:0] unload_buffer;
+  dec_desc_t                     unload_desc;
+  status_t                       unload_status;
+  logic                          unload_done;
+  logic       [             1:0] decode_buffer;
+  code_e                         decode_row_code;
+  short_t                        decode_row_short;
+  code_e                         decode_col_code;
+  short_t                        decode_col_short;
+  logic                          read_valid;
+  region_t                       read_region;
+  logic                          read_ext_enable;
+  logic                          read_ext_copy;
+  logic                          write_valid;
+  region_t                       write_region;
+  logic                          write_ext_enable;
+  logic                          write_ext_copy;
+  logic       [ NUM_ENGINES-1:0] line_start;
+  half_cfg_t                     line_cfg;
+  logic       [ NUM_ENGINES-1:0] engine_in_valid;
+  logic                          block_start;
+  load_info_t                    block_info;
+  logic                          half_start;
+  logic       [ HALF_ITER_W-1:0] half_index;
+  logic                          half_end;
+  logic                          decision_valid;
+  logic                          block_done;
+  status_t                       block_status;
+  logic                          pass_valid;
+  region_t                       pass_region;
+  logic       [             1:0] pass_read_copy;
+  logic                          return_ready;
+  logic                          return_done;
 
-  // input unit: one block at a time, tagged in load order
-  logic                         loading = 1'b0;
-  logic       [    COUNT_W-1:0] load_count = '0;
-  logic       [            2:0] in_flight = '0;
+  // input unit: one block at a time, tagged in load order, with a free
+  // return enable that the harness records for each block
+  logic                          loading = 1'b0;
+  logic       [     COUNT_W-1:0] load_count = '0;
+  logic       [             2:0] in_flight = '0;
+  logic       [(1<<COUNT_W)-1:0] framed = '0;
 
   assign load_start = rst_n && load_start_request && load_ready && !loading;
   assign load_done  = rst_n && load_done_request && loading;
@@ -81,6 +100,9 @@ module vx_control_ring_formal (
     load_info.desc.col_code = CODE_N64;
     load_info.desc.p = 3'd3;
     load_info.desc.reduced_p = 3'd3;
+    load_info.desc.row_short = SHORT;
+    load_info.desc.col_short = SHORT;
+    load_info.desc.return_en = return_en_request;
   end
 
   always_ff @(posedge clk) begin
@@ -88,12 +110,14 @@ module vx_control_ring_formal (
       loading <= 1'b1;
     end
     if (load_done) begin
-      loading    <= 1'b0;
-      load_count <= load_count + 1'b1;
+      loading            <= 1'b0;
+      load_count         <= load_count + 1'b1;
+      framed[load_count] <= return_en_request;
     end
   end
 
-  // controller: every block stops after a free delay
+  // controller: every block stops after a free delay, without success, so
+  // that a block with the return enabled has a frame
   logic    deciding = 1'b0;
   logic    finishing = 1'b0;
   status_t finished_status;
@@ -104,6 +128,7 @@ module vx_control_ring_formal (
   always_comb begin
     finished_status = '0;
     finished_status.tag = block_info.desc.tag;
+    finished_status.return_frame = block_info.desc.return_en;
   end
 
   assign block_status = finished_status;
@@ -121,24 +146,79 @@ module vx_control_ring_formal (
     end
   end
 
-  // output unit
-  logic [COUNT_W-1:0] unload_count = '0;
-  logic [COUNT_W-1:0] decode_count = '0;
-  logic [COUNT_W-1:0] done_count = '0;
+  // Return pass: the block at done_count sends every region of its rows in
+  // order, one a cycle from the cycle after block_done, and is decoded when
+  // the last write has landed, ARRAY_PASS_LATENCY cycles later.
+  logic [  COUNT_W-1:0] decode_count = '0;
+  logic [  COUNT_W-1:0] done_count = '0;
+  logic [  COUNT_W-1:0] ready_count = '0;
+  logic [   PASS_W-1:0] pass_sent = '0;
+  logic [   PASS_W-1:0] pass_left = '0;
+  logic [LANDING_W-1:0] landing = '0;
+  logic                 passing;
+  logic                 decode_ends;
 
-  assign unload_done = rst_n && unload_done_request && unload_ready;
+  assign passing = done_count != ready_count;
+  assign decode_ends = (block_done && !framed[done_count]) || landing == LANDING_W'(1);
 
   always_ff @(posedge clk) begin
-    if (unload_done) begin
-      unload_count <= unload_count + 1'b1;
-    end
-    in_flight <= in_flight + 3'(load_start) - 3'(unload_done);
     if (block_start) begin
       decode_count <= decode_count + 1'b1;
     end
     if (block_done) begin
       done_count <= done_count + 1'b1;
     end
+    if (decode_ends) begin
+      ready_count <= ready_count + 1'b1;
+    end
+    if (block_done && framed[done_count]) begin
+      pass_sent <= '0;
+      pass_left <= PASS_W'(PASS_REQUESTS);
+    end else if (pass_valid) begin
+      pass_sent <= pass_sent + 1'b1;
+      pass_left <= pass_left - 1'b1;
+    end
+    if (pass_valid && pass_left == PASS_W'(1)) begin
+      landing <= LANDING_W'(ARRAY_PASS_LATENCY);
+    end else if (landing != '0) begin
+      landing <= landing - 1'b1;
+    end
+  end
+
+  // output unit and return unit, each with free timing: the block at
+  // unload_count leaves once it is unloaded and, with a frame, returned
+  logic [COUNT_W-1:0] unload_count = '0;
+  logic               unloaded = 1'b0;
+  logic               returned = 1'b0;
+  logic               leaves;
+  logic               unload_expected = 1'b0;
+  logic               return_expected = 1'b0;
+
+  logic [COUNT_W-1:0] waiting;
+  logic [COUNT_W-1:0] decoded;
+
+  assign waiting = load_count - decode_count;
+  assign decoded = ready_count - unload_count;
+  assign unload_done = rst_n && unload_done_request && unload_ready;
+  assign return_done = rst_n && return_done_request && return_ready;
+  assign leaves = (unloaded || unload_done) && (!framed[unload_count] || returned || return_done);
+
+  always_ff @(posedge clk) begin
+    if (leaves) begin
+      unload_count <= unload_count + 1'b1;
+      unloaded     <= 1'b0;
+      returned     <= 1'b0;
+    end else begin
+      if (unload_done) begin
+        unloaded <= 1'b1;
+      end
+      if (return_done) begin
+        returned <= 1'b1;
+      end
+    end
+    in_flight <= in_flight + 3'(load_start) - 3'(leaves);
+    unload_expected <= rst_n && decoded != '0 && !unloaded && !unload_done;
+    return_expected <= rst_n && decoded != '0 && framed[unload_count] && !returned && !return_done;
   end
 
   vx_iteration_scheduler u_scheduler (
@@ -181,16 +261,16 @@ module vx_control_ring_formal (
       .decision_stop   (1'b1),
       .decision_reduced(1'b0),
       .block_done      (block_done),
-      .block_status    (block_status)
+      .block_status    (block_status),
+      .pass_valid      (pass_valid),
+      .pass_region     (pass_region),
+      .pass_read_copy  (pass_read_copy),
+      .return_ready    (return_ready),
+      .return_done     (return_done)
   );
 
-  // blocks enter decoding and leave in load order, each exactly once
-  logic [COUNT_W-1:0] waiting;
-  logic [COUNT_W-1:0] decoded;
-
-  assign waiting = load_count - decode_count;
-  assign decoded = done_count - unload_count;
-
+  // blocks enter decoding and leave in load order on both outputs, each
+  // exactly once
   always_ff @(posedge clk) begin
     if (rst_n) begin
       if (block_start) begin
@@ -200,19 +280,60 @@ module vx_control_ring_formal (
       if (unload_done) begin
         assert (unload_desc.tag == tag_t'(unload_count));
         assert (unload_status.tag == tag_t'(unload_count));
-        assert (unload_count != done_count);
+        assert (decoded != '0 && !unloaded);
+      end
+      if (return_done) begin
+        assert (unload_desc.tag == tag_t'(unload_count));
+        assert (unload_status.tag == tag_t'(unload_count) && unload_status.return_frame);
+        assert (decoded != '0 && framed[unload_count] && !returned);
       end
       assert (!half_start && !read_valid);
+
+      // the pass: every region of the block once, in order, and no copy read
+      // after zero half-iterations
+      if (pass_valid) begin
+        assert (pass_left != '0);
+        assert (pass_region.column == 1'b0);
+        assert (pass_region.group == 4'(pass_sent >> WORD_SHIFT));
+        assert (pass_region.step == 5'(pass_sent & PASS_W'(PASS_WORDS - 1)));
+        assert (pass_read_copy == 2'b00);
+      end
+      assert (pass_left == '0 || pass_valid);
+      assert (landing == '0 || (pass_left == '0 && !block_start));
+
+      // ready levels, exactly a cycle after the state that raises them
+      assert (unload_ready == unload_expected);
+      assert (return_ready == return_expected);
 
       // counts of the blocks in each part of the ring
       assert (in_flight <= 3'(NUM_BUFFERS));
       assert (decode_count == done_count || decode_count == done_count + 1'b1);
-      assert (3'(waiting) + 3'(decoded) + 3'(decode_count != done_count) + 3'(loading)
-          == in_flight);
+      assert (done_count == ready_count || done_count == ready_count + 1'b1);
+      assert (3'(waiting) + 3'(decoded) + 3'(decode_count != done_count) + 3'(passing)
+          + 3'(loading) == in_flight);
+      assert (!passing || decode_count == done_count);
+      assert (passing == (pass_left != '0 || landing != '0));
       assert (!deciding || !finishing);
       assert ((deciding || finishing) == (decode_count != done_count));
       assert (!load_ready || in_flight < 3'(NUM_BUFFERS));
-      assert (!unload_ready || decoded != '0);
+      assert (!unloaded || !returned);
+
+      // links to the scheduler's own state, which the unbounded proof needs
+      assert (u_scheduler.u_ring.unloaded == unloaded);
+      assert (u_scheduler.u_ring.returned == returned);
+      assert (u_scheduler.pass_active == (pass_left != '0));
+      assert (u_scheduler.pass_landing == (landing == '0 ? '0
+          : ARRAY_PASS_LATENCY'(1) << (ARRAY_PASS_LATENCY - 32'(landing))));
+      for (int b = 0; b < NUM_BUFFERS; b++) begin
+        if (32'(u_scheduler.u_ring.buffer_state[b]) >= 2) begin
+          assert (framed[COUNT_W'(u_scheduler.u_ring.buffer_info[b].desc.tag)]
+              == u_scheduler.u_ring.buffer_info[b].desc.return_en);
+        end
+        if (32'(u_scheduler.u_ring.buffer_state[b]) >= 4) begin
+          assert (u_scheduler.u_ring.buffer_status[b].return_frame
+              == u_scheduler.u_ring.buffer_info[b].desc.return_en);
+        end
+      end
     end
   end
 
@@ -224,12 +345,27 @@ module vx_control_ring_formal (
   a_unload_in_load_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       unload_done |-> unload_desc.tag == tag_t'(unload_count)
-      && unload_status.tag == tag_t'(unload_count) && unload_count != done_count);
+      && unload_status.tag == tag_t'(unload_count) && decoded != '0 && !unloaded);
+
+  a_return_in_load_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_done |-> unload_status.tag == tag_t'(unload_count) && unload_status.return_frame
+      && decoded != '0 && framed[unload_count] && !returned);
+
+  a_pass_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid |-> pass_left != '0 && pass_region.column == 1'b0
+      && pass_region.group == 4'(pass_sent >> WORD_SHIFT)
+      && pass_region.step == 5'(pass_sent & PASS_W'(PASS_WORDS - 1)));
+
+  a_ready_levels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unload_ready == unload_expected && return_ready == return_expected);
 
   a_blocks_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_flight <= 3'(NUM_BUFFERS) && 3'(waiting) + 3'(decoded) + 3'(decode_count != done_count)
-      + 3'(loading) == in_flight);
+      + 3'(passing) + 3'(loading) == in_flight);
 `endif
 
 endmodule
