@@ -9,7 +9,7 @@ module tb_tpc;
   localparam int unsigned MAX_NOISE = 524288;
   localparam int unsigned MAX_RET = 262144;
   localparam int unsigned RET_W = 128;
-  localparam int unsigned PLAN_WORDS = 43;
+  localparam int unsigned PLAN_WORDS = 44;
   localparam int unsigned ENGINE_W = NUM_ENGINES * $bits(engine_out_t);
   localparam int unsigned ENGINE_ROW_W = ENGINE_W + 32;
   localparam int unsigned ENGINE_MASK = ENGINE_W;
@@ -57,6 +57,7 @@ module tb_tpc;
   localparam int unsigned PLAN_RET_HOLD_FRAME = 40;
   localparam int unsigned PLAN_RET_HOLD_CYCLES = 41;
   localparam int unsigned PLAN_RET_LOOP = 42;
+  localparam int unsigned PLAN_DEC_HOLDS = 43;
 
   // streams that can trigger a reset
   localparam int unsigned STREAM_LLR = 0;
@@ -255,6 +256,8 @@ module tb_tpc;
   logic [127:0] reset_table[MAX_RESETS];
   logic [127:0] ret_block[MAX_BLOCKS];
   logic [RET_W+1:0] ret_out[MAX_RET];
+  logic [64:0] dec_hold_table[MAX_BLOCKS];
+  logic dec_released[MAX_BLOCKS];
 
   string test_name;
   string vector_folder;
@@ -346,6 +349,24 @@ module tb_tpc;
 
   function automatic int unsigned ret_channel(int unsigned block);
     return int'(ret_block[block][127:96]);
+  endfunction
+
+  // decoded output holds: shortest hold, limit for the frame, and full ready outside the hold
+  function automatic int unsigned dec_hold_min(int unsigned block);
+    if (block >= num_dec_blocks) return 0;
+    return int'(dec_hold_table[block][31:0]);
+  endfunction
+
+  function automatic int unsigned dec_hold_limit(int unsigned block);
+    return int'(dec_hold_table[block][63:32]);
+  endfunction
+
+  function automatic logic dec_steady(int unsigned block);
+    return block < num_dec_blocks && dec_hold_table[block][64];
+  endfunction
+
+  function automatic logic dec_held(int unsigned block);
+    return dec_hold_min(block) != 0 && !dec_released[block];
   endfunction
 
   function automatic int unsigned next_frame_block(int unsigned block);
@@ -546,6 +567,12 @@ module tb_tpc;
   logic ret_hold_active;
   logic ret_hold_done;
 
+  // decoded outputs held back by the host until their frames are sent
+  int unsigned dec_holds;
+  int unsigned dec_holds_done;
+  int unsigned dec_hold_offered;
+  int unsigned dec_hold_frame_at;
+
   // enable counter pairs read while blocks decode
   int unsigned enable_reads;
   int unsigned enable_reads_done;
@@ -693,6 +720,10 @@ module tb_tpc;
     llr_stall_run = 0;
     ret_hold_active = 1'b0;
     ret_hold_done = 1'b0;
+    dec_holds_done = 0;
+    dec_hold_offered = 0;
+    dec_hold_frame_at = NONE;
+    for (int unsigned b = 0; b < MAX_BLOCKS; b++) dec_released[b] = 1'b0;
   end
 
   task automatic fail_now(string reason);
@@ -828,6 +859,7 @@ module tb_tpc;
     ret_ready_percent = plan[PLAN_RET_READY];
     ret_hold_frame = plan[PLAN_RET_HOLD_FRAME];
     ret_hold_cycles = plan[PLAN_RET_HOLD_CYCLES];
+    dec_holds = plan[PLAN_DEC_HOLDS];
     if (num_llr > MAX_LLR || num_dec_blocks > MAX_BLOCKS || num_out > MAX_OUT ||
         num_engine > MAX_ENGINE || num_enc_blocks > MAX_BLOCKS || num_enc_in > MAX_ENC ||
         num_enc_out > MAX_ENC || plan[PLAN_NUM_NOISE] > MAX_NOISE || num_resets > MAX_RESETS ||
@@ -849,6 +881,8 @@ module tb_tpc;
     for (int unsigned b = 0; b < MAX_BLOCKS; b++) ret_block[b] = 'x;
     $readmemh({case_folder, "/ret_block.hex"}, ret_block);
     $readmemh({case_folder, "/ret_out.hex"}, ret_out);
+    for (int unsigned b = 0; b < MAX_BLOCKS; b++) dec_hold_table[b] = 'x;
+    $readmemh({case_folder, "/dec_hold.hex"}, dec_hold_table);
     for (int unsigned r = 0; r < MAX_RESETS; r++) reset_table[r] = 'x;
     $readmemh({case_folder, "/reset.hex"}, reset_table);
     for (int unsigned r = 0; r < MAX_REFUSED; r++) refused_rows[r] = 'x;
@@ -880,6 +914,8 @@ module tb_tpc;
     if (num_dec_blocks != 0 && $isunknown(ret_block[num_dec_blocks-1]))
       fail_now("return frame table incomplete");
     if (num_ret != 0 && $isunknown(ret_out[num_ret-1])) fail_now("return vectors incomplete");
+    if (num_dec_blocks != 0 && $isunknown(dec_hold_table[num_dec_blocks-1]))
+      fail_now("decoded output hold table incomplete");
     llr_available = loop_mode ? 0 : num_llr;
     if (plan[PLAN_RET_LOOP][0]) llr_available = next_loop_gate(0);
     ret_frame_block = next_frame_block(0);
@@ -1417,12 +1453,13 @@ module tb_tpc;
       end
     end else begin
       int unsigned next;
+      int unsigned next_block;
       logic hold;
       next = (m_dec_tvalid && m_dec_tready) ? out_pointer + 1 : out_pointer;
+      next_block = (m_dec_tvalid && m_dec_tready && m_dec_tlast) ? out_block + 1 : out_block;
       hold = race_armed && !race_release && next < num_out && dec_out[next][66];
-      m_dec_tready <= !sink_hold && !hold && ($urandom_range(
-          99
-      ) < dec_ready_percent);
+      m_dec_tready <= !sink_hold && !hold && !dec_held(next_block) && (dec_steady(next_block) ||
+          $urandom_range(99) < dec_ready_percent);
       if (m_dec_tvalid && m_dec_tready) begin
         out_checks <= out_checks + 1;
         if (out_pointer >= num_out) begin
@@ -1498,7 +1535,8 @@ module tb_tpc;
         ret_frames_done <= 0;
       end
     end else begin
-      m_ret_tready <= !sink_hold && !ret_hold_active && ($urandom_range(99) < ret_ready_percent);
+      m_ret_tready <= !sink_hold && !ret_hold_active && (dec_hold_waiting() || dec_steady(out_block) ||
+          $urandom_range(99) < ret_ready_percent);
       if (m_ret_tvalid && m_ret_tready) begin
         ret_checks <= ret_checks + 1;
         if (ret_pointer >= num_ret || ret_frame_block >= num_dec_blocks) begin
@@ -1585,6 +1623,51 @@ module tb_tpc;
         end else begin
           ret_hold_left <= ret_hold_left - 1;
         end
+      end
+    end
+  end
+
+  // A held decoded output must not hold back the frame of its block, and its
+  // buffer stays taken, so no block past the two behind it may start.
+  function automatic logic dec_hold_waiting();
+    return dec_held(out_block);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!tb_rst_n || !dec_hold_waiting()) begin
+      dec_hold_offered  <= 0;
+      dec_hold_frame_at <= NONE;
+    end else begin
+      int unsigned block;
+      logic frame_sent;
+      block = out_block;
+      frame_sent = ret_pointer >= ret_start(block) + ret_count(block);
+      if (m_dec_tvalid) dec_hold_offered <= dec_hold_offered + 1;
+      if (frame_sent && dec_hold_frame_at == NONE) dec_hold_frame_at <= dec_hold_offered;
+      if (dec_hold_offered >= dec_hold_min(block) && frame_sent) begin
+        dec_released[block] <= 1'b1;
+        dec_holds_done <= dec_holds_done + 1;
+        if (ret_count(block) == 0) begin
+          $display("%s: decoded output of tag %h held for %0d cycles, no frame", test_name,
+                   dec_desc[block][63:48], dec_hold_offered);
+        end else begin
+          $display("%s: decoded output of tag %h held for %0d cycles, its frame of %0d beats sent after %0d of them",
+                   test_name, dec_desc[block][63:48], dec_hold_offered, ret_count(block),
+                   dec_hold_frame_at == NONE ? dec_hold_offered : dec_hold_frame_at);
+        end
+      end else if (dec_hold_offered >= dec_hold_limit(block)) begin
+        dec_released[block] <= 1'b1;
+        dec_holds_done <= dec_holds_done + 1;
+        $display("error: tag %h has %0d return beats up to the end of its frame still to come after %0d cycles with the decoded output held",
+                 dec_desc[block][63:48], ret_start(block) + ret_count(block) - ret_pointer,
+                 dec_hold_offered);
+        ret_errors <= ret_errors + 1;
+      end
+      if (s_llr_tvalid && s_llr_tready && s_llr_tuser &&
+          section_start() + llr_blocks_started >= block + 3) begin
+        $display("error: cycle %0d llr block %0d started while the decoded output of block %0d is held",
+                 cycle, section_start() + llr_blocks_started, block);
+        ret_errors <= ret_errors + 1;
       end
     end
   end
@@ -2933,6 +3016,10 @@ module tb_tpc;
       end
       if (ret_hold_frame != NONE && !ret_hold_done) begin
         $display("error: the return output was never held");
+        all_errors++;
+      end
+      if (dec_holds_done != dec_holds) begin
+        $display("error: %0d of %0d decoded output holds made", dec_holds_done, dec_holds);
         all_errors++;
       end
       $display("%s: %0d checks, %0d decoded beats, %0d engine beats, %0d encoder beats, %0d return beats, %0d cycles",

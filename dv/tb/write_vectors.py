@@ -127,6 +127,7 @@ PLAN_WORDS = (
     "ret_hold_frame",
     "ret_hold_cycles",
     "ret_loop",
+    "dec_holds",
 )
 
 
@@ -462,6 +463,9 @@ class Case:
         self.rate_groups = []
         self.ret_ready = 70
         self.ret_hold = (NONE, 0)
+        # blocks whose decoded output is held until their frame is sent, and blocks taken at full ready
+        self.dec_holds = set()
+        self.dec_steady = set()
         # a block whose frame forms the next round of the read channel: block -> (next block, channel block)
         self.loop_links = {}
         self.garbage = np.random.default_rng(zlib.crc32(name.encode()))
@@ -643,6 +647,15 @@ class Case:
             ret_table.append(len(ret_words) | len(beats) << 32 | derived << 64 | channel << 96)
             ret_words.extend(beat["tdata"] | (beat["tuser"] | beat["tlast"] << 1) << 128 for beat in beats)
 
+        # a hold outlasts the frame that the block would send, and ends in an error past its limit
+        hold_rows = []
+        for index, desc in enumerate(self.dec_descs):
+            row = int(index in self.dec_steady) << 64
+            if index in self.dec_holds:
+                beats = llr_block_beats(desc)
+                row |= (beats + 64) | (2 * beats + 3000) << 32
+            hold_rows.append(row)
+
         enc_table = []
         out_start = 0
         for desc, (in_start, in_count) in zip(self.enc_descs, self.enc_in_blocks):
@@ -747,6 +760,7 @@ class Case:
             "ret_hold_frame": self.ret_hold[0],
             "ret_hold_cycles": self.ret_hold[1],
             "ret_loop": int(bool(self.loop_links)),
+            "dec_holds": len(self.dec_holds),
             **stats,
         }
         model.write_memh(os.path.join(folder, "plan.hex"), [plan[name] for name in PLAN_WORDS], 32, header)
@@ -763,6 +777,7 @@ class Case:
         model.write_memh(os.path.join(folder, "dec_flags.hex"), flags, 32, header)
         model.write_memh(os.path.join(folder, "ret_block.hex"), ret_table or [0], 128, header)
         model.write_memh(os.path.join(folder, "ret_out.hex"), ret_words or [0], 130, header)
+        model.write_memh(os.path.join(folder, "dec_hold.hex"), hold_rows or [0], 65, header)
         model.write_memh(os.path.join(folder, "enc_block.hex"), enc_table or [0], 128, header)
         model.write_memh(os.path.join(folder, "dec_out.hex"), out_words, 68, header)
         model.write_memh(os.path.join(folder, "engine.hex"), engine or [0], ENGINE_ROW_BITS, header)
@@ -2127,6 +2142,49 @@ def case_return_throughput():
     return case
 
 
+def case_return_dec_held():
+    """Decoded outputs held for longer than a whole frame with the return output
+    ready, at full ready and then at random ready after each release."""
+    rng = np.random.default_rng(1708)
+    case = Case("top_return_dec_held")
+    tag = 0x2700
+    expected = []
+    large = dict(row_code=2, col_code=2, row_short=0, col_short=0)
+    small = dict(row_code=0, col_code=0, row_short=3, col_short=3)
+    for shape, limit, held, steady in [
+        (large, 2, True, True),
+        (small, 3, True, True),
+        (large, 3, True, True),
+        (small, 1, True, True),
+        (dict(small, row_short=1, col_short=1), 8, True, True),
+        (small, 2, True, False),
+        (large, 1, True, False),
+        (small, 2, True, False),
+        (small, 3, True, False),
+        (dict(small, row_short=1, col_short=1), 8, False, False),
+    ]:
+        desc = return_descriptor(rng, shape["row_code"], shape["col_code"], tag, shape["row_short"], shape["col_short"],
+                                 max_half_iters=limit, early_term_en=int(limit == 8))
+        if limit == 8:
+            add_succeeding(case, desc, 5.0, rng)
+            expected.append((None, None))
+        else:
+            add_failing(case, desc, 3.0 if shape is large else 2.5, rng)
+            expected.append((limit, "frame"))
+        if held:
+            case.dec_holds.add(len(case.dec_descs) - 1)
+        if steady:
+            case.dec_steady.add(len(case.dec_descs) - 1)
+        tag += 1
+    case.decode_stream()
+    check_frames(case, expected)
+    case.irq_enable = 0x7
+    case.percents = (95, 50, 70, 70)
+    case.ret_ready = 50
+    case.watchdog = 150000
+    return case
+
+
 CASES = {
     "top_smoke": case_smoke,
     "top_modes": case_modes,
@@ -2166,6 +2224,7 @@ CASES = {
     "top_return_reset": case_return_reset,
     "top_return_loop": case_return_loop,
     "top_return_throughput": case_return_throughput,
+    "top_return_dec_held": case_return_dec_held,
 }
 
 
