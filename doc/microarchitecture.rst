@@ -236,11 +236,13 @@ Soft array
 
 Each store has sixteen banks of single-port RAM behind vx_ram_sp. Word j of
 row r lies in bank (r + 8j) mod 16 at address (r div 16)(n_r'/8) + j, where
-n_r' is the row length after shortening. The base (r div 16)(n_r'/8) is the
-row block shifted by log2(n_r/8) less a product read from a constant table
-of shortening and row block, so the request path holds no multiplier. The
-array has three ports, each working on its own buffer, which is checked by
-assertion:
+n_r' is the row length after shortening. The base (r div 16)(n_r'/8) is
+read from a constant table of code, shortening and row block, built with
+vx_pkg::line_words, so the request path holds no multiplier. The array has
+five ports. The load port works on the buffer in the LOAD role, the decode
+and pass ports on the buffer in the DECODE role, and the unload and return
+ports on the buffer in the UNLOAD role. Assertions check that the three
+roles name different buffers.
 
 * The load port writes one input beat per cycle, which is positions 16b to
   16b+15 of one row, as words 2b and 2b+1 of the LLR and decision stores.
@@ -255,14 +257,24 @@ assertion:
   read is disabled in half-iteration 0, where the array returns zero without
   reading the RAM, and the extrinsic write is disabled in the last
   half-iteration that the descriptor allows.
+* The pass port takes one row region per cycle. The array reads the
+  extrinsic copies that pass_read_copy selects, adds the two values of each
+  position, saturates the sum to -31..31 and writes it into the LLR store at
+  the same region. A copy that is not selected is not read and counts as
+  zero. Copy 1 is selected only together with copy 0. The write reaches the
+  RAM ARRAY_PASS_LATENCY (7) cycles after the request.
 * The unload port reads sixteen decisions of one row per cycle, which appear
   ARRAY_UNLOAD_LATENCY (4) cycles after the request. The last beat of a row
   with an odd word count reads word 2b only and returns zero in bits 8 to
   15.
+* The return port reads sixteen LLRs of one row per cycle from the LLR
+  store, which appear ARRAY_RETURN_LATENCY (4) cycles after the request.
+  Lane k of beat b is position 16b+k. The last beat of a row with an odd
+  word count reads word 2b only and returns zero in lanes 8 to 15.
 
 Each port takes the code and the shortening of the rows of its own block.
 The decode port also takes those of the columns, which tell the array where
-the last row group ends.
+the last row group ends. The pass port uses the shape of the decode port.
 
 .. list-table::
    :header-rows: 1
@@ -282,11 +294,15 @@ the last row group ends.
    * - unload_row_code, unload_row_short
      - output unit
      - row code and row shortening of the block being unloaded
+   * - return_row_code, return_row_short
+     - return unit
+     - row code and row shortening of the block being returned
 
 A half-iteration over L lines that is an odd multiple of 8 ends with a
 half-empty group of eight lines. Such a region requests only the eight
 banks of the lines that exist, which are banks 0 to 7 on even steps and 8 to
-15 on odd steps, on every store and for reads and writes alike. A row region
+15 on odd steps, on every store and for reads, writes and the return pass
+alike. A row region
 of group g is half-empty when n_c'/8 is odd and 16g + 8 = n_c', and a column
 region when n_r'/8 is odd and 16g + 8 = n_r'. The words that are left out
 would otherwise alias live words. With n_r' = 248, word 31 of row 3 would be
@@ -300,12 +316,16 @@ Every input of the array, write data included, is registered at the port
 without an enable, and the array works only from these port registers. A
 path from another unit therefore ends at the first register of the array.
 Because every request is delayed by the same cycle, loads, region reads,
-region writes and unload reads reach the banks in the order in which they
-were issued, and the ordering rules that the buffer ring and the schedule
-keep at the ports hold at the banks as well.
+region writes, unload reads and return reads reach the banks in the order in
+which they were issued, and the ordering rules that the buffer ring and the
+schedule keep at the ports hold at the banks as well. The return pass is
+the exception, because it reads one cycle later than a region read. This is
+safe because no region request of the buffer is in flight while its pass
+runs, which is checked by assertion.
 
-The read pipeline has the following stages. The unload data leaves from the
-first output register, so it has one stage less than the decode read.
+The read pipeline has the following stages. The unload and return data
+leave from the first output register, so they have one stage less than the
+decode read.
 
 .. list-table::
    :header-rows: 1
@@ -319,13 +339,39 @@ first output register, so it has one stage less than the decode read.
    * - 3
      - RAM read data
    * - 4
-     - first output register, after the lane gather (unload data)
+     - first output register, after the lane gather (unload and return data)
    * - 5
      - second output register (decode read data)
 
 The second output register has no enable and repeats the first one cycle
 later, so layout can place it between the array and each engine without a
 select net that spans the engines.
+
+The return pass carries its request, its buffer and the row shape of its
+block from the port register to the write, and has the following stages.
+Its request register lands the write exactly ARRAY_PASS_LATENCY cycles
+after the request, which the scheduler counts on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle after the request
+     - stage
+   * - 1
+     - port registers
+   * - 2
+     - pass request register, which addresses the extrinsic copies
+   * - 3
+     - bank registers of the extrinsic copies
+   * - 4
+     - RAM read data
+   * - 5
+     - copy register, with an unselected copy cleared
+   * - 6
+     - sum register, after the saturated addition, which addresses the LLR
+       store
+   * - 7
+     - bank registers of the LLR store, whose write reaches the RAM
 
 Every bank takes its enable, address and write data from registers placed
 beside it, loaded with the request decoded from the port registers, so each
@@ -341,24 +387,42 @@ the port request is held in the port registers.
    * - store
      - bank b is requested in a cycle with
    * - LLR, buffer k
-     - a load beat into buffer k that addresses a word in bank b, or a
-       region read of buffer k that holds a line in bank b
+     - a load beat into buffer k or a return beat from buffer k that
+       addresses a word in bank b, or a region read or a pass write of
+       buffer k that holds a line in bank b
    * - decision, buffer k
      - a load beat into buffer k or an unload beat from buffer k that
        addresses a word in bank b, or a region write of buffer k that holds
        a line in bank b
    * - extrinsic, copy c
      - a region read or write with the extrinsic enabled and copy c
-       selected, that holds a line in bank b
+       selected, or a pass read with copy c selected, that holds a line in
+       bank b
 
-A load or unload beat b of row r addresses the banks of words 2b and 2b+1,
-which are r mod 16 and (r + 8) mod 16, or bank r mod 16 alone on a
-single-word beat. A full region addresses every bank once. These requests
-are checked by assertions in vx_soft_array, which also find the row and
-word of every requested bank from its address. They must lie inside the
-block for a region, and be a word of the beat's own row for a load or
-unload beat. The load and unload ports do not see the column shortening,
-so the row of a beat is not checked against n_c'. In
+A load, unload or return beat b of row r addresses the banks of words 2b
+and 2b+1, which are r mod 16 and (r + 8) mod 16, or bank r mod 16 alone on
+a single-word beat. A full region addresses every bank once. These requests
+are checked by assertions, which also find the row and word of every
+requested bank from its address. They must lie inside the block for a
+region, a pass read and a pass write, and be a word of the beat's own row
+for a load, unload or return beat. The beat ports do not see the column
+shortening, so the row of a beat is not checked against n_c'. The
+following rules are checked at the stores and the ports.
+
+* Every bank of every store takes at most one access per cycle.
+* No store is read and written in the same cycle, and no store is written
+  by two ports in the same cycle, because its banks share one write flag
+  and one selection of the write word.
+* The unload and return ports name the same buffer when both are active,
+  because both work on the buffer in the UNLOAD role. They use different
+  stores of it.
+* A pass request of a buffer is in flight until its write reaches the RAM,
+  and a region request until its read data leaves the array. No region
+  request meets a pass in flight of the same buffer, no pass request meets
+  a region request in flight, and no return beat reads a buffer whose pass
+  is in flight.
+
+In
 vx_array_bank_group, every bank's enable register and the enable pins of
 its macros must be set in exactly the cycles that follow a request of that
 bank, with the write, address and write data of that request. In
@@ -884,13 +948,23 @@ module that drives or takes it.
      input  logic write_ext_enable,
      input  logic write_ext_copy,
      input  vx_pkg::engine_out_t [15:0] write_data,
+     input  logic pass_valid,
+     input  vx_pkg::region_t pass_region,
+     input  logic [1:0] pass_read_copy,
      input  logic unload_valid,
      input  logic [1:0] unload_buffer,
      input  vx_pkg::code_e unload_row_code,
      input  vx_pkg::short_t unload_row_short,
      input  vx_pkg::pos_t unload_row,
      input  logic [3:0] unload_beat,
-     output logic [15:0] unload_data);
+     output logic [15:0] unload_data,
+     input  logic return_valid,
+     input  logic [1:0] return_buffer,
+     input  vx_pkg::code_e return_row_code,
+     input  vx_pkg::short_t return_row_short,
+     input  vx_pkg::pos_t return_row,
+     input  logic [3:0] return_beat,
+     output logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] return_data);
 
    module vx_iteration_scheduler #(parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG) (
      input  logic clk,
