@@ -12,6 +12,8 @@ and run against its test. A row is killed when the test fails (an assertion, a
 mismatch or the testbench watchdog). A row whose copy does not build, or whose
 line no longer holds the old text, is reported and must leave the table. A
 row counts as killed only when its test ran and failed in the simulation.
+With --test, run tries the rows against another test, so that each row can
+name the shortest test that kills it.
 """
 
 import argparse
@@ -21,6 +23,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -192,17 +195,20 @@ def run_row(row, args):
     index = min(matches, key=lambda i: abs(i - (int(row["line"]) - 1)))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
+    test = args.test or row["test"]
     test_line = next((t for t in (copy / "dv/tests.txt").read_text().splitlines()
-                      if t.split() and t.split()[0] == row["test"]), None)
+                      if t.split() and t.split()[0] == test), None)
     if test_line is None:
         return row, "no test"
     file_list, top = test_line.split()[1:3]
-    build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                            "--top-module", top, "-f", file_list],
+    # The copy is elaborated by slang, which takes about a second, where
+    # Verilator's lint of the top-level testbench takes most of a minute.
+    build = subprocess.run(["slang", "--quiet", "--top", top, "-f", file_list],
                            cwd=copy, capture_output=True, text=True)
     if build.returncode != 0:
+        (copy / "build.log").write_text(build.stdout + build.stderr)
         return row, "does not build"
-    result = subprocess.run(["make", "test-one", f"T={row['test']}", "JOBS=1", "BUILD=build",
+    result = subprocess.run(["make", "test-one", f"T={test}", "JOBS=1", "BUILD=build",
                              "VECTORS=", "KNOWN_FAILURES=/dev/null"],
                             cwd=copy, capture_output=True, text=True)
     (copy / "result.log").write_text(result.stdout + result.stderr)
@@ -211,7 +217,7 @@ def run_row(row, args):
     # a kill needs a failure of the running simulation: a mismatch, an
     # assertion or the watchdog, never a copy that does not elaborate or a
     # test that could not start
-    log = copy / "build" / "test-one" / row["test"] / "run.log"
+    log = copy / "build" / "test-one" / test / "run.log"
     text = log.read_text(errors="replace") if log.is_file() else ""
     if re.search(r"^(TEST FAILED|ERROR: )", text, re.M):
         return row, "killed"
@@ -227,12 +233,19 @@ def run(args):
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         sys.exit("mutants: no row of a unit in CI")
+
+    def timed(row):
+        start = time.monotonic()
+        row, result = run_row(row, args)
+        return row, result, time.monotonic() - start
+
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, result in pool.map(lambda r: run_row(r, args), rows):
+        for row, result, elapsed in pool.map(timed, rows):
             outcome[row["id"]] = result
             print(f"{row['id']:>3} {row['unit']:<12} {row['file']}:{row['line']} "
-                  f"'{row['old'].strip()}' -> '{row['new'].strip()}' {row['test']}: {result}", flush=True)
+                  f"'{row['old'].strip()}' -> '{row['new'].strip()}' {args.test or row['test']}: {result} "
+                  f"({elapsed:.1f} s)", flush=True)
     killed = [i for i, r in outcome.items() if r == "killed"]
     waived = [row["id"] for row in rows if outcome[row["id"]] == "survived" and row["waiver"]]
     bad = [i for i, r in outcome.items() if r not in ("killed",) and i not in waived]
@@ -248,7 +261,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--changed-since", help="draw only lines changed since this revision")
     parser.add_argument("--rows", type=int, default=2, help="rows per unit with --changed-since")
-    parser.add_argument("--test", help="test of the rows drawn with --changed-since")
+    parser.add_argument("--test", help="test of the rows drawn with --changed-since, or the test that run "
+                        "runs instead of the table's")
     parser.add_argument("--units", nargs="+", help="draw for these units only")
     parser.add_argument("--ids", nargs="+", help="run these rows only")
     args = parser.parse_args()
