@@ -77,6 +77,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--only", help="run this test alone")
+    parser.add_argument("--first", nargs="*", default=[],
+                        help="start these tests first, in this order; names not in the list are passed over")
     args = parser.parse_args()
 
     tests = read_table(args.tests, 3, "test")
@@ -91,6 +93,9 @@ def main():
         tests = [test for test in tests if test[0] == args.only]
         if not tests:
             sys.exit(f"no test named {args.only} in {args.tests}")
+
+    rank = {name: index for index, name in enumerate(args.first)}
+    tests.sort(key=lambda test: rank.get(test[0], len(rank)))
 
     passed, failed, known_failed, fixed = [], [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
