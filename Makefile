@@ -15,20 +15,25 @@ SHIPPED_LISTS ?= rtl/vx_tpc.f rtl/vx_engine.f
 TESTS ?= dv/tests.txt
 KNOWN_FAILURES ?= dv/known_failures.txt
 RUN_TESTS = $(PYTHON) tools/run_tests.py --tests $(TESTS) --known $(KNOWN_FAILURES) \
-	--out $(BUILD)/$@ --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --seed $(SEED)
+	--out $(BUILD)/$(TEST_FOLDER) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --seed $(SEED)
+TEST_FOLDER = $@
+# the longest tests in the simulator and in the coverage build start first
+SLOW_TESTS = top_power top_random_1 top_random_2 top_random_4 top_random_3 top_power_reduction \
+	top_throughput_heavy top_throughput top_short_r10 top_short_encoder top_short_codes top_short_mixed
 
 # one coverage build per testbench, shared by its tests
 # The builds run before the tests, so that the time limit of a test counts
 # its simulation alone.
-VERILATOR_OBJ = $(abspath $(BUILD))/coverage/obj_{top}
+VERILATOR_OBJ = $(abspath $(BUILD))/coverage-build/obj_{top}
 VERILATOR_BUILD = verilator --binary --timing --assert -Wno-fatal \
-	--coverage-line --coverage-user --x-assign unique --x-initial unique -j 2
+	--coverage-line --coverage-user --x-assign unique --x-initial unique -j $(JOBS)
 VERILATOR_TEST_COMMAND = test -x $(VERILATOR_OBJ)/V{top} \
 	&& $(VERILATOR_OBJ)/V{top} +verilator+rand+reset+2 +verilator+seed+{seed} \
 	+verilator+coverage+file+{work}/coverage.dat {plusargs}
 
 .PHONY: model-test model-gap model-power model-figures
-.PHONY: ci lint test test-one elab coverage synth formal mutants pnr versions clean vectors regression
+.PHONY: ci lint test test-one elab coverage coverage-build coverage-tests synth formal mutants pnr versions
+.PHONY: clean vectors regression
 .PHONY: netlist-test netlist-x netlist-files
 
 # generated test inputs, rebuilt on fixed seeds before every test run
@@ -52,7 +57,7 @@ $(CASES)/engine/%.hex: dv/engine/write_engine_vectors.py dv/model/vx_model.py
 # the top-level tests name this folder in their plusargs
 $(BUILD)/vectors/top/.done: dv/tb/write_vectors.py dv/model/vx_model.py dv/model/figures.py dv/model/chase_float.py
 	rm -rf $(@D)
-	$(PYTHON) $< $(@D)
+	$(PYTHON) $< $(@D) --jobs $(JOBS)
 	touch $@
 
 # the registered random seeds and the encoder stall test
@@ -73,7 +78,41 @@ regression:
 	$(PYTHON) dv/tb/write_random.py $(REGRESSION_VECTORS) --seeds $(SEEDS) --first-seed $(FIRST_SEED) --tests $(TESTS) --jobs $(JOBS)
 	$(RUN_TESTS) $(if $(T),--only $(T)) --command '$(SIM_TEST_COMMAND)'
 
-ci: model-test lint test elab coverage formal mutants
+# CI starts the checks that need no test inputs at once, and the tests,
+# the coverage tests and the mutants once the vectors are written. Each step
+# runs with its own share of JOBS, in eighths, and its output is printed
+# whole when it ends.
+CI_STEPS = model-test lint elab vectors coverage-build formal test coverage-tests mutants
+CI_DIR = $(BUILD)/ci
+CI_EIGHTHS_vectors = 4
+CI_EIGHTHS_coverage-build = 6
+CI_EIGHTHS_coverage-tests = 6
+CI_EIGHTHS_formal = 2
+CI_EIGHTHS_test = 2
+CI_EIGHTHS_mutants = 2
+ci_jobs = $(shell echo $$(( $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 > 0 ? $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 : 1 )))
+
+ci:
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(addprefix ci-,$(CI_STEPS)) || true
+	@passed=0; failed=0; \
+	for step in $(CI_STEPS); do \
+	  if [[ -f $(CI_DIR)/$$step ]]; then cat $(CI_DIR)/$$step; else echo "ci: $$step not run"; fi; \
+	  if grep -qs ' passed in ' $(CI_DIR)/$$step; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[[ $$failed -eq 0 ]]
+
+ci-test ci-coverage-tests ci-mutants: ci-vectors
+ci-coverage-tests: ci-coverage-build
+
+ci-%:
+	@echo "ci: $* started on $(call ci_jobs,$*) of $(JOBS) jobs"
+	@start=$$(date +%s); status=passed; \
+	$(MAKE) --no-print-directory $* JOBS=$(call ci_jobs,$*) || status=FAILED; \
+	echo "ci: $* $$status in $$(( $$(date +%s) - start )) s" | tee $(CI_DIR)/$*; \
+	[[ $$status == passed ]]
 
 # model self-test and the model's figures, which run outside CI
 model-test:
@@ -97,7 +136,7 @@ lint:
 	exit $$failed
 
 test: vectors
-	$(RUN_TESTS) --command '$(SIM_TEST_COMMAND)'
+	$(RUN_TESTS) --first $(SLOW_TESTS) --command '$(SIM_TEST_COMMAND)'
 
 test-one: vectors
 	@if [[ -z "$(T)" ]]; then echo "test-one: give the test as T=<name>" >&2; exit 1; fi
@@ -111,17 +150,26 @@ elab:
 # tests left out of the coverage run, each with its reason
 COVERAGE_SKIPPED ?= dv/coverage_skipped_tests.txt
 
-coverage: TESTS = $(BUILD)/coverage/tests.txt
-coverage: vectors
+coverage: vectors coverage-build
+	@$(MAKE) --no-print-directory coverage-tests
+
+coverage-build:
+	rm -rf $(BUILD)/coverage-build
+	mkdir -p $(BUILD)/coverage-build
+	awk 'NR == FNR { if ($$1 !~ /^#/ && NF > 1) skip[$$1] = 1; next } \
+	  $$1 !~ /^#/ && NF >= 3 && !($$1 in skip) { print $$2, $$3 }' $(COVERAGE_SKIPPED) dv/tests.txt | \
+	  sort -u | xargs -P 0 -L 1 bash -c 'obj=$(abspath $(BUILD))/coverage-build/obj_$$1; \
+	    $(VERILATOR_BUILD) --Mdir $$obj -f $$0 --top-module $$1 >$$obj.log 2>&1 \
+	    || { echo "coverage: build of $$1 failed, see $$obj.log" >&2; exit 255; }'
+
+coverage-tests: TESTS = $(BUILD)/coverage/tests.txt
+coverage-tests: TEST_FOLDER = coverage
+coverage-tests:
 	rm -rf $(BUILD)/coverage
 	mkdir -p $(BUILD)/coverage
 	awk 'NR == FNR { if ($$1 !~ /^#/ && NF > 1) skip[$$1] = 1; next } !($$1 in skip)' \
 	  $(COVERAGE_SKIPPED) dv/tests.txt >$(TESTS)
-	awk '$$1 !~ /^#/ && NF >= 3 { print $$2, $$3 }' $(TESTS) | sort -u | \
-	  xargs -P $(JOBS) -L 1 bash -c 'obj=$(abspath $(BUILD))/coverage/obj_$$1; \
-	    $(VERILATOR_BUILD) --Mdir $$obj -f $$0 --top-module $$1 >$$obj.log 2>&1 \
-	    || { echo "coverage: build of $$1 failed, see $$obj.log" >&2; exit 255; }'
-	$(RUN_TESTS) --command '$(VERILATOR_TEST_COMMAND)'
+	$(RUN_TESTS) --first $(SLOW_TESTS) --command '$(VERILATOR_TEST_COMMAND)'
 	verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/coverage/*/coverage.dat
 	$(PYTHON) dv/coverage_summary.py --goal $(COVERAGE_GOAL) \
 	  --exclusions dv/coverage_exclusions.txt $(BUILD)/coverage/merged.dat
@@ -268,10 +316,13 @@ pnr-%:
 	fi; \
 	finish $$status
 
-# proofs: each line is <folder under dv/formal> <sby file> <task>
-FORMAL_TASKS = $(foreach task,success completion_run completion ring enable,control control.sby $(task))
-FORMAL_TASKS += $(foreach task,map once $(foreach rows,64 128 256,$(foreach cols,64 128 256,count_$(rows)_$(cols))),array array.sby $(task))
-FORMAL_TASKS += $(foreach task,count_40_56 count_120_72 count_248_88 count_136_248,array array.sby $(task))
+# proofs: each line is <folder under dv/formal> <sby file> <task>, longest first
+FORMAL_TASKS = $(foreach task,completion_run success,control control.sby $(task))
+FORMAL_TASKS += $(foreach task,count_256_256 count_136_248,array array.sby $(task))
+FORMAL_TASKS += $(foreach task,completion ring,control control.sby $(task))
+FORMAL_TASKS += $(foreach task,count_256_128 count_248_88 count_128_256 count_120_72 count_128_128 \
+	count_64_256 count_256_64 count_40_56 count_128_64 count_64_128 count_64_64 map once,array array.sby $(task))
+FORMAL_TASKS += control control.sby enable
 
 formal:
 	rm -rf $(BUILD)/formal
@@ -281,8 +332,8 @@ formal:
 	    (cd dv/formal/$$0 && sby -f -d $$work $$1 $$2 >/dev/null 2>&1) || true; \
 	    status=$$(cat $$work/status 2>/dev/null || true); status=$${status%% *}; \
 	    echo "formal: $$0 $$2 $${status:-NO_RESULT}" | tee $$work.result'
-	@total=$$(ls $(BUILD)/formal/*.result | wc -l); \
-	passed=$$(grep -l ' PASS$$' $(BUILD)/formal/*.result | wc -l); \
+	@total=$(words $(FORMAL_TASKS)); total=$$((total / 3)); \
+	passed=$$(grep -ls ' PASS$$' $(BUILD)/formal/*.result | wc -l); \
 	echo "$$passed passed, $$((total - passed)) failed"; \
 	[[ $$total -gt 0 && $$passed -eq $$total ]]
 
@@ -293,4 +344,5 @@ versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; yosys -V; sby --version
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,test test-one coverage elab syn formal mutants regression vectors/regression)
+	rm -rf $(addprefix $(BUILD)/,ci test test-one coverage coverage-build elab syn formal mutants regression \
+	  vectors/regression)
