@@ -56,8 +56,14 @@ The test command is
     make ci
 
 which runs the model's self-test against galois (`model-test`), `lint`,
-`test`, `elab`, `coverage`, `formal` and `mutants`.
-`.ci/run` installs the Python packages (numpy and galois, pinned in
+`elab`, the test inputs (`vectors`), `test`, the coverage builds and their
+tests (`coverage-build` and `coverage-tests`, which `make coverage` runs
+together), `formal` and `mutants`. The steps that need no test inputs start
+at once, and the others as soon as the inputs and the coverage builds are
+ready. Each step runs on its own share of `JOBS` (every core by default),
+and its output is printed whole when it ends. The run closes with one line
+per step and the count of steps passed and failed, and fails if any step
+fails. `.ci/run` installs the Python packages (numpy and galois, pinned in
 `dv/model/requirements.txt`) into `build/venv` and calls it. The release
 checks run outside CI: `synth` synthesizes the whole design, `netlist-test`
 and `netlist-x` then simulate its netlist, and `pnr` takes every unit
@@ -67,9 +73,10 @@ runs N random seeds. `tools/README.rst` names the tool behind each target.
 
 Tests are listed in `dv/tests.txt` and their inputs are written by the
 model on fixed seeds into `build/` before every run. The mutant table, with
-the old and new text of every fault and the test that kills it, is
-`dv/mutants/table.tsv`. These are deliberate test bugs, applied only to
-copies of the tree.
+the old and new text of every fault and the shortest test shown to kill it,
+is `dv/mutants/table.tsv`. These are deliberate test bugs, applied only to
+copies of the tree. `dv/mutants/mutants.py run --ids N --test T` tries a
+row against another test.
 
 ## Measured results
 
