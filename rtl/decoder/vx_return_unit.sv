@@ -30,9 +30,10 @@ module vx_return_unit #(
   localparam int unsigned ROWS_W = POS_W + 1;
   localparam int unsigned PIPE_STAGES = ARRAY_RETURN_LATENCY + 1;
 
-  // Every read pushes one beat, issued PIPE_STAGES + 1 cycles before its
-  // push. The fifo holds those beats and the one on the output, so that the
-  // frame streams at one beat a cycle while m_ret_tready is high.
+  // A read reaches the fifo PIPE_STAGES + 1 cycles after its issue. The fifo
+  // has room for the reads in flight, the beat on the output and the read
+  // being issued, so the frame streams at one beat a cycle while
+  // m_ret_tready is high.
   localparam int unsigned DEPTH = PIPE_STAGES + 3;
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam int unsigned INFLIGHT_W = $clog2(PIPE_STAGES + 2);
