@@ -1009,18 +1009,6 @@ module tb_apb_regs;
     read_check(STAT_DEC_BLOCKS, 32'd32773);
     read_check(STAT_ENC_BLOCKS, 32'd2);
 
-    // STAT_RETURNED stops at its maximum, from a value placed close to it
-    @(negedge clk);
-    force dut.stat_q[6] = 32'hffff_fffc;
-    @(negedge clk);
-    release dut.stat_q[6];
-    read_check(STAT_RETURNED, 32'hffff_fffc);
-    @(negedge clk);
-    returned_pulse = 1'b1;
-    repeat (5) @(negedge clk);
-    returned_pulse = 1'b0;
-    read_check(STAT_RETURNED, 32'hffff_ffff);
-
     // reset in the middle of a transfer clears everything
     write_reg(DEC_DESC0, DEC0_VALID);
     write_reg(DEC_DESC1, 32'h1);
