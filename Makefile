@@ -18,15 +18,18 @@ RUN_TESTS = $(PYTHON) tools/run_tests.py --tests $(TESTS) --known $(KNOWN_FAILUR
 	--out $(BUILD)/$(TEST_FOLDER) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --seed $(SEED)
 TEST_FOLDER = $@
 # the longest tests in the simulator and in the coverage build start first
-SLOW_TESTS = top_power top_random_1 top_random_2 top_random_4 top_random_3 top_power_reduction \
+SLOW_TESTS = top_power top_random_1 top_random_2 top_random_4 top_short_rate top_random_3 top_power_reduction \
 	top_throughput_heavy top_throughput top_short_r10 top_short_encoder top_short_codes top_short_mixed
 
 # one coverage build per testbench, shared by its tests
 # The builds run before the tests, so that the time limit of a test counts
-# its simulation alone.
+# its simulation alone. Every C++ file is compiled on its own, because the
+# grouped files of the top-level testbench were uneven and the largest held
+# up its build for minutes.
 VERILATOR_OBJ = $(abspath $(BUILD))/coverage-build/obj_{top}
 VERILATOR_BUILD = verilator --binary --timing --assert -Wno-fatal \
-	--coverage-line --coverage-user --x-assign unique --x-initial unique -j $(JOBS)
+	--coverage-line --coverage-user --x-assign unique --x-initial unique \
+	-j $(JOBS) --output-groups 0
 VERILATOR_TEST_COMMAND = test -x $(VERILATOR_OBJ)/V{top} \
 	&& $(VERILATOR_OBJ)/V{top} +verilator+rand+reset+2 +verilator+seed+{seed} \
 	+verilator+coverage+file+{work}/coverage.dat {plusargs}
@@ -87,7 +90,7 @@ CI_DIR = $(BUILD)/ci
 CI_EIGHTHS_vectors = 4
 CI_EIGHTHS_coverage-build = 6
 CI_EIGHTHS_coverage-tests = 6
-CI_EIGHTHS_formal = 2
+CI_EIGHTHS_formal = 3
 CI_EIGHTHS_test = 2
 CI_EIGHTHS_mutants = 2
 ci_jobs = $(shell echo $$(( $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 > 0 ? $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 : 1 )))
@@ -153,12 +156,13 @@ COVERAGE_SKIPPED ?= dv/coverage_skipped_tests.txt
 coverage: vectors coverage-build
 	@$(MAKE) --no-print-directory coverage-tests
 
+# the top-level testbench is built first, and the others one at a time beside it
 coverage-build:
 	rm -rf $(BUILD)/coverage-build
 	mkdir -p $(BUILD)/coverage-build
 	awk 'NR == FNR { if ($$1 !~ /^#/ && NF > 1) skip[$$1] = 1; next } \
-	  $$1 !~ /^#/ && NF >= 3 && !($$1 in skip) { print $$2, $$3 }' $(COVERAGE_SKIPPED) dv/tests.txt | \
-	  sort -u | xargs -P 0 -L 1 bash -c 'obj=$(abspath $(BUILD))/coverage-build/obj_$$1; \
+	  $$1 !~ /^#/ && NF >= 3 && !($$1 in skip) { print ($$3 == "tb_tpc" ? 0 : 1), $$2, $$3 }' \
+	  $(COVERAGE_SKIPPED) dv/tests.txt | sort -u | cut -d' ' -f2- | xargs -P 2 -L 1 bash -c 'obj=$(abspath $(BUILD))/coverage-build/obj_$$1; \
 	    $(VERILATOR_BUILD) --Mdir $$obj -f $$0 --top-module $$1 >$$obj.log 2>&1 \
 	    || { echo "coverage: build of $$1 failed, see $$obj.log" >&2; exit 255; }'
 
