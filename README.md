@@ -131,7 +131,7 @@ short of what they could show.
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
 | layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
-| CI run time | a clean-clone `.ci/run` took 38 minutes on the machine of the project's runs, above the half hour that the requirements aim at. Most of it is the coverage build of the top-level testbench, the mutant rows, each of which runs a test, and the proofs |
+| CI run time | a clean-clone `.ci/run` took 16 minutes (986 s) on the eight cores of the machine of the project's runs, while other work kept its load average near 12, so it stays within the half hour that the requirements aim at. The proofs are the longest step (965 s on three eighths of the cores), ahead of the coverage build and its tests (514 s and 383 s) |
 | ideal-clock timing of the product encoder | in the synthesis of vx_tpc, whose wires are estimated by fan-out without buffering, four groups of paths inside the product encoder miss the clock with ideal clocks: the row pass's `need_q` to the input stage's bit FIFO (-96.2 ps), the row pass's `first_chunk_q` to its remainder (-79.1 ps) and the back buffer pointer to the output pass's row and row base (-24.6 and -6.9 ps). They moved between runs on small changes of other units. The layout estimate of the same run meets the clock, and the encoder laid out alone meets it at both corners with +102.6 ps, but the paths were not shortened in the RTL |
 | soft array checks of load and unload beats | the soft array checks every word that a load or unload beat requests against the row length, but it does not receive the column length, so the row of such a beat is checked against n_c' by the input unit's and against k_c' by the output unit's own assertions, not by the array |
 | odd row length at the zero-iteration exit | a fault in the extension lane of the load-time check of a line with an odd word count (mutant 40) is caught only by the random seeds (top_random_1), because no directed test sends a clean shortened block of that shape with early termination on |
