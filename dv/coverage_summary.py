@@ -97,9 +97,6 @@ def main():
     for group, goal in (("line", args.goal), ("branch", args.goal), ("cover point", 100.0)):
         hit, total = totals[group]
         if total == 0:
-            if group == "cover point":
-                print("cover point: none in the design or testbenches")
-                continue
             print(f"{group}: no points found")
             ok = False
             continue
