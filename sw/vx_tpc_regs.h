@@ -31,7 +31,7 @@
 #define VX_TPC_LAST_STATUS(w)     (VX_TPC_LAST_STATUS0 + 4u * (unsigned)(w))
 #define VX_TPC_LAST_STATUS_WORDS  22u
 
-#define VX_TPC_ID_VALUE           0x56580101u
+#define VX_TPC_ID_VALUE           0x56580102u
 
 /* ID */
 #define VX_TPC_ID_CODE_SHIFT              16u

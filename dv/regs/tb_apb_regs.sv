@@ -583,13 +583,13 @@ module tb_apb_regs;
     do @(negedge clk); while (!done_seen);
     psel = 1'b0;
     penable = 1'b0;
-    check("ID read in the first cycle after reset", done_rdata, 32'h5658_0101);
+    check("ID read in the first cycle after reset", done_rdata, 32'h5658_0102);
     check("first access waits for ready", 32'(done_cycle - start_cycle >= 2), 32'd1);
 
     // identification
     read_check(CONFIG, 32'h0000_0410);
     write_reg(ID, 32'hffff_ffff);
-    read_check(ID, 32'h5658_0101);
+    read_check(ID, 32'h5658_0102);
 
     // staging registers keep every bit
     for (int unsigned i = 0; i < 7; i++) begin

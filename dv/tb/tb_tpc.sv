@@ -133,7 +133,7 @@ module tb_tpc;
   localparam logic [11:0] ADDR_STAT = 12'h060;
   localparam logic [11:0] ADDR_STAT_RETURNED = 12'h080;
   localparam logic [11:0] ADDR_LAST_STATUS = 12'h100;
-  localparam logic [31:0] ID_VALUE = 32'h5658_0101;
+  localparam logic [31:0] ID_VALUE = 32'h5658_0102;
   localparam logic [31:0] CONFIG_VALUE = 32'h0000_0410;
   localparam int unsigned STAT_COUNT = 8;
   localparam int unsigned LAST_STATUS_WORDS = 2 * STATUS_BEATS;
