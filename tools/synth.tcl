@@ -6,6 +6,7 @@ lassign $argv top file_list sdc_file out_dir threads kept_modules
 set liberty_files [lrange $argv 6 end]
 set path_count 200
 set endpoint_count 50000
+set all_endpoint_count 5000000
 set summary_count 15
 
 file mkdir $out_dir
@@ -49,6 +50,7 @@ report_cell_usage > $out_dir/cells.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_checks -path_count $path_count > $out_dir/paths.rpt
 report_checks -path_count $endpoint_count -slack_max 0 -format end > $out_dir/endpoints.rpt
+report_checks -path_count $all_endpoint_count -format end > $out_dir/all_endpoints.rpt
 
 proc read_lines {path} {
   set handle [open $path]
@@ -168,33 +170,43 @@ foreach path $paths {
     dict set depths $key $depth
   }
 }
-set groups {}
-set group_ends {}
-foreach path [endpoint_paths $out_dir/endpoints.rpt] {
-  lassign $path slack startpoint endpoint
-  set key "[signal_name $startpoint] -> [signal_name $endpoint]"
-  if {![dict exists $groups $key]} {
-    dict set groups $key [list $slack 0]
-    dict set group_ends $key $endpoint
+
+# paths of an endpoint report, worst first, grouped by start and end signal:
+# key -> worst slack, endpoint count and the endpoint of the worst path
+proc path_groups {paths} {
+  set groups {}
+  foreach path $paths {
+    lassign $path slack startpoint endpoint
+    set key "[signal_name $startpoint] -> [signal_name $endpoint]"
+    if {![dict exists $groups $key]} {
+      dict set groups $key [list $slack 0 $endpoint]
+    }
+    dict set groups $key [lreplace [dict get $groups $key] 1 1 \
+      [expr {[lindex [dict get $groups $key] 1] + 1}]]
   }
-  lassign [dict get $groups $key] worst_slack count
-  dict set groups $key [list $worst_slack [expr {$count + 1}]]
+  return $groups
 }
+set groups [path_groups [endpoint_paths $out_dir/endpoints.rpt]]
+set all_paths [endpoint_paths $out_dir/all_endpoints.rpt]
+set all_groups [path_groups $all_paths]
+file delete $out_dir/all_endpoints.rpt
+
+# every group of the design with its worst slack
+set handle [open $out_dir/groups.rpt w]
+puts $handle "paths with ideal clocks, one for each of [llength $all_paths] endpoints, grouped by start and end signal"
+puts $handle "(worst slack ps, endpoints, start -> end)"
+dict for {key value} $all_groups {
+  lassign $value slack count
+  puts $handle [format "%9.1f %7d  %s" $slack $count $key]
+}
+close $handle
 
 # logic depth of the worst path of each group that is shown
-set group_index 0
-dict for {key endpoint} $group_ends {
-  if {$group_index == $summary_count} {
-    break
-  }
-  incr group_index
-  if {[dict exists $depths $key]} {
-    continue
-  }
-  set group_file $out_dir/group_$group_index.rpt
+proc path_depth {endpoint out_dir} {
+  set group_file $out_dir/group.rpt
   if {[catch {report_checks -to [get_pins $endpoint] > $group_file}]
       && [catch {report_checks -to [get_ports $endpoint] > $group_file}]} {
-    continue
+    return -1
   }
   set depth -1
   foreach line [read_lines $group_file] {
@@ -202,8 +214,37 @@ dict for {key endpoint} $group_ends {
       incr depth
     }
   }
-  if {$depth >= 0} {
-    dict set depths $key $depth
+  file delete $group_file
+  return $depth
+}
+foreach group_set [list $groups $all_groups] {
+  set group_index 0
+  dict for {key value} $group_set {
+    if {$group_index == $summary_count} {
+      break
+    }
+    incr group_index
+    if {[dict exists $depths $key]} {
+      continue
+    }
+    set depth [path_depth [lindex $value 2] $out_dir]
+    if {$depth >= 0} {
+      dict set depths $key $depth
+    }
+  }
+}
+
+# worst group ending in each unit, named as for the paths between units;
+# an endpoint is a pin behind its cell or a port of the top
+set unit_groups {}
+dict for {key value} $all_groups {
+  set cell [lindex $value 2]
+  regsub {/[^/]+$} $cell {} cell
+  set slash [string first / $cell]
+  set unit [expr {$slash < 0 ? "(top)" : [string range $cell 0 [expr {$slash - 1}]]}]
+  regsub {^g_engine\[[0-9]+\]} $unit {g_engine[*]} unit
+  if {![dict exists $unit_groups $unit]} {
+    dict set unit_groups $unit [list [lindex $value 0] $key]
   }
 }
 
@@ -221,21 +262,33 @@ say $summary [format "  %-28s %d" "macros" $macro_count]
 say $summary [format "  %-28s %s" "clocks" [join $clock_names ", "]]
 say $summary [format "  %-28s %.1f ps" "worst setup slack, ideal" $worst]
 say $summary [format "  %-28s %.1f ps" "worst slack at outputs" $output_worst]
-say $summary "failing paths with ideal clocks (worst slack ps, cells on the worst path, endpoints, start -> end)"
-set shown 0
-dict for {key value} $groups {
-  if {$shown == $summary_count} {
-    break
+proc say_groups {channel group_set depths count} {
+  set shown 0
+  dict for {key value} $group_set {
+    if {$shown == $count} {
+      break
+    }
+    lassign $value slack endpoints
+    set depth "-"
+    if {[dict exists $depths $key]} {
+      set depth [dict get $depths $key]
+    }
+    say $channel [format "  %9.1f %4s %6d  %s" $slack $depth $endpoints $key]
+    incr shown
   }
-  lassign $value slack count
-  set depth "-"
-  if {[dict exists $depths $key]} {
-    set depth [dict get $depths $key]
-  }
-  say $summary [format "  %9.1f %4s %6d  %s" $slack $depth $count $key]
-  incr shown
 }
+say $summary "failing paths with ideal clocks (worst slack ps, cells on the worst path, endpoints, start -> end)"
+say_groups $summary $groups $depths $summary_count
 say $summary [format "  %d groups of failing endpoints in all" [dict size $groups]]
+say $summary "worst paths with ideal clocks (worst slack ps, cells on the worst path, endpoints, start -> end)"
+say_groups $summary $all_groups $depths $summary_count
+say $summary [format "  %d groups of %d endpoints in all, listed in groups.rpt" \
+  [dict size $all_groups] [llength $all_paths]]
+say $summary "worst path ending in each unit, ideal clocks (worst slack ps, unit, start -> end)"
+foreach unit [lsort [dict keys $unit_groups]] {
+  lassign [dict get $unit_groups $unit] slack key
+  say $summary [format "  %9.1f  %-20s %s" $slack $unit $key]
+}
 say $summary "worst paths of the layout estimate (slack ps, start -> end)"
 foreach path [lrange $estimate_paths 0 [expr {$summary_count - 1}]] {
   lassign $path slack startpoint endpoint
