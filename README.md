@@ -4,7 +4,9 @@ Vauxite-TPC is a turbo product code decoder with sixteen Chase-II engines and
 the matching systematic product encoder, for the read and write paths of a
 tape drive. Rows and columns use extended BCH codes chosen per block, with up
 to eight half-iterations, early termination, line skipping and pattern
-reduction. Everything runs on one clock of 425 MHz in ASAP7.
+reduction. A failing block can return its extrinsic information to the read
+channel's detector for turbo equalization. Everything runs on one clock of
+425 MHz in ASAP7.
 
 ```
              APB ──► vx_apb_regs ──► descriptor queues (decoder, encoder)
@@ -13,7 +15,8 @@ reduction. Everything runs on one clock of 425 MHz in ASAP7.
                         │                 3 buffers          │
                         └──► vx_iteration_scheduler ◄──► vx_convergence_ctrl
                                           │
- decoded out (64) ◄── vx_output_unit ◄────┘
+ decoded out (64) ◄── vx_output_unit ◄────┤
+ return out (128) ◄── vx_return_unit ◄────┘
 
  encoder in (64) ──► vx_product_encoder ──► encoder out (64)
 ```
@@ -34,6 +37,10 @@ reduction. Everything runs on one clock of 425 MHz in ASAP7.
   unloading overlap.
 - Erasure flags, erasure overload detection, framing checks with start
   markers on every stream.
+- Extrinsic return path: a block that fails with the return enabled sends
+  the sum of its last row and column extrinsics in channel order on a
+  128-bit return output, in the layout of the LLR input, so the read
+  channel can run its detector again and send the block as a new one.
 - Systematic product encoder with the same interleave as the decoder.
 - APB register block with descriptor queues of four, statistics, interrupts
   and a consistent read of the last status record.
@@ -87,21 +94,23 @@ requirements are given beside the result and are never adjusted to it.
 |---|---|---|---|
 | decoded user data, (256,239)-squared, 8 half-iterations, early termination off, 10% stalls on both streams | at most 7,587 cycles per block (400 MB/s at 425 MHz) | 5,424 cycles per block, 559 MB/s | `make test` (top_throughput) |
 | decoded user data, as above with the LLR input valid 70% and the decoded output ready 30% of cycles | at most 7,587 cycles per block | 5,829 cycles per block, 521 MB/s | `make test` (top_throughput_heavy) |
+| decoded user data, (256,239)-squared, 8 half-iterations, early termination off, every block failing with the return enabled, random backpressure on every stream | at most 7,587 cycles per block | 5,943 cycles per block, 510 MB/s | `make test` (top_return_throughput) |
 | cycles per block of shortened modes, each parent code at p = 3 and p = 5, 8 half-iterations, early termination off | none, the rate target applies to the unshortened (256,239)-squared mode | from 920 cycles ((40,33)-squared, p = 3) to 5,416 cycles ((248,231)-squared, p = 5), table in `doc/interface.rst` (Decoding rate) | `make test` (top_short_rate) |
 | encoder user data, (256,239)-squared, 30% valid and 25% ready | at most 7,587 cycles per block | 5,366 cycles per block | `make test` (encoder_backpressure) |
 | engine enable count against the baseline, 200 (256,239)-squared blocks at 4.9 dB, 2.995 half-iterations on average (model) | at most 35% | 33.1% | `make model-power` |
-| engine enable count against the baseline, the same 200 blocks in RTL, every block equal to the model | at most 35% | 33.1% (16,789,925 against 50,662,400 cycles) | `make test` (top_power) |
+| engine enable count against the baseline, the same 200 blocks in RTL with the return off, every block equal to the model | at most 35% | 33.1% (16,789,925 against 50,662,400 cycles), unchanged by the return path | `make test` (top_power) |
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
-| random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, and the shortening of both dimensions on about 30% of blocks (each CI seed has at least one reset and one framing error) | pass | the 4 seeds of CI pass, and seeds 201 to 224 and 301 to 340 pass on the RTL with shortened codes | `make test` (top_random_1 to 4), `make regression SEEDS=24 FIRST_SEED=201`, `make regression SEEDS=40 FIRST_SEED=301` |
-| line and branch coverage of the RTL, Verilator | 90% | 99.2% of lines, 99.0% of branches | `make coverage` |
-| cover points of the test plan, shortened modes included | all | 51 of 51 hit | `make coverage` |
-| proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
-| mutants, 30 rows of release 1.0 and 16 drawn on the lines changed for shortened codes | at most two waived survivors | 46 of 46 killed, none waived | `make mutants` |
-| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +17 ps. With ideal clocks four groups of paths inside the product encoder miss by up to 96.2 ps (known issues). 1,448,771 cells, 294,409 flops, 321 macros | `make synth` |
-| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +718.4 ps (scheduler read start to the convergence controller's validity flags) | `make synth` |
+| random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks and the return on about a third of blocks with random ready on the return output (each CI seed has at least one reset and one framing error) | pass | the 4 seeds of CI pass | `make test` (top_random_1 to 4) |
+| line and branch coverage of the RTL, Verilator | 90% | COV_LINES of lines, COV_BRANCHES of branches | `make coverage` |
+| cover points of the test plan, shortened modes and the return path included | all | COV_POINTS hit | `make coverage` |
+| proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight, block order on the decoded and the return output | pass | FORMAL_COUNT pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
+| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes and 15 drawn on the lines of the return path and of the shortened encoder and formatter paths | at most two waived survivors | 61 of 61 killed, none waived | `make mutants` |
+| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +65 ps, and no failing path with ideal clocks (worst +73.6 ps). The product encoder's former failing groups keep at least +547.7 ps. 1,462,942 cells, 298,195 flops, 321 macros | `make synth` |
+| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +935.1 ps (convergence controller's reduced-p decision to the scheduler's line latency) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke passes with the same checks as on the RTL, and every control output is known through and after reset | `make netlist-test`, `make netlist-x` |
-| layout of every unit (engine, soft array, input formatter, output unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all nine units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +92.9 ps (input formatter, WC), worst hold +10.1 ps (input formatter, BC), every routed netlist proved equal | `make pnr` |
+| layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all ten units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +97.5 ps (product encoder, WC), worst hold +9.8 ps (input formatter, BC), every routed netlist proved equal | `make pnr` |
+| clean-clone CI run, eight cores | at most 30 minutes | CI_TIME | `.ci/run` |
 
 `syn/README.rst` has the synthesis and layout tables and
 `dv/model/results.rst` the model figures with the settings behind them.
@@ -111,9 +120,10 @@ eight failing lines.
 
 ## Release
 
-The ID register reads 0x5658_0101 (major version 1, minor version 1).
-Minor version 1 adds shortened component codes to release 1.0, and a
-descriptor without shortening behaves exactly as in release 1.0. Every
+The ID register reads 0x5658_0102 (major version 1, minor version 2).
+Minor version 1 added shortened component codes to release 1.0, and minor
+version 2 adds the extrinsic return path. A descriptor that uses neither
+behaves exactly as in release 1.0. Every
 feature of the specification is built, and no known data corruption or hang
 remains.
 
@@ -131,9 +141,11 @@ short of what they could show.
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
 | layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
-| CI run time | a clean-clone `.ci/run` took 16 minutes (986 s) on the eight cores of the machine of the project's runs, while other work kept its load average near 12, so it stays within the half hour that the requirements aim at. The proofs are the longest step (965 s on three eighths of the cores), ahead of the coverage build and its tests (514 s and 383 s) |
-| ideal-clock timing of the product encoder | in the synthesis of vx_tpc, whose wires are estimated by fan-out without buffering, four groups of paths inside the product encoder miss the clock with ideal clocks: the row pass's `need_q` to the input stage's bit FIFO (-96.2 ps), the row pass's `first_chunk_q` to its remainder (-79.1 ps) and the back buffer pointer to the output pass's row and row base (-24.6 and -6.9 ps). They moved between runs on small changes of other units. The layout estimate of the same run meets the clock, and the encoder laid out alone meets it at both corners with +102.6 ps, but the paths were not shortened in the RTL |
 | soft array checks of load and unload beats | the soft array checks every word that a load or unload beat requests against the row length, but it does not receive the column length, so the row of such a beat is checked against n_c' by the input unit's and against k_c' by the output unit's own assertions, not by the array |
-| odd row length at the zero-iteration exit | a fault in the extension lane of the load-time check of a line with an odd word count (mutant 40) is caught only by the random seeds (top_random_1), because no directed test sends a clean shortened block of that shape with early termination on |
+| odd row length at the zero-iteration exit | a fault in the extension lane of the load-time check of a line with an odd word count (mutant 40) is caught only by the random seeds (top_random_1 and top_random_4), because no directed test sends a clean shortened block of that shape with early termination on |
 | shortened blocks in the encoder's unit testbench | `tb_encoder` runs unshortened blocks only. Shortened encoding is checked at the top level (top_short_encoder, top_short_loop, top_short_r10, top_short_codes and the random seeds) |
+| input formatter's `desc_pop` in synthesis | missed. The path from `s_llr_tvalid` and `s_llr_tuser` to `desc_pop` keeps +90.0 ps by the synthesis estimate of the unit, against the 100 ps aimed at in synthesis, and +127.9 ps after layout (`make pnr`). It is one gate between a block port and a unit port, the stream inputs now drive only that gate and one other, and the estimate moved between +81 and +96 ps over trials of the same logic with its wire estimate. Moving `desc_pop` a cycle later would move the queue level that software reads, which the interface fixes |
+| hold margin at the input formatter's start arm | the flop that arms a start from a held beat reaches `desc_pop` with +9.8 ps of hold at the fast corner, just under the 10 ps that hold repair keeps in hand. In this layout the repair buffered the arm, not the port, but a change of placement can put a buffer behind the gate on the setup path again, which took 30 ps in an earlier layout |
+| return data in the synthesized netlist | `make netlist-test` runs top_smoke, which sends no return frame, so the return pass and the return unit's data path were simulated only in RTL. `make netlist-x` checks that `m_ret_tvalid`, `m_ret_tuser` and `m_ret_tlast` are known from reset |
+| STAT_RETURNED at its maximum | the register testbench counts returned frames and checks the edges, but no test reaches 2^32 frames. Every statistics counter goes through the same saturating adder, whose limit STAT_CORRECTED reaches in `apb_regs` |
 | engine macro placement | the flow's own macro placer left the engine's five register-file macros with unreachable pins (562 router violations), so the engine keeps the project's placement script (`syn/README.rst`, Macro placement). Every other unit uses the flow's placer |
