@@ -988,11 +988,14 @@ module tb_tpc;
     rst_n <= 1'b1;
     while (reset_index < num_resets) begin
       wait (reset_request);
+      // polled at every edge, because a wait on function results is not
+      // woken again in every simulator
       if (reset_drain) begin
-        wait (out_pointer >= dec_out_limit(dec_section_end) &&
-              ret_pointer >= ret_start(dec_section_end) &&
-              enc_out_pointer >= (enc_section_end < num_enc_blocks ?
-                  enc_out_start(enc_section_end) : num_enc_out));
+        while (!(out_pointer >= dec_out_limit(dec_section_end) &&
+                 ret_pointer >= ret_start(dec_section_end) &&
+                 enc_out_pointer >= (enc_section_end < num_enc_blocks ?
+                     enc_out_start(enc_section_end) : num_enc_out)))
+          @(posedge clk);
         @(posedge clk);
       end
 
