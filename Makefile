@@ -90,7 +90,7 @@ CI_DIR = $(BUILD)/ci
 CI_EIGHTHS_vectors = 4
 CI_EIGHTHS_coverage-build = 6
 CI_EIGHTHS_coverage-tests = 6
-CI_EIGHTHS_formal = 3
+CI_EIGHTHS_formal = 4
 CI_EIGHTHS_test = 2
 CI_EIGHTHS_mutants = 2
 ci_jobs = $(shell echo $$(( $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 > 0 ? $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 : 1 )))
@@ -321,9 +321,8 @@ pnr-%:
 	finish $$status
 
 # proofs: each line is <folder under dv/formal> <sby file> <task>, longest first
-FORMAL_TASKS = $(foreach task,completion_run success,control control.sby $(task))
+FORMAL_TASKS = $(foreach task,ring completion_run success completion,control control.sby $(task))
 FORMAL_TASKS += $(foreach task,count_256_256 count_136_248,array array.sby $(task))
-FORMAL_TASKS += $(foreach task,completion ring,control control.sby $(task))
 FORMAL_TASKS += $(foreach task,count_256_128 count_248_88 count_128_256 count_120_72 count_128_128 \
 	count_64_256 count_256_64 count_40_56 count_128_64 count_64_128 count_64_64 map once,array array.sby $(task))
 FORMAL_TASKS += control control.sby enable
