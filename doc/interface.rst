@@ -291,7 +291,9 @@ with 10% stalls on both streams (top_throughput).
 A failing block with the return enabled keeps the decoding buffer for its
 return pass, which takes one cycle for every 128 positions of the block
 (ceil(n_c'/16) n_r'/8 cycles) plus a fixed latency, before the next block
-starts decoding.
+starts decoding. A (256,239)-squared block at eight half-iterations with
+the return enabled and failing takes 5,943 cycles per block with random
+backpressure on every stream (top_return_throughput).
 
 LLR input
 ---------

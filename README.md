@@ -102,15 +102,15 @@ requirements are given beside the result and are never adjusted to it.
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
 | random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks and the return on about a third of blocks with random ready on the return output (each CI seed has at least one reset and one framing error) | pass | the 4 seeds of CI pass | `make test` (top_random_1 to 4) |
-| line and branch coverage of the RTL, Verilator | 90% | COV_LINES of lines, COV_BRANCHES of branches | `make coverage` |
-| cover points of the test plan, shortened modes and the return path included | all | COV_POINTS hit | `make coverage` |
-| proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight, block order on the decoded and the return output | pass | FORMAL_COUNT pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
+| line and branch coverage of the RTL, Verilator | 90% | 98.1% of lines, 98.8% of branches | `make coverage` |
+| cover points of the test plan, shortened modes and the return path included | all | 63 of 63 hit | `make coverage` |
+| proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight, block order on the decoded and the return output | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
 | mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes and 15 drawn on the lines of the return path and of the shortened encoder and formatter paths | at most two waived survivors | 61 of 61 killed, none waived | `make mutants` |
 | vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +65 ps, and no failing path with ideal clocks (worst +73.6 ps). The product encoder's former failing groups keep at least +547.7 ps. 1,462,942 cells, 298,195 flops, 321 macros | `make synth` |
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +935.1 ps (convergence controller's reduced-p decision to the scheduler's line latency) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke passes with the same checks as on the RTL, and every control output is known through and after reset | `make netlist-test`, `make netlist-x` |
 | layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all ten units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +97.5 ps (product encoder, WC), worst hold +9.8 ps (input formatter, BC), every routed netlist proved equal | `make pnr` |
-| clean-clone CI run, eight cores | at most 30 minutes | CI_TIME | `.ci/run` |
+| clean-clone CI run, eight cores | at most 30 minutes | 21 minutes (1,261 s), every step passed, with no other work on the machine. The proofs are the longest step (1,176 s on half of the cores), ahead of the coverage build and its tests (713 s and 513 s) | `.ci/run` |
 
 `syn/README.rst` has the synthesis and layout tables and
 `dv/model/results.rst` the model figures with the settings behind them.
