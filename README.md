@@ -101,7 +101,7 @@ requirements are given beside the result and are never adjusted to it.
 | engine enable count against the baseline, the same 200 blocks in RTL with the return off, every block equal to the model | at most 35% | 33.1% (16,789,925 against 50,662,400 cycles), unchanged by the return path | `make test` (top_power) |
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
-| random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks and the return on about a third of blocks with random ready on the return output (each CI seed has at least one reset and one framing error) | pass | the 4 seeds of CI pass | `make test` (top_random_1 to 4) |
+| random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks and the return on about a third of blocks with random ready on the return output (each CI seed has at least one reset and one framing error) | pass | the 4 seeds of CI pass, and seeds 401 to 416 pass on the RTL with the return path | `make test` (top_random_1 to 4), `make regression SEEDS=16 FIRST_SEED=401` |
 | line and branch coverage of the RTL, Verilator | 90% | 98.1% of lines, 98.8% of branches | `make coverage` |
 | cover points of the test plan, shortened modes and the return path included | all | 63 of 63 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight, block order on the decoded and the return output | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
