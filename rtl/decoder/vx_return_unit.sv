@@ -81,17 +81,14 @@ module vx_return_unit #(
   logic first_q;
 
   // frame geometry
-  // n_c' and n_r' - 1 come from the codes and shortenings without a
-  // multiplier, and the beats of a line are bits 7 to 4 of n_r' - 1.
+  // the last beat of a line is bits 7 to 4 of n_r' - 1
   logic [ROWS_W-1:0] start_rows;
   logic [BEAT_W-1:0] start_last_beat;
 
-  assign start_rows = ROWS_W'(code_n(
-      unload_desc.col_code
-  )) - ROWS_W'(SHORT_UNIT * unload_desc.col_short);
-  assign start_last_beat = BEAT_W'((code_n(
-      unload_desc.row_code
-  ) - 1 - SHORT_UNIT * unload_desc.row_short) >> (POS_W - BEAT_W));
+  assign start_rows = ROWS_W'(line_n(unload_desc.col_code, unload_desc.col_short));
+  assign start_last_beat = BEAT_W'((line_n(
+      unload_desc.row_code, unload_desc.row_short
+  ) - 1) >> (POS_W - BEAT_W));
 
   // credit
   // every read pushes one beat, so a read is issued only while the fifo has
