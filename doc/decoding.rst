@@ -322,12 +322,41 @@ later half-iteration of the block uses the reduced p instead of p. The rule
 counts both dimensions, so after a row half-iteration the failing columns
 keep reduction off even when every row decoded to a codeword.
 
+Erasure hints
+-------------
+
+A block whose descriptor enables hints, and whose hint list matches its tag,
+is loaded with the records of that list (see the interface chapter,
+section Hint input). Line i of the block on the LLR input, counted from 0 in
+arrival order, was read from track i mod T, and its position j lies at
+
+    L = (i div T) n_r' + j
+
+along that track, where T is the descriptor's track count. A record with
+track mask M and interval first to last erases position j of line i when
+bit (i mod T) of M is set and first <= L <= last. A record whose first L
+is above its last erases nothing, and mask bits at and above T have no
+effect. The lanes that the LLR input ignores (lanes 8 to 15 of the last
+beat of a line when n_r'/8 is odd) lie past the line and are never hinted.
+
+A hinted position is an erased position. It enters the array as R = 0 with
+hard decision 0, and it counts in the erasure count, in the heavy, stuck and
+dead line rules and in the overload check exactly as a position whose
+erasure flag is set. A position that is both hinted and flagged counts once.
+The hinted-position count of the status is the number of positions that
+arrived on the input, that a record erases and whose erasure flag is clear.
+Positions that complete a short block are erasures by the framing rule and
+are not counted as hinted.
+
+A block without hints, or whose list did not match, is loaded exactly as
+without this feature.
+
 Erasures and erasure overload
 -----------------------------
 
 An erased symbol enters the array as R = 0. A short block is completed with
-erased symbols, which count as erasures. The erasure count of the status is
-the number of erased positions of the block.
+erased symbols. The erasure count of the status is the number of erased
+positions of the block.
 
 The overload check peels the erasures that the line codes can resolve, in
 two passes over the rows and two over the columns:
@@ -395,6 +424,14 @@ Status
        sends a return frame
    * - enable_cycles
      - the engine enable count of the block, defined below
+   * - hint_framing
+     - the block's hint list was cut, had a count above 8 or a missing or
+       early `tlast`
+   * - hint_mismatch
+     - the block enables hints and the header at the hint input carried
+       another tag, so the block was loaded without hints
+   * - hinted_count
+     - the number of hinted positions, as defined under Erasure hints
 
 Return frame
 ------------

@@ -1,14 +1,12 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no
-part in it, working concrete cases through the plan. A second review of the
-plan and the requirements added R9 to R13. A review of the stage windows
-sized by their work, the overload marking and the extra read register added
-R14 to R16. Every finding below changed the
-specification or the design, and each row names the test or run that
-covers it. A test listed in the known issues of the README does not yet
-pass.
+The architecture was reviewed before design work by working concrete cases
+through it. A second review of the architecture and the requirements added
+R9 to R13, and a review of the stage windows sized by their work, the
+overload marking and the extra read register added R14 to R16. Every finding
+below changed the specification or the design, and each row names the test
+or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -220,3 +218,66 @@ above.
      - the return-frame tests of R9, and the scheduler's assertion that the
        return pass writes the LLR store only for a buffer whose decoding
        has ended (microarchitecture, Return path)
+
+Servo hints
+-----------
+
+The servo hints were reviewed in the same way before their design work.
+Their rows keep the identifiers of that review, which are separate from
+those above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R13
+     - Hint lists and LLR blocks pair one block apart after a reset. Lists N
+       to N+2 are sent, and the reset falls after two records of list N
+       and before the first LLR beat of block N. The hint input then drops
+       to list N+1 while the LLR input takes block N, so block N is erased
+       at the intervals of list N+1 and every later block takes the list of
+       the block after it, with no flag. A reset between list N and block N
+       does the same.
+     - high
+     - A list starts with a header that carries the block's tag and a
+       record count. A list whose tag differs from the block's is not
+       applied, its header is kept for the next block with hints, and the
+       block's status sets the hint mismatch flag. The hint input can then
+       be at most one list ahead, so the two inputs pair again from the
+       next block (interface, Hint input).
+     - top_hint_r13_mid, top_hint_r13_between (every later block checked
+       against the model, the first with the mismatch flag),
+       top_hint_mismatch, top_hint_reset_first_cycle, the resets on the
+       hint input of the random seeds, the input unit's assertion that a
+       table is applied only to the block whose tag its header carried
+   * - R14
+     - A hint list without `tlast` hangs the decoder. List N has two
+       records and no `tlast`, later blocks take no list, and
+       `s_llr_tready` stays low for ever. A `tuser` that cut a list also
+       loaded the next list into the one record table before block N was
+       compared.
+     - medium
+     - The length of a list comes from its header's count, so a list ends
+       after its counted records. A missing or early `tlast`, a count above
+       eight and a cutting `tuser` set the hint framing flag. A cutting
+       header is kept and compared only after the current block has
+       loaded.
+     - top_hint_r14_no_tlast, top_hint_r14_cut, top_hint_r14_early_tlast,
+       top_hint_r14_count, the hint framing draws of the random seeds
+   * - R17
+     - The hint comparison was described as two comparisons per record,
+       which gives no lane offset, and a pipeline stage of its own would
+       lengthen the released hold after every block by a cycle.
+     - low
+     - Each record's two subtractions, the clamp to the beat and the lane
+       mask are formed one beat ahead from the line counters and
+       registered, so a beat meets its mask in a flop and the released
+       load timing stands (microarchitecture, Hint lists).
+     - top_hint_r17 (blocks with hints load in as many cycles as the same
+       blocks with the hinted positions flagged instead, with the released
+       hold), top_hint_throughput

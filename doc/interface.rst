@@ -2,12 +2,13 @@ Interface
 =========
 
 Vauxite-TPC has one clock, one reset, an APB slave for descriptors, status
-and statistics, an interrupt output and five AXI4-Stream ports. The decoder
+and statistics, an interrupt output and six AXI4-Stream ports. The decoder
 takes channel LLRs on the LLR input and returns user data and a status record
-on the decoded output. For a block that fails with the return enabled it
-also sends the extrinsic information of the block on the return output, for
-the read channel's detector. The encoder takes user data on the encoder input
-and returns the coded block on the encoder output. Every block needs a
+on the decoded output. The servo channel can mark stretches of tape as
+erased on the hint input. For a block that fails with the return enabled,
+the decoder also sends the extrinsic information of the block on the return
+output, for the read channel's detector. The encoder takes user data on the
+encoder input and returns the coded block on the encoder output. Every block needs a
 descriptor, pushed over APB into the decoder or encoder queue before the
 block starts.
 
@@ -73,6 +74,22 @@ Ports
      - in
      - 1
      - last beat of a block
+   * - s_hint_tvalid, s_hint_tready
+     - in, out
+     - 1
+     - hint input handshake
+   * - s_hint_tdata
+     - in
+     - 64
+     - hint list header or record
+   * - s_hint_tuser
+     - in
+     - 1
+     - header beat of a hint list
+   * - s_hint_tlast
+     - in
+     - 1
+     - last beat of a hint list
    * - m_dec_tvalid, m_dec_tready
      - out, in
      - 1
@@ -361,17 +378,109 @@ STAT_DEC_FRAMING. A short block is completed at one position group per
 cycle with `s_llr_tready` low, and the hold after its last beat is counted
 from the last completed position group.
 
+Hint input
+----------
+
+The hint input carries erasure hints from the servo channel. A block whose
+descriptor sets the hint enable takes exactly one hint list, and a block
+without it takes none. A list is a header beat, marked by `s_hint_tuser`,
+followed by the number of records that the header gives, one record per
+beat, with `s_hint_tlast` on the last beat of the list.
+
+.. list-table:: Hint header beat
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 15:0
+     - tag of the block that the list belongs to
+   * - 19:16
+     - record count, 0 to 8
+
+.. list-table:: Hint record beat
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:0
+     - track mask, bit t for track t
+   * - 47:32
+     - first L of the interval
+   * - 63:48
+     - last L of the interval
+
+Other bits of a header are ignored. The positions that a record erases
+are given in the decoding rules (section Erasure hints).
+
+The input unit takes a block's list after the block before it has loaded and
+once the block's descriptor is at the head of the decoder queue, and holds
+`s_llr_tready` low until the list has been taken. The first LLR beat of the
+block can transfer at the latest in the fourth cycle after the one in which
+the last beat of the list transfers, when a block buffer is free. For a list
+that ends at its header, or a header that does not match, the same bound
+counts from the later of the cycle in which the header transfers and the
+first cycle in which the input unit waits for the block with its descriptor
+at the head of the queue. From that beat on the block loads in exactly as
+many cycles as the same block without hints and with the hinted positions
+flagged as erasures instead, and the hold after its last beat is the one
+given under LLR input for that block. A marked beat that cuts a block still
+transfers at once and is held, as given under LLR input, and the block that
+it starts waits in the input unit until its list has been taken.
+`s_hint_tready` is high only while the input unit takes a list, and is low
+in reset, for blocks without hints and while a block loads.
+
+The header's tag is compared with the tag of the block's descriptor. When
+the two are equal the records follow. When they differ, the block is
+decoded without hints and its status sets the hint mismatch flag. The
+header is then kept in the input unit and compared again with the next
+block that enables hints, and the list's records stay on the port until
+then. A reset that cuts a list, or that falls between a list and its
+block, therefore leaves the hint input at most one list ahead of the LLR
+input. When the host sends the block of the lost list again after the
+reset, that block is reported with the mismatch flag, and lists and blocks
+pair again from the next one on. A host whose servo sends no list for a
+block with hints enabled stalls the LLR input, as a host that sends no LLRs
+would.
+
+.. list-table:: Hint framing
+   :header-rows: 1
+
+   * - case
+     - handling
+   * - record count above 8
+     - the counted records are all taken, those after the eighth are
+       discarded, and the hint framing error is set
+   * - `tlast` before the last counted beat
+     - the list still ends after its counted records, and the hint framing
+       error is set
+   * - no `tlast` on the last counted beat
+     - the list ends there, and the hint framing error is set
+   * - `tuser` before the last counted record
+     - the list ends before that beat and the block uses the records taken
+       so far. The marked beat is kept as the header of the next list and
+       is compared only after the block has loaded. The hint framing error
+       is set
+   * - beats without `tuser` while the input unit waits for a header
+     - taken and dropped, with no flag for any block
+   * - beats after reset
+     - dropped up to the first beat with `tuser` while the next block with
+       hints waits for its list
+
+The last counted beat of a list with a record count of 0 is its header.
+The hint framing error is reported in the status record of the block that
+took the list. A list whose header does not match takes no records and sets
+no hint framing error.
+
 Decoded output
 --------------
 
 A block leaves in the order in which its first LLR beat arrived. It starts
 with ceil(k_r' k_c' / 64) data beats, which hold rows 0 to k_c'-1 and
-columns 0 to k_r'-1 of the decisions in row-major order. User bit u (row
-u div k_r', column u mod k_r') is bit u mod 64 of data beat u div 64, and
-the bits past
-the last user bit are zero. Eleven status beats follow. `m_dec_tuser[0]`
-marks the first data beat, `m_dec_tuser[1]` marks every status beat, and
-`m_dec_tlast` marks the last status beat.
+columns 0 to k_r'-1 of the decisions in row-major order. User bit u (row u
+div k_r', column u mod k_r') is bit u mod 64 of data beat u div 64, and the
+bits past the last user bit are zero. Eleven status beats follow.
+`m_dec_tuser[0]` marks the first data beat, `m_dec_tuser[1]` marks every
+status beat, and `m_dec_tlast` marks the last status beat.
 
 .. list-table:: Status beats
    :header-rows: 1
@@ -398,6 +507,12 @@ marks the first data beat, `m_dec_tuser[1]` marks every status beat, and
      - 23
      - return frame sent
    * - 0
+     - 24
+     - hint framing error
+   * - 0
+     - 25
+     - hint mismatch
+   * - 0
      - 48:32
      - corrected-bit count
    * - 1
@@ -412,6 +527,9 @@ marks the first data beat, `m_dec_tuser[1]` marks every status beat, and
    * - 2
      - 31:0
      - engine enable count of the block
+   * - 2
+     - 48:32
+     - hinted positions
    * - 3 to 6
      - 63:0
      - failing row map, row r in bit r mod 64 of beat 3 + r div 64
@@ -508,12 +626,14 @@ ready.
 
 A reset discards every block in flight in either direction, empties both
 descriptor queues, and clears the staging registers, statistics, error and
-interrupt bits and the last status record. A block that was partly sent on
-the decoded or encoder output, and a frame partly sent on the return output,
-is abandoned without `tlast`. The receiver recognises the next block or
-frame by its first-beat marker (`tuser[0]` or `m_ret_tuser`), and a first
-beat always discards any unfinished block or frame at the receiver. RAM contents are not reset
-and are never read before they are written for the current block.
+interrupt bits and the last status record. It also discards a partly taken
+hint list and any kept hint header. A block that was partly sent on the
+decoded or encoder output, and a frame partly sent on the return output, is
+abandoned without `tlast`. The receiver recognises the next block or frame
+by its first-beat marker (`tuser[0]` or `m_ret_tuser`), and a first beat
+always discards any unfinished block or frame at the receiver. RAM contents
+are not reset and are never read before they are written for the current
+block.
 
 APB
 ---
@@ -533,8 +653,8 @@ and reads as 0.
    * - 0x000
      - ID
      - RO
-     - 0x5658_0102: bits 31:16 block code 0x5658, bits 15:8 major
-       version 1, bits 7:0 minor version 2
+     - 0x5658_0103: bits 31:16 block code 0x5658, bits 15:8 major
+       version 1, bits 7:0 minor version 3
    * - 0x004
      - CONFIG
      - RO
@@ -631,21 +751,25 @@ and reads as 0.
      - STAT_RETURNED
      - RO
      - return frames sent
+   * - 0x084
+     - STAT_HINTED
+     - RO
+     - decoded blocks sent with at least one hinted position
    * - 0x100 to 0x154
      - LAST_STATUS0 to LAST_STATUS21
      - RO
      - last status record
 
 The statistics counters are 32 bits and stop at their maximum.
-STAT_DEC_BLOCKS, STAT_DEC_FAILED, STAT_HALF_ITERS, STAT_CORRECTED and
-STAT_DEC_FRAMING take a decoded block at the clock edge after the one at
-which its last status beat transfers, STAT_RETURNED takes a return frame at
-the clock edge after the one at which its last beat transfers, and
-STAT_ENC_BLOCKS takes an encoded block at the edge at which ENC_DONE is set. The enable counter is 64 bits
-and adds, in every cycle, the number of engine stage clock enables that are
-on. A read of STAT_ENABLE_LO also copies bits 63:32 into a holding register,
-which a later read of STAT_ENABLE_HI returns, so the two reads form one
-value.
+STAT_DEC_BLOCKS, STAT_DEC_FAILED, STAT_HALF_ITERS, STAT_CORRECTED,
+STAT_DEC_FRAMING and STAT_HINTED take a decoded block at the clock edge
+after the one at which its last status beat transfers, STAT_RETURNED takes a
+return frame at the clock edge after the one at which its last beat
+transfers, and STAT_ENC_BLOCKS takes an encoded block at the edge at which
+ENC_DONE is set. The enable counter is 64 bits and adds, in every cycle, the
+number of engine stage clock enables that are on. A read of STAT_ENABLE_LO
+also copies bits 63:32 into a holding register, which a later read of
+STAT_ENABLE_HI returns, so the two reads form one value.
 
 Decoder descriptor
 ~~~~~~~~~~~~~~~~~~
@@ -689,6 +813,9 @@ Decoder descriptor
    * - DEC_DESC0
      - 29:25
      - column shortening, in units of eight positions, 0 to n_c/16
+   * - DEC_DESC0
+     - 30
+     - hint enable, the block takes one list from the hint input
    * - DEC_DESC1
      - 7:0
      - interleave stride, coprime with n_c'
@@ -704,6 +831,9 @@ Decoder descriptor
    * - DEC_DESC2
      - 20:16
      - skip threshold, in reliability
+   * - DEC_DESC2
+     - 28:24
+     - track count T minus 1, for T from 1 to 32
    * - DEC_DESC3
      - 4h+3:4h
      - alpha of half-iteration h
@@ -863,6 +993,11 @@ Concurrent requests
        the queue one edge later, as given under Push and refusal
    * - the decoder and encoder queues
      - independent; the order between decoder and encoder blocks is free
+   * - a block's hint list and its LLR input
+     - the list is taken first. The block's first LLR beat waits for the
+       list's last beat, as given under Hint input
+   * - a hint header that cuts a list and the block that took the list
+     - the header is kept for the next block, as given under Hint input
    * - the decoded output and the return output of one block
      - independent; the order of beats between the two streams is free, and
        the block's buffer is freed when both are sent

@@ -185,6 +185,12 @@ array_load_row_short.
    * - dead_cols
      - e(c) for every column, counted in the pass and saturated at 7, zero
        for a block without the pass
+   * - hint_framing, hint_mismatch
+     - the state of the block's hint list at its resolution, zero for a
+       block without hints
+   * - hinted_count
+     - the hinted lanes of every received beat whose erasure flag is clear,
+       one count per beat
 
 Bits of row_valid, col_valid, dead_rows and dead_cols at and above n_c' or
 n_r' are 0. Position j of a line takes X(j) = alpha^(n'-2-j). The row
@@ -250,6 +256,99 @@ cycle later, with the first array write. s_llr_tready therefore rises one
 cycle after desc_valid and load_ready are both high. After load_done,
 load_ready has already looked ahead, so the hold after a block is the one
 given in the interface description.
+
+Hint lists
+~~~~~~~~~~
+
+vx_formatter_hint_intake takes the hint lists and holds the record table,
+and vx_formatter_hint_masks forms the lane mask of each beat from it. A
+list is taken only while the unit waits for a block's start and the head
+descriptor, with desc_valid high, enables hints. s_hint_tready is driven by
+a flop and is high in those cycles until the list is resolved, so it is low
+in reset, for blocks without hints and while a block loads. While a header
+is sought, beats without s_hint_tuser are taken and dropped.
+
+The tag of a header is compared with desc.tag. After a match the records are
+written into a table of eight entries in arrival order, and the records
+after the eighth are taken and dropped. A header that does not match, and a
+marked beat that cuts a list, is kept in the unit with its count and
+s_hint_tlast. The port then stays stalled, and the kept header is compared
+in the first cycle in which the unit waits for a later block with hints.
+Because a list is taken only while the unit waits, a header that cuts a
+list is never compared before the block of that list has loaded. The table
+is cleared at load_done, so a block without hints, or whose header did not
+match, finds it empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - resolution of the list
+   * - header matches, count 0
+     - at the header, hint framing error unless it carries s_hint_tlast
+   * - header matches, count 1 to 15
+     - at the last counted record. A count above 8, an s_hint_tlast before
+       that record or none on it sets the hint framing error
+   * - header does not match
+     - at the header or at the comparison of the kept header, with the
+       mismatch flag and no records
+   * - marked beat before the last counted record
+     - at that beat, with the records taken so far and the hint framing
+       error
+
+The resolution flag is set at the edge after the beat or comparison that
+resolves the list and is cleared with load_start. The arming condition
+takes it beside desc_valid and load_ready (a block with hints needs the
+flag), away from the stream inputs, so the paths from s_llr_tvalid and
+s_llr_tuser to desc_pop and to the flop of s_llr_tready are those of a unit
+without hints. s_llr_tready can rise in the second cycle after the beat
+that resolves the list. The framing and mismatch flags hold from the
+resolution until the next list, which is taken after load_done, and reach
+load_info gated by the hint enable of the block.
+
+The mask of the next beat is formed one beat ahead, so that a beat that
+transfers finds its mask in a flop and the lane conversion gains one OR
+(erased lanes) and one AND (hinted lanes). The counters of the next beat
+follow the table below. They rest on beat 1 of line 0 between blocks, and
+the start beat moves them on to beat 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - step
+   * - beat
+     - beat of the line, to 0 after the last beat of a line
+   * - track
+     - line i mod T, stepped at the end of each line and back to 0 after
+       T - 1
+   * - base
+     - (i div T) n_r', which gains n_r' when the track returns to 0
+   * - L0
+     - L of lane 0, 16 more on every beat and the base at a new line
+
+For every valid record the differences first - L0 and last - L0, taken as
+17-bit signed numbers, are clamped to lanes 0 to 15 and give a 16-bit lane
+mask, which is kept when the record's mask bit of the track is set. The
+masks of the eight records are ORed, lanes 8 to 15 of the last beat of an
+odd line are cleared, and the result is registered. While the unit waits
+and the start is not armed, the register takes the mask of beat 0 (L0 and
+track 0) in every cycle instead. That mask needs no subtraction and is
+formed beside the other, so the decode of the intake state stays off the
+subtractors. At least one such cycle follows the resolution of a list, so
+the start beat finds the mask of the final table. The mask register and
+the counters are cleared while a block finishes, so a block armed at once
+after load_done starts with an empty mask. n_r', T and the last beat of a
+line are registered from the head descriptor in every cycle between blocks,
+also while a block finishes, because a block without hints can start in
+the first cycle of the wait and the counters step on its start beat.
+
+A lane of the mask is erased exactly as a flagged lane, and so counts in
+the erasure count and in the heavy, stuck and dead rules through the
+erasure lanes of the checks. Hinted lanes whose erasure flag is clear are
+registered with the array write for the beats that arrive on the port, not
+the fill, and counted into hinted_count, which is final before load_done.
+Loading takes the same cycles with and without hints.
 
 Soft array
 ----------
@@ -531,7 +630,9 @@ decisions, eight accumulators per cycle. After block_start and after every
 half_end it gives one decision: stop, or run the next half-iteration with p
 or the reduced p. When it stops, it gives the status record of the block,
 in which return_frame is set when the descriptor's return_en is set and
-success is clear.
+success is clear. The framing error, the erasure count and the three hint
+fields (hint_framing, hint_mismatch and hinted_count) are copied from the
+load information unchanged.
 
 block_start is registered at the controller's input, and block_info is
 taken one cycle after block_start. block_info must therefore hold its value
@@ -1009,27 +1110,39 @@ is kept as one net (the keep attribute on local_data) to stop synthesis from
 merging them into the select tree.
 
 The statistics adders take half_iters and corrected_bits from a copy of
-sent_status that is registered in every cycle. Every update that status_sent
-makes (LAST_STATUS, the counters and the interrupt bits) is still made at
-the edge that ends the cycle of status_sent.
+sent_status that is registered in every cycle. The same copy holds one bit
+for hinted_count, set when the count is not zero, and that bit enables
+STAT_HINTED together with status_sent. Every update that status_sent makes
+(LAST_STATUS, the counters and the interrupt bits) is still made at the edge
+that ends the cycle of status_sent.
+
+The last status record is kept as a status_t and read through
+vx_pkg::status_beats, as the output unit sends it. The hint framing and hint
+mismatch bits therefore appear in bits 24 and 25 of LAST_STATUS0, and the
+hinted count in bits 16:0 of LAST_STATUS5, with no decoding in the block.
 
 return_done arrives through logic from the return handshake, so it is
 registered before it enables STAT_RETURNED, as enc_block_sent is for
 STAT_ENC_BLOCKS. STAT_RETURNED therefore takes a frame at the edge after the
 one at which its last beat transfers. It saturates like the other counters
 and is read through the same word select, although its address 0x080 lies
-after the enable counter rather than with them.
+after the enable counter rather than with them. STAT_HINTED follows it at
+0x084.
 
 The shortening fields of DEC_DESC0 and ENC_DESC0 (bits 24:20 for the rows,
 29:25 for the columns) go to row_short and col_short of the descriptor
-unchanged. A push is refused as invalid when either shortening is above n/16
-of its code or when the stride is not coprime with n_c' = n_c - 8 col_short.
-Since n_c' is a multiple of 8 in every mode, the stride must be odd and must
-share no odd prime factor with n_c'/8, which lies between 4 and 32. The
-refusal checks and the interleave reduction are placed in a module of their
-own, vx_apb_desc_checks, which the register block instantiates once for
-both queues. Two constant tables, built at elaboration by its functions,
-decide this in the access cycle without a divider:
+unchanged. The hint enable (DEC_DESC0 bit 30) and the track count minus one
+(DEC_DESC2 bits 28:24) go to hint_en and tracks_minus_one in the same way.
+Every value of these two fields is valid, so they take no part in the
+refusal checks. A push is refused as invalid when either shortening is
+above n/16 of its code or when the stride is not coprime with
+n_c' = n_c - 8 col_short. Since n_c' is a multiple of 8 in every mode, the
+stride must be odd and must share no odd prime factor with n_c'/8, which
+lies between 4 and 32. The refusal checks and the interleave reduction are
+placed in a module of their own, vx_apb_desc_checks, which the register
+block instantiates once for both queues. Two constant tables, built at
+elaboration by its functions, decide this in the access cycle without a
+divider:
 
 .. list-table::
    :header-rows: 1
@@ -1077,6 +1190,11 @@ module that drives or takes it.
      input  logic [127:0] s_llr_tdata,
      input  logic s_llr_tuser,
      input  logic s_llr_tlast,
+     input  logic s_hint_tvalid,
+     output logic s_hint_tready,
+     input  logic [63:0] s_hint_tdata,
+     input  logic s_hint_tuser,
+     input  logic s_hint_tlast,
      input  logic desc_valid,
      input  vx_pkg::dec_desc_t desc,
      output logic desc_pop,
