@@ -1161,6 +1161,434 @@ class ReturnFrames(unittest.TestCase):
         self.assertTrue(np.array_equal(result.return_values, expected))
 
 
+
+def hint_desc(row_code=0, col_code=0, tracks=1, **fields):
+    desc = block_desc(col_code, row_code=row_code, hint_en=1, tracks_minus_one=tracks - 1)
+    desc.update(fields)
+    return desc
+
+
+def cells(erased):
+    return {(int(row), int(column)) for row, column in np.argwhere(erased)}
+
+
+def span(row, columns):
+    return {(row, column) for column in columns}
+
+
+def scalar_hints(records, n_c, n_r, tracks, stride, offset):
+    """Hinted positions formed one position at a time from the rules."""
+    erased = np.zeros((n_c, n_r), dtype=bool)
+    for line in range(n_c):
+        row = (offset + stride * line) % n_c
+        for column in range(n_r):
+            along = (line // tracks) * n_r + column
+            for mask, first, last in records:
+                if (mask >> (line % tracks)) & 1 and first <= along <= last:
+                    erased[row, column] = True
+    return erased
+
+
+def record_word(tracks, first, last):
+    return tracks + first * 2**32 + last * 2**48
+
+
+class HintMap(unittest.TestCase):
+    def check(self, records, desc, expected):
+        erased = model.hint_erasures(records, desc)
+        n_c, n_r = model.col_code_of(desc).n, model.row_code_of(desc).n
+        self.assertEqual(erased.shape, (n_c, n_r))
+        self.assertEqual(cells(erased), expected)
+        reference = scalar_hints(records, n_c, n_r, desc["tracks_minus_one"] + 1, desc["stride"], desc["offset"])
+        self.assertTrue(np.array_equal(erased, reference))
+
+    def test_one_track_across_line_end(self):
+        # lines 1 and 2 are rows 8 and 11
+        desc = hint_desc(tracks=1, stride=3, offset=5)
+        self.check([(1, 70, 130)], desc, span(8, range(6, 64)) | span(11, range(0, 3)))
+
+    def test_seven_tracks(self):
+        # track 3 wraps from line 3 to line 10, skipping the lines of the other tracks
+        desc = hint_desc(tracks=7)
+        expected = span(3, range(60, 64)) | span(10, range(0, 3)) | span(0, (0, 1)) | span(6, (0, 1))
+        self.check([(1 << 3, 60, 66), (0b1000001, 0, 1)], desc, expected)
+
+    def test_thirty_two_tracks(self):
+        desc = hint_desc(tracks=32)
+        expected = span(31, range(64)) | span(63, range(64)) | {(32, 0)}
+        self.check([(1 << 31, 0, 127), (1, 64, 64)], desc, expected)
+
+    def test_whole_track_mask(self):
+        # L = 778 is column 10 of the lines of group 12, of which only lines 60 to 63 exist
+        desc = hint_desc(tracks=5)
+        expected = {(row, column) for row in range(5) for column in range(64)}
+        expected |= {(row, 10) for row in range(60, 64)}
+        self.check([(0xFFFFFFFF, 0, 63), (0xFFFFFFFF, 778, 778)], desc, expected)
+
+    def test_records_that_erase_nothing(self):
+        self.check([(0xFFFFFFFF, 11, 10)], hint_desc(tracks=3), set())
+        self.check([(1 << 7, 0, 0xFFFF), (0xFFFFFF00, 0, 0xFFFF)], hint_desc(tracks=7), set())
+        self.check([(0xFFFFFFFE, 0, 0xFFFF)], hint_desc(tracks=1), set())
+        self.check([], hint_desc(tracks=1), set())
+
+    def test_odd_word_count(self):
+        # 56 positions a line, so L = 56 is the first position of line 1
+        desc = hint_desc(tracks=1, row_short=1)
+        expected = span(0, range(50, 56)) | span(1, range(0, 5)) | {(2, 0)}
+        self.check([(1, 50, 60), (1, 112, 112)], desc, expected)
+
+        # the ignored lanes carry erased fillers and are neither positions nor hinted
+        soft = np.full((64, 56), 5, dtype=np.int64)
+        filler = np.full((64, 8), 0xFF, dtype=np.uint8)
+        beats = model.llr_stream_beats(soft, np.zeros(soft.shape, dtype=bool), desc, filler=filler)
+        self.assertEqual(len(beats), 64 * 4)
+        view = model.formatter_view(beats, desc, {"records": [(1, 50, 60), (1, 112, 112)]})
+        self.assertEqual(view["erased"].shape, (64, 56))
+        self.assertEqual(view["hinted_count"], 12)
+        self.assertEqual(int(view["erased"].sum()), 12)
+        self.assertEqual(int((view["llr"] == 5).sum()), 64 * 56 - 12)
+
+    def test_shortened_block(self):
+        # 128 positions and 32 lines, line i is row (7 + 5i) mod 32
+        desc = hint_desc(row_code=2, col_code=0, tracks=3, row_short=16, col_short=4, stride=5, offset=7)
+        expected = span(7, range(100, 128)) | span(17, range(100, 128))
+        expected |= span(22, range(128)) | span(0, range(128))
+        expected |= span(5, range(45)) | span(15, range(45))
+        self.check([(0b101, 100, 300)], desc, expected)
+        self.assertEqual(len(expected), 402)
+
+    def test_random_records(self):
+        rng = np.random.default_rng(60)
+        for row_code, col_code, row_short, col_short in ((0, 0, 0, 0), (1, 0, 3, 1), (2, 1, 7, 5), (0, 2, 1, 16)):
+            n_c = model.line_n(col_code, col_short)
+            stride = int(rng.choice([s for s in range(1, 64, 2) if np.gcd(s, n_c) == 1]))
+            tracks = int(rng.integers(1, 33))
+            desc = hint_desc(row_code, col_code, tracks, row_short=row_short, col_short=col_short, stride=stride, offset=int(rng.integers(0, 256)))
+            records = []
+            for _ in range(8):
+                first = int(rng.integers(0, 1 << 12))
+                records.append((int(rng.integers(0, 1 << 32)), first, min(first + int(rng.integers(-20, 400)), 0xFFFF)))
+            n_r = model.line_n(row_code, row_short)
+            reference = scalar_hints(records, n_c, n_r, tracks, stride, desc["offset"])
+            self.assertTrue(np.array_equal(model.hint_erasures(records, desc), reference))
+
+
+class HintLoading(unittest.TestCase):
+    def test_flagged_and_hinted_count_once(self):
+        # line 0 and columns 0 to 35 of line 1 are hinted, columns 30 to 39 of line 1 flagged
+        desc = hint_desc(tracks=1)
+        rng = np.random.default_rng(61)
+        _, word = random_codeword_block(0, rng)
+        soft = codeword_soft(word, 20)
+        flagged = np.zeros(word.shape, dtype=bool)
+        flagged[1, 30:40] = True
+        beats = model.llr_stream_beats(soft, flagged, desc)
+        view = model.formatter_view(beats, desc, {"records": [(1, 0, 99)]})
+        self.assertEqual(view["hinted_count"], 94)
+        self.assertEqual(int(view["erased"].sum()), 104)
+        self.assertEqual(cells(view["erased"]), span(0, range(64)) | span(1, range(40)))
+        self.assertTrue(np.all(view["llr"][view["erased"]] == 0))
+        self.assertTrue(np.array_equal(view["llr"][2:], soft[2:]))
+        self.assertFalse(view["framing_error"])
+        result = model.decode_block(view["llr"], view["erased"], dict(desc, hinted_count=view["hinted_count"]))
+        self.assertEqual((result.erasure_count, result.hinted_count), (104, 94))
+        self.assertTrue(result.success)
+        self.assertTrue(np.array_equal(result.decisions, word))
+
+    def test_fill_positions_not_counted(self):
+        # tlast on beat 39 brings lines 0 to 9, the rest of the block is fill
+        desc = hint_desc(tracks=1, stride=3, offset=1)
+        soft = np.full((64, 64), 7, dtype=np.int64)
+        beats = model.llr_stream_beats(soft, np.zeros(soft.shape, dtype=bool), desc)[:40]
+        beats[-1] = dict(beats[-1], tlast=1)
+        view = model.formatter_view(beats, desc, {"records": [(1, 0, 64 * 20 - 1), (1, 64 * 30, 64 * 30 + 5)]})
+        self.assertTrue(view["framing_error"])
+        self.assertEqual(view["hinted_count"], 640)
+        self.assertTrue(view["erased"].all())
+        self.assertTrue(np.all(view["llr"] == 0))
+
+        # a cut by the next block's marker fills in the same way
+        cut = model.llr_stream_beats(soft, np.zeros(soft.shape, dtype=bool), desc)[:40]
+        view = model.formatter_view(cut, desc, {"records": [(1, 0, 64 * 20 - 1)]})
+        self.assertEqual((view["framing_error"], view["hinted_count"]), (True, 640))
+
+    def test_overload_by_hints_alone(self):
+        # lines 0 to 7 are rows 2, 7, ..., 37
+        rng = np.random.default_rng(62)
+        _, word = random_codeword_block(2, rng)
+        soft = codeword_soft(word, 12)
+        soft[100, [3, 90]] *= -1
+        desc = hint_desc(row_code=2, col_code=2, tracks=1, stride=5, offset=2, max_half_iters=2)
+        rows = [2 + 5 * i for i in range(8)]
+        flagged = np.zeros(word.shape, dtype=bool)
+        flagged[rows] = True
+
+        hinted_view = model.formatter_view(model.llr_stream_beats(soft, np.zeros(word.shape, dtype=bool), desc), desc, {"records": [(1, 0, 8 * 256 - 1)]})
+        flagged_view = model.formatter_view(model.llr_stream_beats(soft, flagged, desc), desc)
+        self.assertEqual(hinted_view["hinted_count"], 2048)
+        self.assertEqual(flagged_view["hinted_count"], 0)
+        self.assertTrue(np.array_equal(hinted_view["erased"], flagged))
+        self.assertTrue(np.array_equal(hinted_view["llr"], flagged_view["llr"]))
+
+        hinted = model.decode_block(hinted_view["llr"], hinted_view["erased"], dict(desc, hinted_count=2048))
+        plain = model.decode_block(flagged_view["llr"], flagged_view["erased"], desc)
+        self.assertTrue(hinted.erasure_overload)
+        self.assertFalse(hinted.success)
+        self.assertEqual(hinted.erasure_count, 2048)
+        self.assertEqual(hinted.fail_row_map & sum(1 << row for row in rows), sum(1 << row for row in rows))
+        self.assertEqual(hinted.fail_col_count, 256)
+        self.assertTrue(np.array_equal(hinted.decisions, plain.decisions))
+        expected = dict(plain.status(), hinted_count=2048)
+        self.assertEqual(hinted.status(), expected)
+        self.assertEqual(model.status_words(hinted.status())[2] >> 32, 2048)
+
+
+class HintFormats(unittest.TestCase):
+    def test_list_beats(self):
+        records = [(0x80000001, 0x0102, 0x0304), (0x10, 7, 6)]
+        beats = model.hint_list_beats(0x1234, records)
+        self.assertEqual(beats, [
+            {"tdata": 0x21234, "tuser": 1, "tlast": 0},
+            {"tdata": 0x0304010280000001, "tuser": 0, "tlast": 0},
+            {"tdata": 0x0006000700000010, "tuser": 0, "tlast": 1},
+        ])
+        self.assertEqual(model.hint_list_beats(5, [])[0], {"tdata": 5, "tuser": 1, "tlast": 1})
+        self.assertEqual([b["tlast"] for b in model.hint_list_beats(5, records, last_at=0)], [1, 0, 0])
+        self.assertEqual([b["tlast"] for b in model.hint_list_beats(5, records, last_at=-1)], [0, 0, 0])
+        self.assertEqual(model.hint_list_beats(5, records, count=9)[0]["tdata"], 0x90005)
+        long_list = model.hint_list_beats(5, records, extra=2)
+        self.assertEqual([(b["tuser"], b["tlast"]) for b in long_list], [(1, 0), (0, 0), (0, 0), (0, 0), (0, 1)])
+        self.assertEqual(long_list[1], beats[1])
+        self.assertEqual(long_list[2]["tdata"], beats[2]["tdata"])
+        self.assertEqual(long_list[3]["tdata"], record_word(0xFFFFFFFF, 0, 0xFFFF))
+
+    def test_status_fields(self):
+        status = {name: 0 for name in model.STATUS_FIELDS}
+        status.update(hint_framing=1, hinted_count=0x1ABCD)
+        words = model.status_words(status)
+        self.assertEqual(words[0], 1 << 24)
+        self.assertEqual(words[2], 0x1ABCD << 32)
+        self.assertEqual(sum(words[1:2] + words[3:]), 0)
+        self.assertEqual(model.status_from_words(words), status)
+        registers = model.last_status_registers(status)
+        self.assertEqual((registers[0], registers[4], registers[5]), (1 << 24, 0, 0x1ABCD))
+
+        status.update(hint_framing=0, hint_mismatch=1, hinted_count=0)
+        self.assertEqual(model.status_words(status)[0], 1 << 25)
+        self.assertEqual(model.last_status_registers(status)[0], 1 << 25)
+
+    def test_decode_block_takes_hint_fields(self):
+        rng = np.random.default_rng(63)
+        _, word = random_codeword_block(0, rng)
+        llr = codeword_soft(word, 20)
+        erased = np.zeros(word.shape, dtype=bool)
+        erased[3, :5] = True
+        llr[erased] = 0
+        desc = hint_desc(tracks=4)
+        result = model.decode_block(llr, erased, dict(desc, hint_framing=1, hint_mismatch=1, hinted_count=5))
+        self.assertEqual((result.hint_framing, result.hint_mismatch, result.hinted_count), (True, True, 5))
+        words = model.status_words(result.status())
+        self.assertEqual((words[0] >> 24) & 3, 3)
+        self.assertEqual(words[2] >> 32, 5)
+        beats = model.decoded_output_beats(result)
+        self.assertEqual(beats[-STATUS_TAIL]["tdata"], words[0])
+        with self.assertRaises(AssertionError):
+            model.decode_block(llr, erased, dict(desc, hinted_count=6))
+
+    def test_descriptor(self):
+        desc = block_desc(1, row_code=2, max_half_iters=8, p=4, reduced_p=3, early_term_en=1, skip_en=0, reduce_en=1,
+                          return_en=1, row_short=3, col_short=2, hint_en=1, tracks_minus_one=6, stride=9, offset=0x21,
+                          tag=0xBEEF, reduce_threshold=8, skip_threshold=16)
+        registers = model.dec_descriptor_registers(desc)
+        self.assertEqual(registers[0], 0x443D3486)
+        self.assertEqual(registers[1], 0xBEEF2109)
+        self.assertEqual(registers[2], 0x06100008)
+        self.assertEqual(registers[3], 0xFDB97532)
+        self.assertEqual(registers[4], 0x33322110)
+        plain = model.dec_descriptor_registers(dict(desc, hint_en=0, tracks_minus_one=0))
+        self.assertEqual([a ^ b for a, b in zip(registers, plain)], [1 << 30, 0, 6 << 24, 0, 0])
+        self.assertEqual(model.dec_descriptor_registers(dict(desc, tracks_minus_one=31))[2] >> 24, 31)
+        self.assertEqual(model.DESCRIPTOR_OPTIONS["hint_en"], 0)
+        self.assertEqual(model.DESCRIPTOR_OPTIONS["tracks_minus_one"], 0)
+
+        # hints refuse no push
+        for hint_en, tracks in ((0, 0), (1, 0), (1, 31)):
+            self.assertEqual(model.push_refusals(dict(desc, hint_en=hint_en, tracks_minus_one=tracks)), [])
+
+    def test_without_hints_unchanged(self):
+        rng = np.random.default_rng(64)
+        desc = block_desc(1, row_code=0, row_short=1, col_short=3, stride=3, offset=101, max_half_iters=3)
+        word, llr = noisy_block(rng, 1, 0.9, row_code=0, row_short=1, col_short=3)
+        flagged = np.zeros(word.shape, dtype=bool)
+        flagged[4, 10:20] = True
+        beats = model.llr_stream_beats(llr, flagged, desc)
+        old = model.llr_block_from_beats(beats, desc)
+        source = model.HintInput(model.hint_list_beats(desc["tag"], [(0xFFFFFFFF, 0, 0xFFFF)]))
+        taken = source.take(desc)
+        self.assertEqual(taken, {"records": [], "hint_framing": False, "hint_mismatch": False, "beats_taken": 0})
+        self.assertEqual(source.position, 0)
+        for hints in (None, taken):
+            view = model.formatter_view(beats, dict(desc, tracks_minus_one=5), hints)
+            self.assertTrue(np.array_equal(view["llr"], old[0]))
+            self.assertTrue(np.array_equal(view["erased"], old[1]))
+            self.assertEqual((view["framing_error"], view["hinted_count"], view["hint_framing"], view["hint_mismatch"]), (old[2], 0, False, False))
+        before = model.decode_block(old[0], old[1], desc)
+        after = model.decode_block(view["llr"], view["erased"], dict(desc, hint_en=0, tracks_minus_one=5, hinted_count=0))
+        self.assertEqual(before.status(), after.status())
+        self.assertTrue(np.array_equal(before.decisions, after.decisions))
+        self.assertEqual((before.hint_framing, before.hint_mismatch, before.hinted_count), (False, False, 0))
+        words = model.status_words(before.status())
+        self.assertEqual(((words[0] >> 24) & 3, words[2] >> 32), (0, 0))
+
+
+STATUS_TAIL = model.STATUS_BEATS
+
+A, B, C = 0x0A0A, 0x0B0B, 0x0C0C
+RECORDS_A = [(1, 0, 3), (2, 4, 9)]
+RECORDS_B = [(4, 10, 20)]
+RECORDS_C = [(8, 1, 1), (16, 2, 2), (32, 3, 3)]
+
+
+def with_hints(tag):
+    return hint_desc(tracks=8, tag=tag)
+
+
+def without_hints(tag):
+    return hint_desc(tracks=8, tag=tag, hint_en=0)
+
+
+def taken(records=(), framing=False, mismatch=False, beats=0):
+    return {"records": list(records), "hint_framing": framing, "hint_mismatch": mismatch, "beats_taken": beats}
+
+
+class HintPairing(unittest.TestCase):
+    def run_blocks(self, beats, blocks, expected):
+        source = model.HintInput(beats)
+        for desc, result in zip(blocks, expected):
+            self.assertEqual(source.take(desc), result)
+        return source
+
+    def test_matching_lists(self):
+        beats = model.hint_list_beats(A, RECORDS_A) + model.hint_list_beats(B, RECORDS_B) + model.hint_list_beats(C, [])
+        source = self.run_blocks(beats, [with_hints(A), with_hints(B), with_hints(C)], [
+            taken(RECORDS_A, beats=3), taken(RECORDS_B, beats=2), taken(beats=1)])
+        self.assertEqual(source.position, 6)
+
+    def test_mismatch_keeps_header(self):
+        # the header of B waits through a block without hints, its records stay on the port
+        beats = model.hint_list_beats(B, RECORDS_B) + model.hint_list_beats(C, RECORDS_C)
+        source = self.run_blocks(beats, [with_hints(A), without_hints(A), with_hints(C), with_hints(B), with_hints(C)], [
+            taken(mismatch=True, beats=1), taken(), taken(mismatch=True), taken(RECORDS_B, beats=1), taken(RECORDS_C, beats=4)])
+        self.assertEqual(source.position, len(beats))
+
+    def test_count_above_eight(self):
+        records = [(1 << i, i, i + 1) for i in range(10)]
+        beats = model.hint_list_beats(A, records) + model.hint_list_beats(B, RECORDS_B)
+        self.assertEqual(beats[0]["tdata"] >> 16, 10)
+        self.run_blocks(beats, [with_hints(A), with_hints(B)], [taken(records[:8], framing=True, beats=11), taken(RECORDS_B, beats=2)])
+
+    def test_early_tlast(self):
+        beats = model.hint_list_beats(A, RECORDS_C, last_at=1) + model.hint_list_beats(B, RECORDS_B)
+        beats += model.hint_list_beats(C, RECORDS_C, last_at=0)
+        self.run_blocks(beats, [with_hints(A), with_hints(B), with_hints(C)], [
+            taken(RECORDS_C, framing=True, beats=4), taken(RECORDS_B, beats=2), taken(RECORDS_C, framing=True, beats=4)])
+
+        # an early tlast is an error also when the last counted beat carries one
+        beats = model.hint_list_beats(A, RECORDS_C) + model.hint_list_beats(B, RECORDS_B)
+        beats[2] = dict(beats[2], tlast=1)
+        self.run_blocks(beats, [with_hints(A), with_hints(B)], [taken(RECORDS_C, framing=True, beats=4), taken(RECORDS_B, beats=2)])
+
+    def test_missing_tlast(self):
+        # the long list ends at its counted records, the rest is dropped by the next block with hints
+        beats = model.hint_list_beats(A, RECORDS_A, extra=2) + model.hint_list_beats(B, RECORDS_B, last_at=-1)
+        beats += model.hint_list_beats(C, [], last_at=-1) + model.hint_list_beats(A, RECORDS_A)
+        blocks = [with_hints(A), without_hints(B), without_hints(C), with_hints(B), with_hints(C), with_hints(A)]
+        self.run_blocks(beats, blocks, [
+            taken(RECORDS_A, framing=True, beats=3), taken(), taken(), taken(RECORDS_B, framing=True, beats=4),
+            taken(framing=True, beats=1), taken(RECORDS_A, beats=3)])
+
+    def test_cut_by_header(self):
+        # A counts three records but brings one, the header of B cuts it and waits for the next block with hints
+        beats = model.hint_list_beats(A, RECORDS_A[:1], count=3, last_at=-1) + model.hint_list_beats(B, RECORDS_B)
+        beats += model.hint_list_beats(C, RECORDS_C)
+        source = self.run_blocks(beats, [with_hints(A)], [taken(RECORDS_A[:1], framing=True, beats=3)])
+        self.assertEqual((source.position, source.header), (3, beats[2]))
+        self.run_blocks(beats, [with_hints(A), without_hints(B), with_hints(C), with_hints(B), with_hints(C)], [
+            taken(RECORDS_A[:1], framing=True, beats=3), taken(), taken(mismatch=True), taken(RECORDS_B, beats=1),
+            taken(RECORDS_C, beats=4)])
+
+        # a cut at the first record leaves no record
+        beats = model.hint_list_beats(A, [], count=2, last_at=-1) + model.hint_list_beats(B, RECORDS_B)
+        self.run_blocks(beats, [with_hints(A), with_hints(B)], [taken(framing=True, beats=2), taken(RECORDS_B, beats=1)])
+
+    def test_stray_beats_dropped(self):
+        stray = [{"tdata": record_word(0xFFFFFFFF, 0, 0xFFFF), "tuser": 0, "tlast": last} for last in (0, 1, 0)]
+        beats = stray + model.hint_list_beats(A, RECORDS_A) + stray[:1] + model.hint_list_beats(B, RECORDS_B)
+        self.run_blocks(beats, [without_hints(C), with_hints(A), with_hints(B)], [
+            taken(), taken(RECORDS_A, beats=6), taken(RECORDS_B, beats=3)])
+
+    def test_reset_in_list(self):
+        # beats 0 and 1 of list A had transferred, and the block is sent again after the reset
+        beats = model.hint_list_beats(A, RECORDS_C) + model.hint_list_beats(B, RECORDS_B) + model.hint_list_beats(C, RECORDS_A)
+        source = self.run_blocks(beats, [with_hints(A)], [taken(RECORDS_C, beats=4)])
+        source.reset(2)
+        self.assertEqual((source.position, source.header), (2, None))
+        for desc, result in zip([with_hints(A), with_hints(B), with_hints(C)], [
+                taken(mismatch=True, beats=3), taken(RECORDS_B, beats=1), taken(RECORDS_A, beats=3)]):
+            self.assertEqual(source.take(desc), result)
+
+    def test_reset_between_list_and_block(self):
+        beats = model.hint_list_beats(A, RECORDS_A) + model.hint_list_beats(B, RECORDS_B) + model.hint_list_beats(C, RECORDS_C)
+        source = self.run_blocks(beats, [with_hints(A)], [taken(RECORDS_A, beats=3)])
+        source.reset(3)
+        for desc, result in zip([without_hints(C), with_hints(A), with_hints(B), with_hints(C)], [
+                taken(), taken(mismatch=True, beats=1), taken(RECORDS_B, beats=1), taken(RECORDS_C, beats=4)]):
+            self.assertEqual(source.take(desc), result)
+
+    def test_reset_discards_kept_header(self):
+        # the header of B was kept after a mismatch, and the reset drops it with its record
+        beats = model.hint_list_beats(B, RECORDS_B) + model.hint_list_beats(C, RECORDS_C)
+        source = self.run_blocks(beats, [with_hints(A)], [taken(mismatch=True, beats=1)])
+        source.reset(1)
+        self.assertIsNone(source.header)
+        self.assertEqual(source.take(with_hints(B)), taken(mismatch=True, beats=2))
+        self.assertEqual(source.take(with_hints(C)), taken(RECORDS_C, beats=3))
+
+    def test_exhausted_stream(self):
+        beats = model.hint_list_beats(A, RECORDS_A)
+        source = model.HintInput(beats[:2])
+        with self.assertRaises(model.HintStreamError):
+            source.take(with_hints(A))
+        self.assertEqual((source.position, source.header), (0, None))
+
+        # a mismatch is resolved by its header alone, also by a kept one
+        source = model.HintInput(beats[:1])
+        self.assertEqual(source.take(with_hints(B)), taken(mismatch=True, beats=1))
+        self.assertEqual(source.take(without_hints(B)), taken())
+        self.assertEqual(source.take(with_hints(B)), taken(mismatch=True))
+        with self.assertRaises(model.HintStreamError):
+            source.take(with_hints(A))
+        self.assertEqual((source.position, source.header), (1, beats[0]))
+        with self.assertRaises(model.HintStreamError):
+            model.HintInput([]).take(with_hints(A))
+
+    def test_list_into_block(self):
+        # a list taken by the input unit reaches the status record of its block
+        rng = np.random.default_rng(65)
+        _, word = random_codeword_block(0, rng)
+        soft = codeword_soft(word, 20)
+        desc = hint_desc(tracks=2, stride=7, offset=3, tag=A)
+        hints = model.HintInput(model.hint_list_beats(A, [(2, 0, 4)], last_at=0)).take(desc)
+        self.assertEqual(hints, taken([(2, 0, 4)], framing=True, beats=2))
+        view = model.formatter_view(model.llr_stream_beats(soft, np.zeros(word.shape, dtype=bool), desc), desc, hints)
+        self.assertEqual(cells(view["erased"]), span(10, range(5)))
+        load = {name: view[name] for name in ("framing_error", "hint_framing", "hint_mismatch", "hinted_count")}
+        result = model.decode_block(view["llr"], view["erased"], dict(desc, **load))
+        self.assertTrue(result.success)
+        status = model.status_from_words(model.status_words(result.status()))
+        self.assertEqual((status["hint_framing"], status["hint_mismatch"], status["hinted_count"], status["erasure_count"]), (1, 0, 5, 5))
+
+
 def main():
     suite = unittest.defaultTestLoader.loadTestsFromModule(sys.modules[__name__])
     result = unittest.TextTestRunner(verbosity=2).run(suite)

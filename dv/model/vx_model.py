@@ -27,11 +27,14 @@ STATUS_LAYOUT = (
     ("erasure_overload", 0, 21, 1),
     ("framing_error", 0, 22, 1),
     ("return_frame", 0, 23, 1),
+    ("hint_framing", 0, 24, 1),
+    ("hint_mismatch", 0, 25, 1),
     ("corrected_bits", 0, 32, 17),
     ("erasure_count", 1, 0, 17),
     ("fail_row_count", 1, 32, 9),
     ("fail_col_count", 1, 48, 9),
     ("enable_cycles", 2, 0, 32),
+    ("hinted_count", 2, 32, 17),
     ("fail_row_map", 3, 0, 256),
     ("fail_col_map", 7, 0, 256),
 )
@@ -40,6 +43,11 @@ STATUS_BEATS = 11
 OUT_BEAT_BITS = 64
 IN_LANES = 16
 SHORT_UNIT = 8
+
+# hint input
+HINT_RECORDS = 8
+HINT_COUNT_MAX = 15
+MAX_TRACKS = 32
 
 
 class Code:
@@ -599,7 +607,14 @@ DEFAULT_DESCRIPTOR = {
     "beta_table": [0] * MAX_HALF_ITERS,
 }
 
-# row_short, col_short and return_en are 0 when a descriptor leaves them out
+# fields that a descriptor may leave out, with the value they then take
+DESCRIPTOR_OPTIONS = {
+    "row_short": 0,
+    "col_short": 0,
+    "return_en": 0,
+    "hint_en": 0,
+    "tracks_minus_one": 0,
+}
 
 
 def row_code_of(desc):
@@ -656,6 +671,9 @@ class BlockResult:
     load_col_valid: Optional[np.ndarray] = None
     return_frame: bool = False
     return_values: Optional[np.ndarray] = None
+    hint_framing: bool = False
+    hint_mismatch: bool = False
+    hinted_count: int = 0
 
     def status(self):
         return {name: int(getattr(self, name)) for name in STATUS_FIELDS}
@@ -702,7 +720,9 @@ def array_validity(decisions, row_code, col_code):
 
 def decode_block(llr, erased, desc, details=False):
     """Decode one block. llr is (n_c, n_r) in row order, saturated, with
-    erased positions 0. desc holds the dec_desc_t fields and framing_error."""
+    erased positions 0. desc holds the dec_desc_t fields and the load results
+    framing_error, hint_framing, hint_mismatch and hinted_count, which are 0
+    when absent. Hinted positions must already be erased in erased."""
     missing = [name for name in DEFAULT_DESCRIPTOR if name not in desc]
     if missing:
         raise KeyError("descriptor fields missing: " + ", ".join(missing))
@@ -716,6 +736,8 @@ def decode_block(llr, erased, desc, details=False):
     assert 0 <= max_half_iters <= MAX_HALF_ITERS
     early_term = bool(desc["early_term_en"])
     return_en = bool(desc.get("return_en", 0))
+    hinted_count = int(desc.get("hinted_count", 0))
+    assert 0 <= hinted_count <= int(erased.sum())
 
     # loading
     channel_hard = (llr < 0).astype(np.uint8)
@@ -834,6 +856,9 @@ def decode_block(llr, erased, desc, details=False):
         load_col_valid=load_col_valid,
         return_frame=returned,
         return_values=return_values(halves, llr.shape) if returned else None,
+        hint_framing=bool(desc.get("hint_framing", False)),
+        hint_mismatch=bool(desc.get("hint_mismatch", False)),
+        hinted_count=hinted_count,
     )
 
 
@@ -913,6 +938,43 @@ def push_refusals(desc, decoder=True):
     if math.gcd(stride, n_c) != 1:
         reasons.append("stride")
     return reasons
+
+
+# DEC_DESC0 to DEC_DESC4: register, field, lowest bit, width
+DEC_DESC_LAYOUT = (
+    (0, "row_code", 0, 2),
+    (0, "col_code", 2, 2),
+    (0, "max_half_iters", 4, 4),
+    (0, "p", 8, 3),
+    (0, "reduced_p", 12, 3),
+    (0, "early_term_en", 16, 1),
+    (0, "skip_en", 17, 1),
+    (0, "reduce_en", 18, 1),
+    (0, "return_en", 19, 1),
+    (0, "row_short", 20, 5),
+    (0, "col_short", 25, 5),
+    (0, "hint_en", 30, 1),
+    (1, "stride", 0, 8),
+    (1, "offset", 8, 8),
+    (1, "tag", 16, 16),
+    (2, "reduce_threshold", 0, 10),
+    (2, "skip_threshold", 16, 5),
+    (2, "tracks_minus_one", 24, 5),
+)
+
+
+def dec_descriptor_registers(desc):
+    """DEC_DESC0 to DEC_DESC4 for a decoder descriptor."""
+    registers = [0] * 5
+    for register, name, low, width in DEC_DESC_LAYOUT:
+        value = int(desc[name] if name not in DESCRIPTOR_OPTIONS else desc.get(name, DESCRIPTOR_OPTIONS[name]))
+        assert 0 <= value < 1 << width, name
+        registers[register] |= value << low
+    for register, name in ((3, "alpha_table"), (4, "beta_table")):
+        for h, value in enumerate(desc[name]):
+            assert 0 <= int(value) < 16 and h < MAX_HALF_ITERS, name
+            registers[register] |= int(value) << (4 * h)
+    return registers
 
 
 def _beat(data, user, last):
@@ -995,9 +1057,9 @@ def _take_block(beats, expected):
     return taken, short or long_block
 
 
-def llr_block_from_beats(beats, desc):
-    """Formatter view of one block: (llr, erased, framing_error) in row order.
-    Positions that a short block did not bring are erased."""
+def _formatter_lanes(beats, desc):
+    """llr, erased, framing_error, received and flagged of one block, the
+    arrays in row order."""
     n_r, n_c = row_code_of(desc).n, col_code_of(desc).n
     line_lanes = IN_LANES * llr_beats_per_line(n_r)
     taken, framing_error = _take_block(beats, n_c * line_lanes // IN_LANES)
@@ -1022,9 +1084,170 @@ def llr_block_from_beats(beats, desc):
 
     llr = np.zeros((n_c, n_r), dtype=np.int64)
     erased = np.ones((n_c, n_r), dtype=bool)
+    arrived = np.zeros((n_c, n_r), dtype=bool)
+    flags = np.zeros((n_c, n_r), dtype=bool)
     llr[order] = np.where(received, stream_value, 0)
     erased[order] = np.where(received, stream_flag, True)
+    arrived[order] = received
+    flags[order] = stream_flag & received
+    return llr, erased, framing_error, arrived, flags
+
+
+def llr_block_from_beats(beats, desc):
+    """Formatter view of one block: (llr, erased, framing_error) in row order.
+    Positions that a short block did not bring are erased."""
+    llr, erased, framing_error, _, _ = _formatter_lanes(beats, desc)
     return llr, erased, framing_error
+
+
+# hint input
+
+ALL_TRACKS = (1 << MAX_TRACKS) - 1
+
+
+def hint_header(tag, count):
+    return (int(tag) & 0xFFFF) | int(count) << 16
+
+
+def hint_record(tracks, first, last):
+    assert 0 <= tracks < 1 << MAX_TRACKS and 0 <= first < 1 << 16 and 0 <= last < 1 << 16
+    return int(tracks) | int(first) << 32 | int(last) << 48
+
+
+def hint_record_fields(data):
+    return (int(data) & 0xFFFFFFFF, (int(data) >> 32) & 0xFFFF, (int(data) >> 48) & 0xFFFF)
+
+
+def hint_list_beats(tag, records, count=None, last_at=None, extra=0):
+    """Beats of one hint list: a header, then a beat per record and extra
+    further records without tuser. tlast goes on the last beat, or on beat
+    last_at (the header being beat 0), or nowhere when last_at is -1.
+    The extra records erase every position of every track, so that a list
+    end taken too late shows in the block."""
+    count = len(records) if count is None else int(count)
+    assert 0 <= tag <= 0xFFFF and 0 <= count <= HINT_COUNT_MAX
+    beats = [_beat(hint_header(tag, count), 1, 0)]
+    beats += [_beat(hint_record(*record), 0, 0) for record in records]
+    beats += [_beat(hint_record(ALL_TRACKS, 0, 0xFFFF), 0, 0) for _ in range(extra)]
+    if last_at is None:
+        last_at = len(beats) - 1
+    if last_at != -1:
+        assert 0 <= last_at < len(beats)
+        beats[last_at]["tlast"] = 1
+    return beats
+
+
+class HintStreamError(ValueError):
+    """The hint stream ended before the list of a block with hints was
+    resolved, which is an error of the vectors, not of the design."""
+
+
+class HintInput:
+    """Pairing of hint lists with blocks at the input unit. take(desc) is
+    called for every block in the order in which the blocks start on the
+    LLR input."""
+
+    def __init__(self, beats):
+        self.beats = list(beats)
+        self.position = 0
+        self.header = None
+        self.take_start = 0
+
+    def _next(self):
+        if self.position >= len(self.beats):
+            raise HintStreamError("hint stream ends at beat {} before a list is resolved".format(self.position))
+        beat = self.beats[self.position]
+        self.position += 1
+        return beat
+
+    def take(self, desc):
+        start, kept = self.position, self.header
+        self.take_start = start
+        result = {"records": [], "hint_framing": False, "hint_mismatch": False, "beats_taken": 0}
+        if not int(desc.get("hint_en", 0)):
+            return result
+        try:
+            self._take_list(desc, result)
+        except HintStreamError:
+            self.position, self.header = start, kept
+            raise
+        result["beats_taken"] = self.position - start
+        return result
+
+    def _take_list(self, desc, result):
+        # header, kept from an earlier block or sought
+        header = self.header
+        self.header = None
+        while header is None:
+            beat = self._next()
+            if beat["tuser"]:
+                header = beat
+
+        if header["tdata"] & 0xFFFF != int(desc["tag"]) & 0xFFFF:
+            self.header = header
+            result["hint_mismatch"] = True
+            return
+
+        # records, the last counted beat being the header for a count of 0
+        count = (header["tdata"] >> 16) & 0xF
+        framing = count > HINT_RECORDS or bool(header["tlast"]) != (count == 0)
+        for index in range(count):
+            beat = self._next()
+            if beat["tuser"]:
+                # a cutting header transfers and waits for the next block with hints
+                self.header = beat
+                framing = True
+                break
+            if index < HINT_RECORDS:
+                result["records"].append(hint_record_fields(beat["tdata"]))
+            if bool(beat["tlast"]) != (index == count - 1):
+                framing = True
+        result["hint_framing"] = framing
+
+    def reset(self, position):
+        """A reset with beat `position` the first one not yet transferred.
+        Beats from there are dropped up to a header by the next take."""
+        # The dropped beats are counted in the next take, because the port
+        # drops them only while the next block with hints waits for its list.
+        assert self.take_start <= position <= len(self.beats)
+        self.position = int(position)
+        self.header = None
+
+
+def hint_erasures(records, desc):
+    """Positions erased by hint records, (n_c', n_r') in row order."""
+    n_r, n_c = row_code_of(desc).n, col_code_of(desc).n
+    tracks = int(desc.get("tracks_minus_one", 0)) + 1
+    assert 1 <= tracks <= MAX_TRACKS
+    line = np.arange(n_c)[:, None]
+    along = (line // tracks) * n_r + np.arange(n_r)[None, :]
+    track = np.broadcast_to(line % tracks, along.shape)
+    hinted = np.zeros((n_c, n_r), dtype=bool)
+    for mask, first, last in records:
+        selected = ((int(mask) >> track) & 1).astype(bool)
+        hinted |= selected & (along >= int(first)) & (along <= int(last))
+    erased = np.zeros((n_c, n_r), dtype=bool)
+    erased[interleave_rows(desc, n_c)] = hinted
+    return erased
+
+
+def formatter_view(beats, desc, hints=None):
+    """Input unit view of one block's LLR beats with the result of
+    HintInput.take for it."""
+    llr, erased, framing_error, arrived, flagged = _formatter_lanes(beats, desc)
+    hints = hints or {}
+    records = hints.get("records", [])
+    assert not records or int(desc.get("hint_en", 0))
+    hinted = hint_erasures(records, desc)
+    erased = erased | hinted
+    return {
+        "llr": np.where(erased, 0, llr),
+        "erased": erased,
+        "framing_error": framing_error,
+        "hinted_count": int((hinted & arrived & ~flagged).sum()),
+        "hint_framing": bool(hints.get("hint_framing", False)),
+        "hint_mismatch": bool(hints.get("hint_mismatch", False)),
+    }
 
 
 def user_beat_count(row_code, col_code, row_short=0, col_short=0):
