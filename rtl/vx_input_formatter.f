@@ -4,4 +4,6 @@ rtl/common/vx_ram_sp.sv
 rtl/decoder/vx_formatter_syndromes.sv
 rtl/decoder/vx_formatter_erasures.sv
 rtl/decoder/vx_formatter_checks.sv
+rtl/decoder/vx_formatter_hint_intake.sv
+rtl/decoder/vx_formatter_hint_masks.sv
 rtl/decoder/vx_input_formatter.sv

@@ -65,6 +65,14 @@ package vx_pkg;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
+  // servo hint input
+  localparam int unsigned AXIS_HINT_W = 64;
+  localparam int unsigned MAX_TRACKS = 32;
+  localparam int unsigned TRACK_W = $clog2(MAX_TRACKS);
+  localparam int unsigned HINT_RECORDS = 8;
+  localparam int unsigned HINT_COUNT_W = 4;
+  localparam int unsigned HINT_L_W = BLOCK_POS_W;
+
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic [REL_W-1:0] rel_t;
   typedef logic [METRIC_W-1:0] metric_t;
@@ -99,6 +107,8 @@ package vx_pkg;
 
   // decoder descriptor, as staged in DEC_DESC0..DEC_DESC4
   typedef struct packed {
+    logic [TRACK_W-1:0] tracks_minus_one;
+    logic hint_en;
     logic return_en;
     short_t col_short;
     short_t row_short;
@@ -134,6 +144,9 @@ package vx_pkg;
   typedef struct packed {
     logic [MAX_N-1:0] fail_col_map;
     logic [MAX_N-1:0] fail_row_map;
+    logic [BLOCK_COUNT_W-1:0] hinted_count;
+    logic hint_mismatch;
+    logic hint_framing;
     logic [BLOCK_ENABLE_W-1:0] enable_cycles;
     logic [COUNT_W-1:0] fail_col_count;
     logic [COUNT_W-1:0] fail_row_count;
@@ -181,6 +194,9 @@ package vx_pkg;
   // what the input unit hands over with a loaded buffer
   typedef struct packed {
     dec_desc_t desc;
+    logic hint_framing;
+    logic hint_mismatch;
+    logic [BLOCK_COUNT_W-1:0] hinted_count;
     logic framing_error;
     logic erasure_overload;
     logic [BLOCK_COUNT_W-1:0] erasure_count;
@@ -189,6 +205,19 @@ package vx_pkg;
     logic [MAX_N-1:0] dead_rows;
     logic [MAX_N-1:0] dead_cols;
   } load_info_t;
+
+  // beats of a hint list, a header marked by tuser and then its records
+  typedef struct packed {
+    logic [AXIS_HINT_W-TAG_W-HINT_COUNT_W-1:0] unused;
+    logic [HINT_COUNT_W-1:0] count;
+    tag_t tag;
+  } hint_header_t;
+
+  typedef struct packed {
+    logic [HINT_L_W-1:0] last;
+    logic [HINT_L_W-1:0] first;
+    logic [MAX_TRACKS-1:0] tracks;
+  } hint_record_t;
 
   // syndromes and parity of a hard line
   typedef struct packed {
@@ -248,11 +277,14 @@ package vx_pkg;
     beats[0][21] = status.erasure_overload;
     beats[0][22] = status.framing_error;
     beats[0][23] = status.return_frame;
+    beats[0][24] = status.hint_framing;
+    beats[0][25] = status.hint_mismatch;
     beats[0][48:32] = status.corrected_bits;
     beats[1][16:0] = status.erasure_count;
     beats[1][40:32] = status.fail_row_count;
     beats[1][56:48] = status.fail_col_count;
     beats[2][31:0] = status.enable_cycles;
+    beats[2][48:32] = status.hinted_count;
     for (int unsigned b = 0; b < MapBeats; b++) begin
       beats[3+b] = status.fail_row_map[AXIS_OUT_W*b+:AXIS_OUT_W];
       beats[3+MapBeats+b] = status.fail_col_map[AXIS_OUT_W*b+:AXIS_OUT_W];

@@ -8,6 +8,11 @@ module vx_input_formatter #(
     input  logic               [127:0]      s_llr_tdata,
     input  logic                            s_llr_tuser,
     input  logic                            s_llr_tlast,
+    input  logic                            s_hint_tvalid,
+    output logic                            s_hint_tready,
+    input  logic               [ 63:0]      s_hint_tdata,
+    input  logic                            s_hint_tuser,
+    input  logic                            s_hint_tlast,
     input  logic                            desc_valid,
     input  vx_pkg::dec_desc_t               desc,
     output logic                            desc_pop,
@@ -103,9 +108,13 @@ module vx_input_formatter #(
 
   // The start is armed a cycle ahead from desc_valid and load_ready, so that
   // no path runs from the queue or the scheduler to desc_pop. Both update at
-  // the start edge, so nothing is armed in the cycle after a start.
-  assign can_start_next = state_next == INTAKE_WAIT_START && desc_valid && load_ready
-      && !start_beat;
+  // the start edge, so nothing is armed in the cycle after a start. The hint
+  // list joins them away from the stream inputs.
+  logic hint_resolved;
+  logic start_allowed;
+
+  assign start_allowed = desc_valid && load_ready && (!desc.hint_en || hint_resolved);
+  assign can_start_next = state_next == INTAKE_WAIT_START && start_allowed && !start_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -267,6 +276,8 @@ module vx_input_formatter #(
   llr_t [LANES_IN-1:0] beat_llr;
   logic [LANES_IN-1:0] beat_erased;
   logic [LANES_IN-1:0] beat_hard;
+  logic [LANES_IN-1:0] hint_mask;
+  logic [LANES_IN-1:0] beat_hinted;
 
   // upper lanes past the end of an odd line are dropped with their flags
   logic [LANES_IN-1:0] lane_ignored;
@@ -274,7 +285,9 @@ module vx_input_formatter #(
   always_comb begin
     for (int k = 0; k < LANES_IN; k++) begin
       lane_ignored[k] = half_beat && k >= LANES_IN / 2;
-      beat_erased[k] = !lane_ignored[k] && (fill_beat || beat_data[IN_LANE_W*k+IN_SOFT_W]);
+      beat_erased[k] = !lane_ignored[k]
+          && (fill_beat || beat_data[IN_LANE_W*k+IN_SOFT_W] || hint_mask[k]);
+      beat_hinted[k] = hint_mask[k] && !fill_beat && !beat_data[IN_LANE_W*k+IN_SOFT_W];
       beat_llr[k] = lane_llr(beat_erased[k] || lane_ignored[k], beat_data[IN_LANE_W*k+:IN_SOFT_W]);
       beat_hard[k] = beat_llr[k][LLR_W-1];
     end
@@ -292,6 +305,7 @@ module vx_input_formatter #(
   llr_t [LANES_IN-1:0] write_llr_q;
   (* keep *) logic [LANES_IN-1:0] write_hard_q;
   logic [LANES_IN-1:0] write_erased_q;
+  logic [LANES_IN-1:0] write_hinted_q;
   logic write_first_line_q;
   logic write_line_first_q;
   logic write_line_last_q;
@@ -315,6 +329,7 @@ module vx_input_formatter #(
       write_hard_q <= beat_hard;
       array_hard_q <= beat_hard;
       write_erased_q <= beat_erased;
+      write_hinted_q <= beat_hinted;
       write_first_line_q <= current_line == '0;
       write_line_first_q <= current_beat == '0;
       write_line_last_q <= line_last;
@@ -331,6 +346,65 @@ module vx_input_formatter #(
   assign array_load_beat = write_beat_q;
   assign array_load_llr = write_llr_q;
   assign array_load_hard = array_hard_q;
+
+  // hint list and lane masks
+  logic block_idle;
+  logic block_waiting;
+  logic block_armed;
+  logic block_finishing;
+  logic hint_framing;
+  logic hint_mismatch;
+  tag_t hint_list_tag;
+  hint_record_t [HINT_RECORDS-1:0] hint_records;
+  logic [HINT_RECORDS-1:0] hint_record_valid;
+  logic [BLOCK_COUNT_W-1:0] hinted_count;
+
+  assign block_idle = state_q != INTAKE_BLOCK && state_q != INTAKE_FILL;
+  assign block_waiting = state_q == INTAKE_WAIT_START;
+  assign block_armed = port_start_q || held_start_q;
+  assign block_finishing = state_q == INTAKE_FINISH;
+
+  vx_formatter_hint_intake u_hint_intake (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_hint_tvalid(s_hint_tvalid),
+      .s_hint_tready(s_hint_tready),
+      .s_hint_tdata(s_hint_tdata),
+      .s_hint_tuser(s_hint_tuser),
+      .s_hint_tlast(s_hint_tlast),
+      .block_waiting(block_waiting),
+      .desc_valid(desc_valid),
+      .desc_hint_en(desc.hint_en),
+      .desc_tag(desc.tag),
+      .block_started(load_start_q),
+      .block_loaded(checks_done),
+      .list_resolved(hint_resolved),
+      .list_framing(hint_framing),
+      .list_mismatch(hint_mismatch),
+      .list_tag(hint_list_tag),
+      .records(hint_records),
+      .record_valid(hint_record_valid)
+  );
+
+  vx_formatter_hint_masks u_hint_masks (
+      .clk(clk),
+      .rst_n(rst_n),
+      .records(hint_records),
+      .record_valid(hint_record_valid),
+      .desc_row_code(desc.row_code),
+      .desc_row_short(desc.row_short),
+      .desc_tracks_minus_one(desc.tracks_minus_one),
+      .block_idle(block_idle),
+      .block_waiting(block_waiting),
+      .block_armed(block_armed),
+      .block_finishing(block_finishing),
+      .beat_advance(advance),
+      .beat_mask(hint_mask),
+      .count_valid(write_valid_q),
+      .count_first(write_block_first_q),
+      .count_hinted(write_hinted_q),
+      .hinted_count(hinted_count)
+  );
 
   // load-time checks
   vx_formatter_checks u_checks (
@@ -362,6 +436,9 @@ module vx_input_formatter #(
   assign load_done = checks_done;
   assign load_info.desc = block_desc_q;
   assign load_info.framing_error = framing_error_q;
+  assign load_info.hint_framing = block_desc_q.hint_en && hint_framing;
+  assign load_info.hint_mismatch = block_desc_q.hint_en && hint_mismatch;
+  assign load_info.hinted_count = hinted_count;
 
 `ifndef SYNTHESIS
   logic loading_q;
@@ -477,6 +554,27 @@ module vx_input_formatter #(
       array_load_valid |-> 2 * 32'(array_load_beat) < line_words(
       array_load_row_code, array_load_row_short
   ));
+
+  a_hint_mask_inside_line :
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> (hint_mask & lane_ignored) == '0);
+
+  a_hints_for_own_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_start && hint_record_valid != '0 |-> block_desc_q.hint_en
+      && hint_list_tag == block_desc_q.tag && !hint_mismatch);
+
+  a_hint_mask_from_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance && hint_mask != '0 |-> hint_record_valid != '0);
+
+  a_start_after_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_pop && desc.hint_en |-> hint_resolved);
+
+  a_hint_ready_only_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_hint_tready |-> state_q == INTAKE_WAIT_START && desc_valid && desc.hint_en
+      && !block_armed);
 
   a_ignored_lanes_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
