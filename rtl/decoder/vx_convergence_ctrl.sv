@@ -114,6 +114,9 @@ module vx_convergence_ctrl
   logic                           framing_error;
   logic                           erasure_overload;
   logic  [     BLOCK_COUNT_W-1:0] erasure_count;
+  logic                           hint_framing;
+  logic                           hint_mismatch;
+  logic  [     BLOCK_COUNT_W-1:0] hinted_count;
   logic  [             MAX_N-1:0] dead_rows;
   logic  [             MAX_N-1:0] dead_cols;
   logic  [             MAX_N-1:0] row_mask;
@@ -132,6 +135,9 @@ module vx_convergence_ctrl
       framing_error    <= 1'b0;
       erasure_overload <= 1'b0;
       erasure_count    <= '0;
+      hint_framing     <= 1'b0;
+      hint_mismatch    <= 1'b0;
+      hinted_count     <= '0;
       dead_rows        <= '0;
       dead_cols        <= '0;
       row_mask         <= '0;
@@ -148,6 +154,9 @@ module vx_convergence_ctrl
       framing_error    <= block_info.framing_error;
       erasure_overload <= block_info.erasure_overload;
       erasure_count    <= block_info.erasure_count;
+      hint_framing     <= block_info.hint_framing;
+      hint_mismatch    <= block_info.hint_mismatch;
+      hinted_count     <= block_info.hinted_count;
       dead_rows        <= block_info.dead_rows & load_row_mask;
       dead_cols        <= block_info.dead_cols & load_col_mask;
       row_mask         <= load_row_mask;
@@ -446,6 +455,9 @@ module vx_convergence_ctrl
               block_status.erasure_overload <= erasure_overload;
               block_status.framing_error    <= framing_error;
               block_status.erasure_count    <= erasure_count;
+              block_status.hint_framing     <= hint_framing;
+              block_status.hint_mismatch    <= hint_mismatch;
+              block_status.hinted_count     <= hinted_count;
               block_status.corrected_bits   <= corrected_sum;
               block_status.fail_row_map     <= fail_rows;
               block_status.fail_col_map     <= fail_cols;
@@ -595,6 +607,13 @@ module vx_convergence_ctrl
   assert property (@(posedge clk) disable iff (!rst_n)
       block_done |-> block_status.return_frame == (return_en && !block_status.success))
   else $error("vx_convergence_ctrl: return frame bit against the return enable and success");
+
+  a_hint_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done |-> block_status.hint_framing == block_info.hint_framing
+      && block_status.hint_mismatch == block_info.hint_mismatch
+      && block_status.hinted_count == block_info.hinted_count)
+  else $error("vx_convergence_ctrl: hint fields of the status differ from the block's load");
 
   a_maps_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
