@@ -27,11 +27,12 @@
 #define VX_TPC_STAT_ENABLE_LO     0x078u
 #define VX_TPC_STAT_ENABLE_HI     0x07Cu
 #define VX_TPC_STAT_RETURNED      0x080u
+#define VX_TPC_STAT_HINTED        0x084u
 #define VX_TPC_LAST_STATUS0       0x100u
 #define VX_TPC_LAST_STATUS(w)     (VX_TPC_LAST_STATUS0 + 4u * (unsigned)(w))
 #define VX_TPC_LAST_STATUS_WORDS  22u
 
-#define VX_TPC_ID_VALUE           0x56580102u
+#define VX_TPC_ID_VALUE           0x56580103u
 
 /* ID */
 #define VX_TPC_ID_CODE_SHIFT              16u
@@ -79,6 +80,8 @@
 #define VX_TPC_DEC_DESC0_ROW_SHORT_MASK        0x01F00000u
 #define VX_TPC_DEC_DESC0_COL_SHORT_SHIFT       25u
 #define VX_TPC_DEC_DESC0_COL_SHORT_MASK        0x3E000000u
+#define VX_TPC_DEC_DESC0_HINT_EN_SHIFT         30u
+#define VX_TPC_DEC_DESC0_HINT_EN_MASK          0x40000000u
 
 /* DEC_DESC1 and ENC_DESC1 */
 #define VX_TPC_DESC1_STRIDE_SHIFT              0u
@@ -93,6 +96,8 @@
 #define VX_TPC_DEC_DESC2_REDUCE_THRESHOLD_MASK   0x000003FFu
 #define VX_TPC_DEC_DESC2_SKIP_THRESHOLD_SHIFT    16u
 #define VX_TPC_DEC_DESC2_SKIP_THRESHOLD_MASK     0x001F0000u
+#define VX_TPC_DEC_DESC2_TRACKS_MINUS_ONE_SHIFT  24u
+#define VX_TPC_DEC_DESC2_TRACKS_MINUS_ONE_MASK   0x1F000000u
 
 /* DEC_DESC3 (alpha) and DEC_DESC4 (beta), one 4-bit entry per half-iteration */
 #define VX_TPC_SCALE_SHIFT(h)     (4u * (unsigned)(h))
@@ -144,6 +149,10 @@
 #define VX_TPC_STATUS0_FRAMING_ERROR_MASK      0x00400000u
 #define VX_TPC_STATUS0_RETURN_FRAME_SHIFT      23u
 #define VX_TPC_STATUS0_RETURN_FRAME_MASK       0x00800000u
+#define VX_TPC_STATUS0_HINT_FRAMING_SHIFT      24u
+#define VX_TPC_STATUS0_HINT_FRAMING_MASK       0x01000000u
+#define VX_TPC_STATUS0_HINT_MISMATCH_SHIFT     25u
+#define VX_TPC_STATUS0_HINT_MISMATCH_MASK      0x02000000u
 #define VX_TPC_STATUS1_CORRECTED_SHIFT         0u
 #define VX_TPC_STATUS1_CORRECTED_MASK          0x0001FFFFu
 #define VX_TPC_STATUS2_ERASURE_COUNT_SHIFT     0u
@@ -154,6 +163,8 @@
 #define VX_TPC_STATUS3_FAIL_COLS_MASK          0x01FF0000u
 #define VX_TPC_STATUS4_ENABLE_COUNT_SHIFT      0u
 #define VX_TPC_STATUS4_ENABLE_COUNT_MASK       0xFFFFFFFFu
+#define VX_TPC_STATUS5_HINTED_SHIFT            0u
+#define VX_TPC_STATUS5_HINTED_MASK             0x0001FFFFu
 /* failing row r is bit r mod 32 of word 6 + r div 32, failing column c of word 14 + c div 32 */
 #define VX_TPC_STATUS_ROW_MAP_WORD(r)          (6u + (unsigned)(r) / 32u)
 #define VX_TPC_STATUS_COL_MAP_WORD(c)          (14u + (unsigned)(c) / 32u)

@@ -34,7 +34,7 @@ module vx_apb_regs #(
   localparam int unsigned STATUS_WORDS = 2 * vx_pkg::STATUS_BEATS;
   localparam int unsigned ERROR_W = 5;
   localparam int unsigned IRQ_W = 4;
-  localparam logic [31:0] ID_VALUE = 32'h5658_0102;
+  localparam logic [31:0] ID_VALUE = 32'h5658_0103;
   localparam logic [31:0] COUNTER_MAX = '1;
 
   // word addresses
@@ -63,6 +63,7 @@ module vx_apb_regs #(
   localparam logic [WORD_W-1:0] ADDR_STAT_ENABLE_LO = WORD_W'('h078 >> 2);
   localparam logic [WORD_W-1:0] ADDR_STAT_ENABLE_HI = WORD_W'('h07C >> 2);
   localparam logic [WORD_W-1:0] ADDR_STAT_RETURNED = WORD_W'('h080 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_STAT_HINTED = WORD_W'('h084 >> 2);
   localparam logic [WORD_W-1:0] ADDR_LAST_STATUS0 = WORD_W'('h100 >> 2);
 
   // ERROR and IRQ_STATUS bits
@@ -83,10 +84,11 @@ module vx_apb_regs #(
     STAT_HALF_ITERS,
     STAT_CORRECTED,
     STAT_DEC_FRAMING,
-    STAT_RETURNED
+    STAT_RETURNED,
+    STAT_HINTED
   } stat_e;
 
-  localparam int unsigned NUM_STATS = 7;
+  localparam int unsigned NUM_STATS = 8;
 
   // read word selects, in the order of the word values
   localparam int unsigned SELECT_ID = 0;
@@ -145,6 +147,7 @@ module vx_apb_regs #(
   logic enc_push_q;
   logic [vx_pkg::HALF_ITER_W-1:0] sent_half_iters_q;
   logic [vx_pkg::BLOCK_COUNT_W-1:0] sent_corrected_q;
+  logic sent_hinted_q;
   logic decode;
   logic [NUM_SELECTS-1:0] word_select;
   logic level_select;
@@ -162,10 +165,13 @@ module vx_apb_regs #(
     return sum[32] ? COUNTER_MAX : sum[31:0];
   endfunction
 
-  // the counters lie from STAT_DEC_BLOCKS up, apart from STAT_RETURNED
+  // the counters lie from STAT_DEC_BLOCKS up, apart from STAT_RETURNED and STAT_HINTED
   function automatic logic [WORD_W-1:0] stat_address(int unsigned index);
     if (index == 32'(STAT_RETURNED)) begin
       return ADDR_STAT_RETURNED;
+    end
+    if (index == 32'(STAT_HINTED)) begin
+      return ADDR_STAT_HINTED;
     end
     return ADDR_STAT_DEC_BLOCKS + WORD_W'(index);
   endfunction
@@ -191,7 +197,7 @@ module vx_apb_regs #(
       ADDR_QUEUE_LEVEL, ADDR_ERROR, ADDR_ENC_FRAMING_TAG, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE,
       ADDR_STAT_DEC_BLOCKS, ADDR_STAT_DEC_FAILED, ADDR_STAT_ENC_BLOCKS, ADDR_STAT_HALF_ITERS,
       ADDR_STAT_CORRECTED, ADDR_STAT_DEC_FRAMING, ADDR_STAT_ENABLE_LO, ADDR_STAT_ENABLE_HI,
-      ADDR_STAT_RETURNED:
+      ADDR_STAT_RETURNED, ADDR_STAT_HINTED:
       mapped = 1'b1;
       default: mapped = last_status_word;
     endcase
@@ -253,6 +259,8 @@ module vx_apb_regs #(
   assign enc_staged_col_short = enc_staging_q[0][29:25];
 
   assign dec_push_desc = '{
+          tracks_minus_one: dec_staging_q[2][28:24],
+          hint_en: dec_staging_q[0][30],
           return_en: dec_staging_q[0][19],
           col_short: dec_staged_col_short,
           row_short: dec_staging_q[0][24:20],
@@ -357,9 +365,11 @@ module vx_apb_regs #(
   // The event only enables the counter, and the adders take a copy of the
   // summed fields from the cycle before. The output unit holds sent_status
   // for at least that cycle, and the late input stays out of the adders.
+  // The hinted count is reduced in that copy too.
   always_ff @(posedge clk) begin
     sent_half_iters_q <= sent_status.half_iters;
     sent_corrected_q  <= sent_status.corrected_bits;
+    sent_hinted_q     <= sent_status.hinted_count != '0;
   end
 
   always_comb begin
@@ -370,6 +380,7 @@ module vx_apb_regs #(
     stat_event[STAT_CORRECTED] = status_sent;
     stat_event[STAT_DEC_FRAMING] = status_sent && sent_status.framing_error;
     stat_event[STAT_RETURNED] = return_done_q;
+    stat_event[STAT_HINTED] = status_sent && sent_hinted_q;
     stat_amount[STAT_DEC_BLOCKS] = 32'd1;
     stat_amount[STAT_DEC_FAILED] = 32'd1;
     stat_amount[STAT_ENC_BLOCKS] = 32'd1;
@@ -377,6 +388,7 @@ module vx_apb_regs #(
     stat_amount[STAT_CORRECTED] = 32'(sent_corrected_q);
     stat_amount[STAT_DEC_FRAMING] = 32'd1;
     stat_amount[STAT_RETURNED] = 32'd1;
+    stat_amount[STAT_HINTED] = 32'd1;
   end
 
   // registers
