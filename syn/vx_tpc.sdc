@@ -38,7 +38,7 @@ set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 # reset of a unit comes from the reset synchronizer, so it faces the outside
 # only at the top level, where the synchronizer is the one register behind it.
 set block_port_names {psel penable pwrite paddr* pwdata* prdata* pready pslverr irq
-  s_llr_t* m_dec_t* m_ret_t* s_enc_t* m_enc_t*}
+  s_llr_t* s_hint_t* m_dec_t* m_ret_t* s_enc_t* m_enc_t*}
 set block_names {}
 foreach name $block_port_names {
   foreach port [get_ports -quiet $name] {
