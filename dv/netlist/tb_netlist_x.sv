@@ -6,7 +6,7 @@ module tb_netlist_x;
   localparam int unsigned PRE_RESET_EDGES = 3;
   localparam int unsigned IDLE_CYCLES = 64;
   localparam int unsigned DETAIL_ERRORS = 8;
-  localparam int unsigned NUM_CONTROLS = 15;
+  localparam int unsigned NUM_CONTROLS = 16;
 
   // register map of the interface description
   localparam logic [11:0] ADDR_ID = 12'h000;
@@ -17,7 +17,7 @@ module tb_netlist_x;
   localparam logic [11:0] ADDR_ERROR = 12'h044;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h050;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h054;
-  localparam logic [31:0] ID_VALUE = 32'h5658_0102;
+  localparam logic [31:0] ID_VALUE = 32'h5658_0103;
   localparam logic [31:0] CONFIG_VALUE = 32'h0000_0410;
   localparam logic [31:0] ERROR_ENC_INVALID = 32'h0000_0008;
   localparam logic [31:0] IRQ_ERROR = 32'h0000_0008;
@@ -40,6 +40,12 @@ module tb_netlist_x;
   logic [AXIS_IN_W-1:0] s_llr_tdata;
   logic s_llr_tuser;
   logic s_llr_tlast;
+
+  logic s_hint_tvalid;
+  logic s_hint_tready;
+  logic [AXIS_HINT_W-1:0] s_hint_tdata;
+  logic s_hint_tuser;
+  logic s_hint_tlast;
 
   logic m_dec_tvalid;
   logic m_dec_tready;
@@ -82,6 +88,11 @@ module tb_netlist_x;
       .s_llr_tdata(s_llr_tdata),
       .s_llr_tuser(s_llr_tuser),
       .s_llr_tlast(s_llr_tlast),
+      .s_hint_tvalid(s_hint_tvalid),
+      .s_hint_tready(s_hint_tready),
+      .s_hint_tdata(s_hint_tdata),
+      .s_hint_tuser(s_hint_tuser),
+      .s_hint_tlast(s_hint_tlast),
       .m_dec_tvalid(m_dec_tvalid),
       .m_dec_tready(m_dec_tready),
       .m_dec_tdata(m_dec_tdata),
@@ -106,10 +117,11 @@ module tb_netlist_x;
 
   // control outputs and the handshakes that must stay low while closed
   logic [NUM_CONTROLS-1:0] controls;
-  logic [5:0] handshakes;
+  logic [6:0] handshakes;
 
   assign controls = {
     s_llr_tready,
+    s_hint_tready,
     m_dec_tvalid,
     m_dec_tuser,
     m_dec_tlast,
@@ -125,11 +137,12 @@ module tb_netlist_x;
     irq
   };
   assign handshakes = {
-    s_llr_tready, m_dec_tvalid, m_ret_tvalid, s_enc_tready, m_enc_tvalid, pready
+    s_llr_tready, s_hint_tready, m_dec_tvalid, m_ret_tvalid, s_enc_tready, m_enc_tvalid, pready
   };
 
   string names[NUM_CONTROLS] = '{
       "s_llr_tready",
+      "s_hint_tready",
       "m_dec_tvalid",
       "m_dec_tuser[1]",
       "m_dec_tuser[0]",
@@ -173,6 +186,10 @@ module tb_netlist_x;
     s_llr_tdata = '0;
     s_llr_tuser = 1'b0;
     s_llr_tlast = 1'b0;
+    s_hint_tvalid = 1'b0;
+    s_hint_tdata = '0;
+    s_hint_tuser = 1'b0;
+    s_hint_tlast = 1'b0;
     m_dec_tready = 1'b1;
     m_ret_tready = 1'b1;
     s_enc_tvalid = 1'b0;

@@ -1,4 +1,5 @@
 rtl/vx_pkg.sv
 dv/netlist/vx_tpc.sv
 dv/tb/tb_axis_check.sv
+dv/tb/tb_hint.sv
 dv/tb/tb_tpc.sv

@@ -27,6 +27,7 @@ module tb_apb_regs;
   localparam logic [11:0] STAT_ENABLE_LO = 12'h078;
   localparam logic [11:0] STAT_ENABLE_HI = 12'h07C;
   localparam logic [11:0] STAT_RETURNED = 12'h080;
+  localparam logic [11:0] STAT_HINTED = 12'h084;
   localparam logic [11:0] LAST_STATUS0 = 12'h100;
 
   localparam logic [31:0] ERR_DEC_FULL = 32'h01;
@@ -42,7 +43,7 @@ module tb_apb_regs;
   // a valid decoder descriptor: codes 2 and 1, 6 half-iterations, p 4, reduced p 3
   localparam logic [31:0] DEC0_VALID = 32'h0007_3461;
   localparam logic [31:0] DEC0_LAYOUT_MASK = 32'h3ff0_000f;
-  localparam logic [31:0] DEC2_STAGED = 32'h000a_02f1;
+  localparam logic [31:0] DEC2_STAGED = 32'hb70a_02f1;
   localparam logic [31:0] DEC3_STAGED = 32'hffdb_9753;
   localparam logic [31:0] DEC4_STAGED = 32'h4433_2211;
 
@@ -329,7 +330,9 @@ module tb_apb_regs;
       beat = {
         15'd0,
         s.corrected_bits,
-        8'd0,
+        6'd0,
+        s.hint_mismatch,
+        s.hint_framing,
         s.return_frame,
         s.framing_error,
         s.erasure_overload,
@@ -338,7 +341,7 @@ module tb_apb_regs;
         s.tag
       };
       1: beat = {7'd0, s.fail_col_count, 7'd0, s.fail_row_count, 15'd0, s.erasure_count};
-      2: beat = {32'd0, s.enable_cycles};
+      2: beat = {15'd0, s.hinted_count, s.enable_cycles};
       3, 4, 5, 6: beat = s.fail_row_map[64*(b-3)+:64];
       default: beat = s.fail_col_map[64*(b-7)+:64];
     endcase
@@ -358,6 +361,9 @@ module tb_apb_regs;
     s.fail_row_count = 9'($urandom);
     s.fail_col_count = 9'($urandom);
     s.enable_cycles = $urandom;
+    s.hint_framing = 1'($urandom);
+    s.hint_mismatch = 1'($urandom);
+    s.hinted_count = 17'($urandom);
     for (int unsigned i = 0; i < 8; i++) begin
       s.fail_row_map[32*i+:32] = $urandom;
       s.fail_col_map[32*i+:32] = $urandom;
@@ -435,11 +441,13 @@ module tb_apb_regs;
     desc.return_en = desc0[19];
     desc.row_short = desc0[24:20];
     desc.col_short = desc0[29:25];
+    desc.hint_en = desc0[30];
     desc.stride = 8'(desc1[7:0] % block_rows(desc0));
     desc.offset = 8'(desc1[15:8] % block_rows(desc0));
     desc.tag = desc1[31:16];
     desc.reduce_threshold = DEC2_STAGED[9:0];
     desc.skip_threshold = DEC2_STAGED[20:16];
+    desc.tracks_minus_one = DEC2_STAGED[28:24];
     desc.alpha_table = DEC3_STAGED;
     desc.beta_table = DEC4_STAGED;
     return desc;
@@ -540,6 +548,10 @@ module tb_apb_regs;
     vx_pkg::status_t status_c;
     int unsigned start_cycle;
     vx_pkg::dec_desc_t expected_desc;
+    vx_pkg::status_t hint_status;
+    vx_pkg::status_t hint_next;
+    logic [31:0] blocks_expected;
+    logic [31:0] hinted_expected;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "apb_regs";
     errors = 0;
@@ -583,13 +595,13 @@ module tb_apb_regs;
     do @(negedge clk); while (!done_seen);
     psel = 1'b0;
     penable = 1'b0;
-    check("ID read in the first cycle after reset", done_rdata, 32'h5658_0102);
+    check("ID read in the first cycle after reset", done_rdata, 32'h5658_0103);
     check("first access waits for ready", 32'(done_cycle - start_cycle >= 2), 32'd1);
 
     // identification
     read_check(CONFIG, 32'h0000_0410);
     write_reg(ID, 32'hffff_ffff);
-    read_check(ID, 32'h5658_0102);
+    read_check(ID, 32'h5658_0103);
 
     // staging registers keep every bit
     for (int unsigned i = 0; i < 7; i++) begin
@@ -608,6 +620,8 @@ module tb_apb_regs;
     write_reg(DEC_DESC4, 32'h1234_5678);
     dec_push_expect(DEC0_VALID, 32'hbeef_2a07, 32'h0, "valid");
     expected_desc = '{
+        tracks_minus_one: 5'd0,
+        hint_en: 1'b0,
         return_en: 1'b0,
         col_short: 5'd0,
         row_short: 5'd0,
@@ -795,6 +809,46 @@ module tb_apb_regs;
     push_case(1'b0, (DEC0_VALID & ~32'hf0) | 32'h0008_0090, 32'h0301_0007, 1'b1,
               "return enabled, nine half-iterations");
 
+    // DEC_DESC0 bit 30 is the hint enable, DEC_DESC2 bits 28:24 the track count minus one
+    for (int unsigned i = 0; i < 12; i++) begin
+      logic [31:0] desc0;
+      logic [31:0] desc1;
+      logic [31:0] desc2;
+      logic [ 4:0] tracks;
+      case (i / 2)
+        0: tracks = 5'd0;
+        1: tracks = 5'd1;
+        2: tracks = 5'd30;
+        3: tracks = 5'd31;
+        default: tracks = 5'($urandom);
+      endcase
+      desc0 = DEC0_VALID | {1'($urandom), 1'(i % 2), 30'd0};
+      desc1 = {16'($urandom), 8'($urandom), 8'h07};
+      desc2 = ($urandom & ~32'h1f00_0000) | {3'd0, tracks, 24'd0};
+      expected_desc = dec_expected(desc0, desc1);
+      expected_desc.reduce_threshold = desc2[9:0];
+      expected_desc.skip_threshold = desc2[20:16];
+      expected_desc.tracks_minus_one = tracks;
+      write_reg(DEC_DESC0, desc0);
+      write_reg(DEC_DESC1, desc1);
+      write_reg(DEC_DESC2, desc2);
+      write_reg(DEC_PUSH, 32'h0);
+      repeat (2) @(negedge clk);
+      check("queued descriptor present", 32'(dec_valid), 32'd1);
+      check($sformatf("hint enable of the queued descriptor, case %0d", i), 32'(dec_head.hint_en),
+            32'(i % 2));
+      check($sformatf("track count of the queued descriptor, case %0d", i),
+            32'(dec_head.tracks_minus_one), 32'(tracks));
+      check($sformatf("queued descriptor with hint fields, case %0d", i),
+            32'(dec_head == expected_desc), 32'd1);
+      read_check(ERROR, 32'h0);
+      read_check(DEC_DESC0, desc0);
+      read_check(DEC_DESC2, desc2);
+      drain_queues();
+    end
+    write_reg(DEC_DESC2, DEC2_STAGED);
+    $display("checked hint enable and track count");
+
     // every stride and a random offset for each column shortening
     drain = 1'b1;
     for (int unsigned encoder = 0; encoder < 2; encoder++) begin
@@ -862,6 +916,7 @@ module tb_apb_regs;
     check("irq idle", 32'(irq), 32'd0);
     status_a = random_status();
     status_a.success = 1'b0;
+    status_a.hinted_count = 17'h1_0000;
     pulse_status(status_a);
     read_check(IRQ_STATUS, IRQ_DEC_DONE | IRQ_DEC_FAIL);
     check("irq with masked status", 32'(irq), 32'd0);
@@ -881,6 +936,7 @@ module tb_apb_regs;
     // last status record and its shadow
     read_check(LAST_STATUS0, record_word(status_a, 0));
     status_b = random_status();
+    status_b.hinted_count = '0;
     pulse_status(status_b);
     for (int unsigned w = 1; w < 22; w++) begin
       read_check(LAST_STATUS0 + 12'(4 * w), record_word(status_a, w));
@@ -937,7 +993,7 @@ module tb_apb_regs;
         3: address = 12'h03C;
         4: address = 12'h04C;
         5: address = 12'h058;
-        6: address = 12'h084;
+        6: address = 12'h088;
         7: address = 12'h0FC;
         8: address = 12'h158;
         default: address = 12'hFFC;
@@ -963,6 +1019,9 @@ module tb_apb_regs;
     read_check(
         STAT_DEC_FRAMING,
         32'(status_a.framing_error) + 32'(status_b.framing_error) + 32'(status_c.framing_error));
+    hinted_expected = 32'(status_a.hinted_count != 0) + 32'(status_b.hinted_count != 0) +
+        32'(status_c.hinted_count != 0);
+    read_check(STAT_HINTED, hinted_expected);
     @(negedge clk);
     sent_status = '0;
     sent_status.corrected_bits = '1;
@@ -982,6 +1041,7 @@ module tb_apb_regs;
     read_check(STAT_HALF_ITERS,
                32'd8 * 32'd32770 + 32'(status_a.half_iters) +
                32'(status_b.half_iters) + 32'(status_c.half_iters));
+    read_check(STAT_HINTED, hinted_expected);
 
     // returned frames, counted at the edge after the one that ends the
     // cycle of return_done
@@ -1008,6 +1068,97 @@ module tb_apb_regs;
     read_check(STAT_RETURNED, 32'd52);
     read_check(STAT_DEC_BLOCKS, 32'd32773);
     read_check(STAT_ENC_BLOCKS, 32'd2);
+
+    // STAT_HINTED counts blocks with a nonzero hinted count
+    blocks_expected = 32'd32773;
+    for (int unsigned i = 0; i < 7; i++) begin
+      hint_status = random_status();
+      case (i)
+        0: hint_status.hinted_count = '0;
+        1: hint_status.hinted_count = 17'd1;
+        2: hint_status.hinted_count = 17'h1_0000;
+        3: hint_status.hinted_count = '1;
+        4: hint_status.hinted_count = '0;
+        5: hint_status.hinted_count = 17'h0_0100;
+        default: hint_status.hinted_count = 17'd2;
+      endcase
+      pulse_status(hint_status);
+      blocks_expected++;
+      if (hint_status.hinted_count != 0) hinted_expected++;
+      read_check(STAT_HINTED, hinted_expected);
+      read_check(STAT_DEC_BLOCKS, blocks_expected);
+      for (int unsigned w = 0; w < 22; w++) begin
+        read_check(LAST_STATUS0 + 12'(4 * w), record_word(hint_status, w));
+      end
+    end
+
+    // each hint bit alone in the record
+    for (int unsigned i = 0; i < 3; i++) begin
+      hint_status = '0;
+      case (i)
+        0: hint_status.hint_framing = 1'b1;
+        1: hint_status.hint_mismatch = 1'b1;
+        default: hint_status.hinted_count = '1;
+      endcase
+      pulse_status(hint_status);
+      blocks_expected++;
+      if (i == 2) hinted_expected++;
+      read_check(LAST_STATUS0, (i == 0) ? 32'h0100_0000 : (i == 1) ? 32'h0200_0000 : 32'h0);
+      for (int unsigned w = 1; w < 22; w++) begin
+        read_check(LAST_STATUS0 + 12'(4 * w), (i == 2 && w == 5) ? 32'h0001_ffff : 32'h0);
+      end
+      read_check(STAT_HINTED, hinted_expected);
+    end
+
+    // counted at the edge after the status beat, as STAT_DEC_BLOCKS
+    hint_status = random_status();
+    hint_status.hinted_count = 17'd5;
+    sent_status = hint_status;
+    sent_in_access = 1'b1;
+    read_check(STAT_HINTED, hinted_expected);
+    sent_in_access = 1'b0;
+    transfer_now(1'b0, STAT_HINTED, 32'h0, data, error);
+    check("STAT_HINTED read two cycles after status_sent", data, hinted_expected + 1);
+    transfer_now(1'b0, STAT_DEC_BLOCKS, 32'h0, data, error);
+    check("STAT_DEC_BLOCKS read four cycles after status_sent", data, blocks_expected + 1);
+    blocks_expected++;
+    hinted_expected++;
+    hint_status = random_status();
+    hint_status.hinted_count = '0;
+    sent_status = hint_status;
+    sent_in_access = 1'b1;
+    read_check(STAT_DEC_BLOCKS, blocks_expected);
+    sent_in_access = 1'b0;
+    transfer_now(1'b0, STAT_DEC_BLOCKS, 32'h0, data, error);
+    check("STAT_DEC_BLOCKS after a block without hinted positions", data, blocks_expected + 1);
+    transfer_now(1'b0, STAT_HINTED, 32'h0, data, error);
+    check("STAT_HINTED after a block without hinted positions", data, hinted_expected);
+    blocks_expected++;
+
+    // two records two cycles apart, each counted by its own hinted count
+    for (int unsigned order = 0; order < 2; order++) begin
+      hint_status = random_status();
+      hint_next = random_status();
+      hint_status.hinted_count = (order == 0) ? 17'd9 : '0;
+      hint_next.hinted_count = (order == 0) ? '0 : 17'd9;
+      @(negedge clk);
+      sent_status = hint_status;
+      @(negedge clk);
+      status_pulse = 1'b1;
+      @(negedge clk);
+      status_pulse = 1'b0;
+      sent_status  = hint_next;
+      @(negedge clk);
+      status_pulse = 1'b1;
+      @(negedge clk);
+      status_pulse = 1'b0;
+      blocks_expected += 2;
+      hinted_expected++;
+      read_check(STAT_HINTED, hinted_expected);
+      read_check(STAT_DEC_BLOCKS, blocks_expected);
+      read_check(LAST_STATUS0, record_word(hint_next, 0));
+      read_check(LAST_STATUS0 + 12'h14, record_word(hint_next, 5));
+    end
 
     // reset in the middle of a transfer clears everything
     write_reg(DEC_DESC0, DEC0_VALID);
@@ -1048,6 +1199,7 @@ module tb_apb_regs;
     read_check(STAT_CORRECTED, 32'h0);
     read_check(STAT_ENABLE_HI, 32'h0);
     read_check(STAT_RETURNED, 32'h0);
+    read_check(STAT_HINTED, 32'h0);
     for (int unsigned w = 0; w < 22; w++) read_check(LAST_STATUS0 + 12'(4 * w), 32'h0);
     check("irq after reset", 32'(irq), 32'd0);
 

@@ -9,7 +9,9 @@ module tb_tpc;
   localparam int unsigned MAX_NOISE = 524288;
   localparam int unsigned MAX_RET = 262144;
   localparam int unsigned RET_W = 128;
-  localparam int unsigned PLAN_WORDS = 44;
+  localparam int unsigned PLAN_WORDS = 50;
+  localparam int unsigned MAX_HINT = 65536;
+  localparam int unsigned MAX_HINT_PAIRS = 16;
   localparam int unsigned ENGINE_W = NUM_ENGINES * $bits(engine_out_t);
   localparam int unsigned ENGINE_ROW_W = ENGINE_W + 32;
   localparam int unsigned ENGINE_MASK = ENGINE_W;
@@ -58,6 +60,12 @@ module tb_tpc;
   localparam int unsigned PLAN_RET_HOLD_CYCLES = 41;
   localparam int unsigned PLAN_RET_LOOP = 42;
   localparam int unsigned PLAN_DEC_HOLDS = 43;
+  localparam int unsigned PLAN_NUM_HINT = 44;
+  localparam int unsigned PLAN_HINT_VALID = 45;
+  localparam int unsigned PLAN_STAT_HINTED = 46;
+  localparam int unsigned PLAN_HINT_PAIRS = 47;
+  localparam int unsigned PLAN_HINT_FINAL = 48;
+  localparam int unsigned PLAN_HINT_BOUND_MIN = 49;
 
   // streams that can trigger a reset
   localparam int unsigned STREAM_LLR = 0;
@@ -65,6 +73,7 @@ module tb_tpc;
   localparam int unsigned STREAM_ENC_IN = 2;
   localparam int unsigned STREAM_ENC_OUT = 3;
   localparam int unsigned STREAM_RET = 4;
+  localparam int unsigned STREAM_HINT = 5;
 
   // block flags from the model
   localparam int unsigned FLAG_EARLY_EXIT = 0;
@@ -87,6 +96,23 @@ module tb_tpc;
   localparam int unsigned FLAG_SIZE_CHANGE = 24;
   localparam int unsigned FLAG_RETURN_EN = 25;
   localparam int unsigned FLAG_RETURN_FRAME = 26;
+
+  // hint beat marks and per-block hint flags from the model
+  localparam int unsigned MARK_DROP = 0;
+  localparam int unsigned MARK_STALL = 1;
+  localparam int unsigned HINT_ENABLED = 0;
+  localparam int unsigned HINT_MATCHED = 1;
+  localparam int unsigned HINT_MISMATCH = 2;
+  localparam int unsigned HINT_FRAMING = 3;
+  localparam int unsigned HINT_COUNT_HIGH = 4;
+  localparam int unsigned HINT_EARLY_TLAST = 5;
+  localparam int unsigned HINT_MISSING_TLAST = 6;
+  localparam int unsigned HINT_CUT = 7;
+  localparam int unsigned HINT_OVERLOAD = 8;
+  localparam int unsigned HINT_TRACKS_32 = 9;
+  localparam int unsigned HINT_BOUND = 10;
+  localparam int unsigned HINT_HINTED = 11;
+  localparam int unsigned HINT_FIRST_BEAT_BOUND = 4;
 
   // refused push rows
   localparam int unsigned REFUSED_KIND = 224;
@@ -116,6 +142,7 @@ module tb_tpc;
   localparam int unsigned RESET_DRAIN = 42;
   localparam int unsigned RESET_DEC_FIRST = 64;
   localparam int unsigned RESET_ENC_FIRST = 96;
+  localparam int unsigned RESET_HINT_LIMIT = 128;
   localparam int unsigned RESET_APB_WAIT = 200;
 
   // register map
@@ -132,8 +159,9 @@ module tb_tpc;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h054;
   localparam logic [11:0] ADDR_STAT = 12'h060;
   localparam logic [11:0] ADDR_STAT_RETURNED = 12'h080;
+  localparam logic [11:0] ADDR_STAT_HINTED = 12'h084;
   localparam logic [11:0] ADDR_LAST_STATUS = 12'h100;
-  localparam logic [31:0] ID_VALUE = 32'h5658_0102;
+  localparam logic [31:0] ID_VALUE = 32'h5658_0103;
   localparam logic [31:0] CONFIG_VALUE = 32'h0000_0410;
   localparam int unsigned STAT_COUNT = 8;
   localparam int unsigned LAST_STATUS_WORDS = 2 * STATUS_BEATS;
@@ -174,6 +202,12 @@ module tb_tpc;
   logic [AXIS_IN_W-1:0] s_llr_tdata;
   logic s_llr_tuser;
   logic s_llr_tlast;
+
+  logic s_hint_tvalid;
+  logic s_hint_tready;
+  logic [AXIS_HINT_W-1:0] s_hint_tdata;
+  logic s_hint_tuser;
+  logic s_hint_tlast;
 
   logic m_dec_tvalid;
   logic m_dec_tready;
@@ -216,6 +250,11 @@ module tb_tpc;
       .s_llr_tdata(s_llr_tdata),
       .s_llr_tuser(s_llr_tuser),
       .s_llr_tlast(s_llr_tlast),
+      .s_hint_tvalid(s_hint_tvalid),
+      .s_hint_tready(s_hint_tready),
+      .s_hint_tdata(s_hint_tdata),
+      .s_hint_tuser(s_hint_tuser),
+      .s_hint_tlast(s_hint_tlast),
       .m_dec_tvalid(m_dec_tvalid),
       .m_dec_tready(m_dec_tready),
       .m_dec_tdata(m_dec_tdata),
@@ -253,11 +292,13 @@ module tb_tpc;
   logic [ENC_BEAT_W-1:0] enc_in[MAX_ENC];
   logic [67:0] enc_out[MAX_ENC];
   logic [7:0] noise[MAX_NOISE];
-  logic [127:0] reset_table[MAX_RESETS];
+  logic [159:0] reset_table[MAX_RESETS];
   logic [127:0] ret_block[MAX_BLOCKS];
   logic [RET_W+1:0] ret_out[MAX_RET];
   logic [64:0] dec_hold_table[MAX_BLOCKS];
   logic dec_released[MAX_BLOCKS];
+  logic [95:0] hint_table[MAX_BLOCKS];
+  logic [63:0] hint_pairs[MAX_HINT_PAIRS];
 
   string test_name;
   string vector_folder;
@@ -273,6 +314,8 @@ module tb_tpc;
   int unsigned num_refused;
   int unsigned num_rate_groups;
   int unsigned num_ret;
+  int unsigned num_hint;
+  int unsigned num_hint_pairs;
   logic loop_mode;
 
   // the pending reset, and the first blocks and beats after the last one taken
@@ -384,6 +427,19 @@ module tb_tpc;
     return num_llr;
   endfunction
 
+  // hint list of a block: enable, the hint beats of its take and its flags
+  function automatic logic hint_enabled(int unsigned block);
+    return block < num_dec_blocks && dec_desc[block][30];
+  endfunction
+
+  function automatic logic [31:0] hint_flags(int unsigned block);
+    return block < num_dec_blocks ? hint_table[block][63:32] : '0;
+  endfunction
+
+  function automatic logic [31:0] hint_end(int unsigned block);
+    return block < num_dec_blocks ? hint_table[block][31:0] : NONE;
+  endfunction
+
   function automatic int unsigned dec_out_limit(int unsigned block);
     return block < num_dec_blocks ? out_start(block) : num_out;
   endfunction
@@ -423,6 +479,7 @@ module tb_tpc;
   int unsigned dec_ready_percent;
   int unsigned enc_valid_percent;
   int unsigned enc_ready_percent;
+  int unsigned hint_valid_percent;
 
   int unsigned out_pointer;
   int unsigned out_block;
@@ -446,13 +503,22 @@ module tb_tpc;
   int unsigned status_checked;
   logic finished;
 
+  // hint source state, and the records still to come of the last header taken
+  int unsigned hint_pointer;
+  int unsigned hint_limit;
+  logic [5:0] hint_marks;
+  logic hint_holding;
+  int unsigned hint_hold_length;
+  int unsigned hint_records_left;
+  int unsigned hint_errors;
+
   // stream positions at the reset, for the cover points
   logic llr_in_block;
   logic dec_out_in_block;
   logic enc_in_in_block;
   logic enc_out_in_block;
   logic ret_in_block;
-  logic [4:0] reset_mid;
+  logic [5:0] reset_mid;
   logic reset_sampled;
 
   // interrupt and error expectations
@@ -486,8 +552,9 @@ module tb_tpc;
 
   logic block_done_pulse;
   logic [31:0] block_done_flags;
+  logic [31:0] block_done_hints;
 
-  int unsigned stream_errors[5];
+  int unsigned stream_errors[6];
 
   // encoder framing events, each checked over APB before the next block is let in
   localparam int unsigned ENC_FRAMING_SETTLE = 4;
@@ -497,7 +564,7 @@ module tb_tpc;
   logic [15:0] framing_tag_seen[MAX_BLOCKS];
 
   // stress settings, read from stress.hex where a test has one
-  localparam int unsigned STRESS_WORDS = 14;
+  localparam int unsigned STRESS_WORDS = 16;
   localparam int unsigned STRESS_PERIOD = 0;
   localparam int unsigned STRESS_LOW = 1;
   localparam int unsigned STRESS_HIGH = 5;
@@ -506,6 +573,8 @@ module tb_tpc;
   localparam int unsigned STRESS_QUEUE_CHECKS = 11;
   localparam int unsigned STRESS_RET_LOW = 12;
   localparam int unsigned STRESS_RET_HIGH = 13;
+  localparam int unsigned STRESS_HINT_LOW = 14;
+  localparam int unsigned STRESS_HINT_HIGH = 15;
   logic [31:0] stress[STRESS_WORDS];
   logic [31:0] enc_push_delay[MAX_BLOCKS];
   int unsigned percent_period;
@@ -659,6 +728,7 @@ module tb_tpc;
     baseline_enable_rtl = 0;
     block_done_pulse = 1'b0;
     block_done_flags = '0;
+    block_done_hints = '0;
     framing_seen = 0;
     framing_checked = 0;
     framing_settle = 0;
@@ -794,6 +864,7 @@ module tb_tpc;
       STREAM_DEC_OUT: return "decoded output";
       STREAM_ENC_IN: return "encoder input";
       STREAM_RET: return "return output";
+      STREAM_HINT: return "hint input";
       default: return "encoder output";
     endcase
   endfunction
@@ -810,6 +881,8 @@ module tb_tpc;
                reset_table[r][RESET_TAIL] ? ", cut blocks offered on" : "",
                reset_table[r][RESET_APB] ? ", during an apb access" : "",
                reset_table[r][RESET_DRAIN] ? ", once the outputs have drained" : "");
+      $display("%s: reset %0d with the hint input at beat %0d", test_name, r + 1,
+               reset_table[r][RESET_HINT_LIMIT+:32]);
     end
     framing = 0;
     for (int unsigned b = 0; b < num_dec_blocks; b++) begin
@@ -823,6 +896,23 @@ module tb_tpc;
       framing++;
     end
     $display("%s: %0d resets and %0d llr framing errors drawn", test_name, num_resets, framing);
+    framing = 0;
+    for (int unsigned b = 0; b < num_dec_blocks; b++) begin
+      logic [31:0] flags;
+      flags = hint_flags(b);
+      if (!flags[HINT_ENABLED]) continue;
+      framing++;
+      if (flags[HINT_MISMATCH]) what = "header of another tag";
+      else if (flags[HINT_COUNT_HIGH]) what = "record count above 8";
+      else if (flags[HINT_EARLY_TLAST]) what = "early tlast";
+      else if (flags[HINT_MISSING_TLAST]) what = "tlast missing";
+      else if (flags[HINT_CUT]) what = "cut by a header";
+      else if (hint_end(b) == NONE) what = "lost before its list is taken";
+      else continue;
+      $display("%s: hint list of decoder block %0d (tag %h), %s", test_name, b, dec_desc[b][63:48],
+               what);
+    end
+    $display("%s: %0d decoder blocks with hints, %0d hint beats", test_name, framing, num_hint);
   endtask
 
   // vector files
@@ -860,10 +950,14 @@ module tb_tpc;
     ret_hold_frame = plan[PLAN_RET_HOLD_FRAME];
     ret_hold_cycles = plan[PLAN_RET_HOLD_CYCLES];
     dec_holds = plan[PLAN_DEC_HOLDS];
+    num_hint = plan[PLAN_NUM_HINT];
+    hint_valid_percent = plan[PLAN_HINT_VALID];
+    num_hint_pairs = plan[PLAN_HINT_PAIRS];
     if (num_llr > MAX_LLR || num_dec_blocks > MAX_BLOCKS || num_out > MAX_OUT ||
         num_engine > MAX_ENGINE || num_enc_blocks > MAX_BLOCKS || num_enc_in > MAX_ENC ||
         num_enc_out > MAX_ENC || plan[PLAN_NUM_NOISE] > MAX_NOISE || num_resets > MAX_RESETS ||
-        num_refused > MAX_REFUSED || num_rate_groups > MAX_RATE_GROUPS || num_ret > MAX_RET) begin
+        num_refused > MAX_REFUSED || num_rate_groups > MAX_RATE_GROUPS || num_ret > MAX_RET ||
+        num_hint > MAX_HINT || num_hint_pairs > MAX_HINT_PAIRS) begin
       fail_now("vectors exceed the testbench arrays");
     end
     if (num_dec_blocks == 0 && num_enc_blocks == 0) fail_now("vectors hold no block");
@@ -885,6 +979,10 @@ module tb_tpc;
     $readmemh({case_folder, "/dec_hold.hex"}, dec_hold_table);
     for (int unsigned r = 0; r < MAX_RESETS; r++) reset_table[r] = 'x;
     $readmemh({case_folder, "/reset.hex"}, reset_table);
+    for (int unsigned b = 0; b < MAX_BLOCKS; b++) hint_table[b] = 'x;
+    $readmemh({case_folder, "/hint_block.hex"}, hint_table);
+    for (int unsigned p = 0; p < MAX_HINT_PAIRS; p++) hint_pairs[p] = 'x;
+    $readmemh({case_folder, "/hint_pair.hex"}, hint_pairs);
     for (int unsigned r = 0; r < MAX_REFUSED; r++) refused_rows[r] = 'x;
     for (int unsigned r = 0; r < MAX_RATE_GROUPS; r++) rate_rows[r] = 'x;
     $readmemh({case_folder, "/refused.hex"}, refused_rows);
@@ -916,6 +1014,10 @@ module tb_tpc;
     if (num_ret != 0 && $isunknown(ret_out[num_ret-1])) fail_now("return vectors incomplete");
     if (num_dec_blocks != 0 && $isunknown(dec_hold_table[num_dec_blocks-1]))
       fail_now("decoded output hold table incomplete");
+    if (num_dec_blocks != 0 && $isunknown(hint_table[num_dec_blocks-1]))
+      fail_now("hint block table incomplete");
+    if (num_hint_pairs != 0 && $isunknown(hint_pairs[num_hint_pairs-1]))
+      fail_now("hint timing pairs incomplete");
     llr_available = loop_mode ? 0 : num_llr;
     if (plan[PLAN_RET_LOOP][0]) llr_available = next_loop_gate(0);
     ret_frame_block = next_frame_block(0);
@@ -953,6 +1055,7 @@ module tb_tpc;
         STREAM_DEC_OUT: reset_reached = m_dec_tvalid && m_dec_tready && out_pointer >= reset_beat;
         STREAM_ENC_IN: reset_reached = s_enc_tvalid && s_enc_tready && enc_in_pointer >= reset_beat;
         STREAM_RET: reset_reached = m_ret_tvalid && m_ret_tready && ret_pointer >= reset_beat;
+        STREAM_HINT: reset_reached = s_hint_tvalid && s_hint_tready && hint_pointer >= reset_beat;
         default: reset_reached = m_enc_tvalid && m_enc_tready && enc_out_pointer >= reset_beat;
       endcase
     end
@@ -1011,11 +1114,21 @@ module tb_tpc;
         #2;
       end
       reset_mid = {
-        ret_in_block, enc_out_in_block, enc_in_in_block, dec_out_in_block, llr_in_block
+        hint_records_left != 0,
+        ret_in_block,
+        enc_out_in_block,
+        enc_in_in_block,
+        dec_out_in_block,
+        llr_in_block
       };
-      $display("%s: reset %0d of %0d at cycle %0d, %s beat %0d%s", test_name, reset_index + 1,
-               num_resets, cycle, stream_name(reset_stream), reset_beat,
+      $display("%s: reset %0d of %0d at cycle %0d, %s beat %0d, %0d hint beats taken%s", test_name,
+               reset_index + 1, num_resets, cycle, stream_name(reset_stream), reset_beat, hint_pointer,
                psel ? ", apb access cut" : "");
+      if (hint_pointer != hint_limit) begin
+        $display("error: reset with %0d hint beats taken, the model resets at %0d", hint_pointer,
+                 hint_limit);
+        hint_errors++;
+      end
 
       // blocks and beats after the reset, then the next trigger
       first_after_reset = reset_table[reset_index][RESET_DEC_FIRST+:32];
@@ -1443,6 +1556,32 @@ module tb_tpc;
   assign s_llr_tuser = llr_beat[128+KIND_USER];
   assign s_llr_tlast = llr_beat[128+KIND_LAST];
 
+  // servo hint source, which stops before the limit of the next reset
+  assign hint_limit = reset_index < num_resets ?
+      int'(reset_table[reset_index][RESET_HINT_LIMIT+:32]) : num_hint;
+
+  tb_hint_source #(
+      .MAX_HINT(MAX_HINT)
+  ) u_hint_source (
+      .clk(clk),
+      .started(started),
+      .tb_rst_n(tb_rst_n),
+      .enabled(llr_enabled),
+      .num_hint(num_hint),
+      .limit(hint_limit),
+      .valid_percent(hint_valid_percent),
+      .s_hint_tready(s_hint_tready),
+      .s_hint_tvalid(s_hint_tvalid),
+      .s_hint_tdata(s_hint_tdata),
+      .s_hint_tuser(s_hint_tuser),
+      .s_hint_tlast(s_hint_tlast),
+      .pointer(hint_pointer),
+      .marks(hint_marks),
+      .holding(hint_holding),
+      .hold_length(hint_hold_length)
+  );
+
+
   // decoded output sink
   always @(posedge clk) begin
     block_done_pulse <= 1'b0;
@@ -1491,6 +1630,7 @@ module tb_tpc;
           out_block <= out_block + 1;
           block_done_pulse <= 1'b1;
           block_done_flags <= out_block < num_dec_blocks ? dec_flags[out_block] : '0;
+          block_done_hints <= hint_flags(out_block);
         end
         out_pointer <= out_pointer + 1;
       end
@@ -1678,6 +1818,7 @@ module tb_tpc;
   always @(posedge clk) begin
     if (percent_period != 0 && cycle % percent_period == 0) begin
       ret_ready_percent <= $urandom_range(stress[STRESS_RET_HIGH], stress[STRESS_RET_LOW]);
+      hint_valid_percent <= $urandom_range(stress[STRESS_HINT_HIGH], stress[STRESS_HINT_LOW]);
     end
   end
 
@@ -1991,6 +2132,178 @@ module tb_tpc;
     enc_done_register <= enc_blocks_done;
   end
 
+  // hint input rules and the pairing of lists with blocks
+  logic hint_taken;
+  logic hint_seeking;
+  logic hint_holding_previous;
+  int unsigned hint_checks;
+  int unsigned hint_last_cycle;
+  logic hint_last_room;
+  int unsigned hint_bound_checks;
+  int unsigned hint_hold_cycles;
+  int unsigned hint_hold_stalled;
+  int unsigned hint_holds_checked;
+  int unsigned llr_first_cycle[MAX_BLOCKS];
+  int unsigned llr_end_cycle;
+  int unsigned llr_head_block;
+
+  initial begin
+    hint_errors = 0;
+    hint_checks = 0;
+    hint_last_cycle = 0;
+    hint_last_room = 1'b0;
+    hint_bound_checks = 0;
+    hint_hold_cycles = 0;
+    hint_hold_stalled = 0;
+    hint_holds_checked = 0;
+    hint_records_left = 0;
+    hint_seeking = 1'b0;
+    hint_holding_previous = 1'b0;
+    llr_end_cycle = 0;
+    for (int unsigned b = 0; b < MAX_BLOCKS; b++) llr_first_cycle[b] = NONE;
+  end
+
+  assign hint_taken = s_hint_tvalid && s_hint_tready;
+  assign llr_head_block = section_start() + llr_blocks_started;
+
+  // every hint beat that the design takes for a block lies before its first
+  // llr beat, and no later one
+  task automatic check_hint_pairing(int unsigned block, string when);
+    if (hint_end(block) == NONE || hint_seeking) return;
+    hint_checks++;
+    if (hint_pointer !== hint_end(block)) begin
+      $display("error: cycle %0d tag %h %s with %0d hint beats taken, the model has %0d", cycle,
+               dec_desc[block][63:48], when, hint_pointer, hint_end(block));
+      hint_errors++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!tb_rst_n) begin
+      hint_records_left <= 0;
+      hint_seeking <= reset_taken;
+    end else if (hint_taken) begin
+      hint_last_cycle <= cycle;
+
+      // at most one block held in the three buffers, so that one is surely free
+      hint_last_room <= llr_blocks_started <= dec_blocks_done + 1;
+      if (s_hint_tuser) begin
+        hint_records_left <= int'(s_hint_tdata[19:16]);
+        hint_seeking <= 1'b0;
+      end else if (hint_records_left != 0) begin
+        hint_records_left <= hint_records_left - 1;
+      end
+    end
+
+    // After a reset the rules wait for the next header, because the model
+    // counts the beats dropped before it in the take of the next list.
+    if (tb_rst_n && !ports_closed && !hint_seeking) begin
+      if (s_hint_tready && llr_in_block && !llr_marker_held) begin
+        $display("error: cycle %0d s_hint_tready high while a block loads", cycle);
+        hint_errors++;
+      end else if (s_hint_tready && !llr_in_block && !llr_marker_held &&
+                   (dec_queue_model == 0 || !hint_enabled(llr_head_block))) begin
+        $display("error: cycle %0d s_hint_tready high without a block with hints at the head of the queue",
+                 cycle);
+        hint_errors++;
+      end
+    end
+
+    // the first llr beat of a block, or the rise of s_llr_tready for a held start marker
+    if (tb_rst_n && llr_first_taken && !llr_marker_cuts) begin
+      check_hint_pairing(llr_head_block, "started");
+      if (hint_flags(llr_head_block)[HINT_BOUND] && hint_last_room) begin
+        hint_bound_checks++;
+        if (cycle - hint_last_cycle > HINT_FIRST_BEAT_BOUND) begin
+          $display("error: tag %h first llr beat %0d cycles after the last beat of its list",
+                   dec_desc[llr_head_block][63:48], cycle - hint_last_cycle);
+          hint_errors++;
+        end
+      end
+    end
+    if (tb_rst_n && dec_late_take) check_hint_pairing(llr_head_block - 1, "took its held start marker");
+    if (tb_rst_n && llr_first_taken && llr_head_block < MAX_BLOCKS) begin
+      llr_first_cycle[llr_head_block] <= cycle;
+    end
+    if (tb_rst_n && s_llr_tvalid && s_llr_tready && (s_llr_tlast || llr_beat[128+KIND_END])) begin
+      llr_end_cycle <= cycle;
+    end
+
+    // a servo that holds its list back must stall the llr input
+    hint_holding_previous <= hint_holding;
+    if (!tb_rst_n) begin
+      hint_hold_cycles  <= 0;
+      hint_hold_stalled <= 0;
+    end else if (hint_holding && hint_marks[MARK_STALL]) begin
+      hint_hold_cycles <= hint_hold_cycles + 1;
+      if (s_llr_tvalid && !s_llr_tready) hint_hold_stalled <= hint_hold_stalled + 1;
+    end else if (hint_holding_previous && hint_marks[MARK_STALL]) begin
+      $display("%s: hint beat %0d held for %0d cycles, llr input stalled in %0d of them", test_name,
+               hint_pointer, hint_hold_cycles, hint_hold_stalled);
+      hint_holds_checked <= hint_holds_checked + 1;
+      if (hint_hold_stalled < hint_hold_cycles / 2) begin
+        $display("error: the llr input did not stall behind the held hint list");
+        hint_errors++;
+      end
+      hint_hold_cycles  <= 0;
+      hint_hold_stalled <= 0;
+    end
+  end
+
+  // beats past the model's last take that an input dropping at once after a reset may have taken
+  function automatic logic hint_dropped_after_reset(int unsigned final_beat);
+    if (!hint_seeking || hint_pointer < final_beat) return 1'b0;
+    for (int unsigned i = final_beat; i < hint_pointer; i++) begin
+      if (u_hint_source.hint_in[i][64]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned hint_bounds_expected();
+    int unsigned blocks;
+    blocks = 0;
+    for (int unsigned b = 0; b < num_dec_blocks; b++) begin
+      if (hint_flags(b)[HINT_BOUND]) blocks++;
+    end
+    return blocks;
+  endfunction
+
+  function automatic int unsigned hint_holds_expected();
+    int unsigned holds;
+    holds = 0;
+    for (int unsigned i = 0; i < num_hint; i++) begin
+      if (u_hint_source.hint_in[i][66+MARK_STALL]) holds++;
+    end
+    return holds;
+  endfunction
+
+  // a block with hints loads in as many cycles as the same block without them
+  function automatic logic hint_timing_met();
+    logic met;
+    met = 1'b1;
+    for (int unsigned p = 0; p < num_hint_pairs; p++) begin
+      int unsigned hinted;
+      int unsigned plain;
+      int unsigned cycles[2];
+      hinted = int'(hint_pairs[p][31:0]);
+      plain  = int'(hint_pairs[p][63:32]);
+      for (int unsigned i = 0; i < 2; i++) begin
+        int unsigned block;
+        block = i == 0 ? hinted : plain;
+        if (block + 1 >= MAX_BLOCKS || llr_first_cycle[block] == NONE ||
+            llr_first_cycle[block+1] == NONE) begin
+          cycles[i] = NONE;
+        end else begin
+          cycles[i] = llr_first_cycle[block+1] - llr_first_cycle[block];
+        end
+      end
+      $display("hint timing: tag %h with hints %0d cycles from its first llr beat to the next block, tag %h without %0d",
+               dec_desc[hinted][63:48], cycles[0], dec_desc[plain][63:48], cycles[1]);
+      if (cycles[0] == NONE || cycles[0] != cycles[1]) met = 1'b0;
+    end
+    return met;
+  endfunction
+
   // ready rules of the input ports, checked where a test asks for them
   always @(posedge clk) begin
     if (queue_checks && tb_rst_n && !ports_closed) begin
@@ -2130,6 +2443,18 @@ module tb_tpc;
     return sum;
   endfunction
 
+  // blocks with a hinted position among the first count decoded since the last reset
+  function automatic int unsigned model_hinted(int unsigned count);
+    int unsigned blocks;
+    int unsigned first;
+    blocks = 0;
+    first  = section_start();
+    for (int unsigned b = first; b < first + count && b < num_dec_blocks; b++) begin
+      if (dec_out[status_start(b)+2][48:32] != 0) blocks++;
+    end
+    return blocks;
+  endfunction
+
   // register value in the access cycle of the last read
   function automatic logic [31:0] register_value(logic [11:0] address);
     case (address)
@@ -2143,6 +2468,7 @@ module tb_tpc;
       ADDR_STAT + 12'h10: return 32'(model_sum(read_dec_done, 32, 17));
       ADDR_STAT + 12'h14: return 32'(model_sum(read_dec_done, 22, 1));
       ADDR_STAT_RETURNED: return read_ret_done;
+      ADDR_STAT_HINTED: return model_hinted(read_dec_done);
       default: return 'x;
     endcase
   endfunction
@@ -2174,6 +2500,7 @@ module tb_tpc;
         check_now(ADDR_STAT + 12'h4, "STAT_DEC_FAILED");
         check_now(ADDR_STAT + 12'h8, "STAT_ENC_BLOCKS");
         check_now(ADDR_STAT_RETURNED, "STAT_RETURNED");
+        if (num_hint != 0) check_now(ADDR_STAT_HINTED, "STAT_HINTED");
       end
       2: begin
         check_now(ADDR_STAT + 12'hc, "STAT_HALF_ITERS while decoding");
@@ -2211,6 +2538,16 @@ module tb_tpc;
     check_now(ADDR_ERROR, {"ERROR cleared after ", what});
   endtask
 
+  // The next block's list lies past the beat at which the hint source stops
+  // before the next reset, so the input holds the llr source until then, also
+  // for beats that it will drop.
+  function automatic logic llr_held_by_hints();
+    int unsigned block;
+    block = section_start() + llr_blocks_started;
+    return hint_enabled(block) && hint_pointer >= hint_limit &&
+        (hint_end(block) == NONE || hint_pointer < hint_end(block));
+  endfunction
+
   // the next encoder block waits for the llr source
   function automatic logic encoder_gated();
     return enc_queue_model == 0 && enc_pushed < enc_section_end &&
@@ -2243,9 +2580,10 @@ module tb_tpc;
     // A first beat already on offer or a held start marker is let through,
     // with its descriptor if the queue is empty, except an encoder block that
     // waits for the llr source.
-    while (llr_marker_held || (s_llr_tvalid && s_llr_tuser) ||
+    while (llr_marker_held || (s_llr_tvalid && s_llr_tuser && !llr_held_by_hints()) ||
            (s_enc_tvalid && s_enc_tuser && !encoder_gated())) begin
-      if ((llr_marker_held || (s_llr_tvalid && s_llr_tuser)) && dec_queue_model == 0 &&
+      if ((llr_marker_held || (s_llr_tvalid && s_llr_tuser && !llr_held_by_hints())) &&
+          dec_queue_model == 0 &&
           dec_pushed < dec_section_end) begin
         push_decoder(dec_pushed);
         dec_pushed++;
@@ -2340,7 +2678,9 @@ module tb_tpc;
   // dropped only once a descriptor is queued, so the other delays end there.
   function automatic logic encoder_push_due(int unsigned block);
     if (enc_push_delay[block] == NONE) return 1'b1;
-    if (enc_push_delay[block][31:30] == 2'b01) return llr_pointer >= enc_push_delay[block][29:0];
+    if (enc_push_delay[block][31:30] == 2'b01) begin
+      return llr_pointer >= enc_push_delay[block][29:0] || llr_held_by_hints();
+    end
     if (enc_drop_tail) return 1'b1;
     if (enc_push_delay[block][31]) begin
       return enc_in_pointer + enc_push_delay[block][15:0] >= enc_in_start(block);
@@ -2370,6 +2710,7 @@ module tb_tpc;
       apb_check(ADDR_STAT + 12'(4 * i), plan[PLAN_STATS+i], names[i]);
     end
     apb_check(ADDR_STAT_RETURNED, plan[PLAN_STAT_RETURNED], "STAT_RETURNED");
+    if (num_hint != 0) apb_check(ADDR_STAT_HINTED, plan[PLAN_STAT_HINTED], "STAT_HINTED");
     apb_check(ADDR_ERROR, {27'd0, error_model}, "ERROR");
     if (plan[PLAN_ENC_FRAMING_TAG] != NONE) begin
       apb_check(ADDR_ENC_FRAMING_TAG, plan[PLAN_ENC_FRAMING_TAG], "ENC_FRAMING_TAG at the end");
@@ -2486,7 +2827,7 @@ module tb_tpc;
   end
 
   // cover points of the test plan
-  localparam int unsigned NUM_COVERS = 63;
+  localparam int unsigned NUM_COVERS = 77;
   localparam int unsigned COVER_CODES = 0;
   localparam int unsigned COVER_EARLY_EXIT = 9;
   localparam int unsigned COVER_ZERO_EXIT = 10;
@@ -2536,7 +2877,22 @@ module tb_tpc;
   localparam int unsigned COVER_RET_BACK_TO_BACK = 60;
   localparam int unsigned COVER_RET_AFTER_RESET = 61;
   localparam int unsigned COVER_RET_DECODER_STALL = 62;
+  localparam int unsigned COVER_HINT_MATCHED = 63;
+  localparam int unsigned COVER_HINT_MISMATCH = 64;
+  localparam int unsigned COVER_HINT_COUNT_HIGH = 65;
+  localparam int unsigned COVER_HINT_EARLY_TLAST = 66;
+  localparam int unsigned COVER_HINT_MISSING_TLAST = 67;
+  localparam int unsigned COVER_HINT_CUT = 68;
+  localparam int unsigned COVER_HINT_DROPPED = 69;
+  localparam int unsigned COVER_HINT_OVERLOAD = 70;
+  localparam int unsigned COVER_HINT_TRACKS_32 = 71;
+  localparam int unsigned COVER_HINT_LLR_STALL = 72;
+  localparam int unsigned COVER_HINT_RESET_MID = 73;
+  localparam int unsigned COVER_HINT_BACK_TO_BACK = 74;
+  localparam int unsigned COVER_HINT_AFTER_RESET = 75;
+  localparam int unsigned COVER_HINT_STALL = 76;
   localparam int unsigned BACK_TO_BACK_CYCLES = 16;
+  localparam int unsigned HINT_BACK_TO_BACK_CYCLES = 32;
 
   logic [NUM_COVERS-1:0] cover_hit;
   int unsigned cover_count[NUM_COVERS];
@@ -2629,6 +2985,28 @@ module tb_tpc;
         ret_frames_done != 0 && cycle - ret_last_cycle <= BACK_TO_BACK_CYCLES;
     cover_hit[COVER_RET_AFTER_RESET] = first_cycle_after_reset && m_ret_tready;
     cover_hit[COVER_RET_DECODER_STALL] = ret_hold_active && s_llr_tvalid && !s_llr_tready;
+
+    // hint input
+    cover_hit[COVER_HINT_MATCHED] = block_done_pulse && block_done_hints[HINT_MATCHED] &&
+        block_done_hints[HINT_HINTED];
+    cover_hit[COVER_HINT_MISMATCH] = block_done_pulse && block_done_hints[HINT_MISMATCH];
+    cover_hit[COVER_HINT_COUNT_HIGH] = block_done_pulse && block_done_hints[HINT_COUNT_HIGH];
+    cover_hit[COVER_HINT_EARLY_TLAST] = block_done_pulse && block_done_hints[HINT_EARLY_TLAST];
+    cover_hit[COVER_HINT_MISSING_TLAST] = block_done_pulse && block_done_hints[HINT_MISSING_TLAST];
+    cover_hit[COVER_HINT_CUT] = block_done_pulse && block_done_hints[HINT_CUT];
+    cover_hit[COVER_HINT_DROPPED] = tb_rst_n && hint_taken && !s_hint_tuser &&
+        (hint_marks[MARK_DROP] || hint_seeking);
+    cover_hit[COVER_HINT_OVERLOAD] = block_done_pulse && block_done_hints[HINT_OVERLOAD];
+    cover_hit[COVER_HINT_TRACKS_32] = block_done_pulse && block_done_hints[HINT_TRACKS_32];
+    cover_hit[COVER_HINT_LLR_STALL] = tb_rst_n && !ports_closed && s_llr_tvalid && !s_llr_tready &&
+        s_llr_tuser && !llr_in_block && hint_enabled(llr_head_block) && !s_hint_tvalid &&
+        hint_end(llr_head_block) != NONE && hint_pointer < hint_end(llr_head_block);
+    cover_hit[COVER_HINT_RESET_MID] = reset_taken && !reset_sampled && reset_mid[STREAM_HINT];
+    cover_hit[COVER_HINT_BACK_TO_BACK] = tb_rst_n && llr_first_taken && !llr_marker_cuts &&
+        hint_enabled(llr_head_block) && llr_head_block > section_start() &&
+        !hint_enabled(llr_head_block - 1) && cycle - llr_end_cycle <= HINT_BACK_TO_BACK_CYCLES;
+    cover_hit[COVER_HINT_AFTER_RESET] = first_cycle_after_reset && s_hint_tvalid;
+    cover_hit[COVER_HINT_STALL] = tb_rst_n && !ports_closed && s_hint_tvalid && !s_hint_tready;
   end
 
   for (genvar i = 0; i < NUM_COVERS; i++) begin : g_cover
@@ -2696,6 +3074,20 @@ module tb_tpc;
     cover_name[COVER_RET_BACK_TO_BACK] = "return frames back to back";
     cover_name[COVER_RET_AFTER_RESET] = "return output ready in the first cycle after reset";
     cover_name[COVER_RET_DECODER_STALL] = "llr input stalled behind a held return output";
+    cover_name[COVER_HINT_MATCHED] = "hint list applied to its block";
+    cover_name[COVER_HINT_MISMATCH] = "hint header of another tag";
+    cover_name[COVER_HINT_COUNT_HIGH] = "hint framing, record count above 8";
+    cover_name[COVER_HINT_EARLY_TLAST] = "hint framing, early tlast";
+    cover_name[COVER_HINT_MISSING_TLAST] = "hint framing, missing tlast";
+    cover_name[COVER_HINT_CUT] = "hint framing, list cut by a header";
+    cover_name[COVER_HINT_DROPPED] = "hint beat dropped while seeking a header";
+    cover_name[COVER_HINT_OVERLOAD] = "erasure overload caused by hints";
+    cover_name[COVER_HINT_TRACKS_32] = "hints with a track count of 32";
+    cover_name[COVER_HINT_LLR_STALL] = "llr input stalled by a held hint list";
+    cover_name[COVER_HINT_RESET_MID] = "reset in mid-list, hint input";
+    cover_name[COVER_HINT_BACK_TO_BACK] = "block with hints right behind one without";
+    cover_name[COVER_HINT_AFTER_RESET] = "hint beat offered in the first cycle after reset";
+    cover_name[COVER_HINT_STALL] = "hint input stall";
   end
 
   // The counters move in the driver tasks at a rising edge, so their change
@@ -2819,6 +3211,23 @@ module tb_tpc;
       .errors(stream_errors[4])
   );
 
+  tb_axis_check #(
+      .DATA_W(AXIS_HINT_W),
+      .USER_W(1),
+      .DUT_DRIVES_VALID(1'b0),
+      .NAME("s_hint")
+  ) u_hint_check (
+      .clk(clk),
+      .rst_n(tb_rst_n),
+      .closed(ports_closed && started),
+      .tvalid(s_hint_tvalid),
+      .tready(s_hint_tready),
+      .tdata(s_hint_tdata),
+      .tuser(s_hint_tuser),
+      .tlast(s_hint_tlast),
+      .errors(stream_errors[5])
+  );
+
   property apb_closed;
     @(posedge clk) ports_closed && started |-> !pready;
   endproperty
@@ -2938,17 +3347,21 @@ module tb_tpc;
     int unsigned all_checks;
     all_errors = apb_errors + out_errors + engine_errors + enc_errors + irq_errors +
         assert_errors + queue_errors + stream_errors[0] + stream_errors[1] + stream_errors[2] +
-        stream_errors[3] + stream_errors[4] + ret_errors + loop_errors;
-    all_checks = apb_checks + out_checks + engine_checks + enc_checks + irq_checks + ret_checks;
+        stream_errors[3] + stream_errors[4] + stream_errors[5] + ret_errors + loop_errors +
+        hint_errors;
+    all_checks = apb_checks + out_checks + engine_checks + enc_checks + irq_checks + ret_checks +
+        hint_checks;
     if (all_errors > max_errors) begin
       cover_summary();
       fail_now($sformatf("%0d errors, stopped early", all_errors));
     end
     if (cycle > watchdog_cycles) begin
       if (plan[PLAN_MEASURE_FIRST] != NONE) void'(throughput_met());
+      $display("watchdog: llr beat %0d, %0d decoder and %0d encoder descriptors pushed, hint beat %0d of limit %0d",
+               llr_pointer, dec_pushed, enc_pushed, hint_pointer, hint_limit);
       cover_summary();
       fail_now($sformatf(
-               "watchdog at cycle %0d: %0d of %0d decoded beats, %0d of %0d engine beats, %0d of %0d encoder beats, %0d of %0d return beats",
+               "watchdog at cycle %0d: %0d of %0d decoded beats, %0d of %0d engine beats, %0d of %0d encoder beats, %0d of %0d return beats, %0d of %0d hint beats",
                cycle,
                out_pointer,
                num_out,
@@ -2957,7 +3370,9 @@ module tb_tpc;
                enc_out_pointer,
                num_enc_out,
                ret_pointer,
-               num_ret
+               num_ret,
+               hint_pointer,
+               num_hint
                ));
     end
     if (finished) begin
@@ -3025,8 +3440,39 @@ module tb_tpc;
         $display("error: %0d of %0d decoded output holds made", dec_holds_done, dec_holds);
         all_errors++;
       end
-      $display("%s: %0d checks, %0d decoded beats, %0d engine beats, %0d encoder beats, %0d return beats, %0d cycles",
-               test_name, all_checks, out_pointer, engine_pointer, enc_out_pointer, ret_pointer, cycle);
+      if (hint_holds_checked != hint_holds_expected()) begin
+        $display("error: %0d of %0d held hint lists checked", hint_holds_checked,
+                 hint_holds_expected());
+        all_errors++;
+      end
+      if (hint_bounds_expected() != 0) begin
+        $display("%s: %0d of %0d first llr beats checked against the last beat of their list, %0d needed",
+                 test_name, hint_bound_checks, hint_bounds_expected(),
+                 plan[PLAN_HINT_BOUND_MIN] > 1 ? plan[PLAN_HINT_BOUND_MIN] : 1);
+        if (hint_bound_checks == 0) begin
+          $display("error: no block with hints found a free buffer, the bound was never checked");
+          all_errors++;
+        end else if (hint_bound_checks < plan[PLAN_HINT_BOUND_MIN]) begin
+          $display("error: %0d first llr beats checked against the last beat of their list, the test needs %0d",
+                   hint_bound_checks, plan[PLAN_HINT_BOUND_MIN]);
+          all_errors++;
+        end
+      end
+      if (num_hint_pairs != 0) begin
+        all_checks++;
+        if (!hint_timing_met()) begin
+          $display("error: a block with hints loads in another number of cycles than without them");
+          all_errors++;
+        end
+      end
+      if (hint_pointer != plan[PLAN_HINT_FINAL] && !hint_dropped_after_reset(plan[PLAN_HINT_FINAL])) begin
+        $display("error: %0d hint beats taken at the end, the model takes %0d", hint_pointer,
+                 plan[PLAN_HINT_FINAL]);
+        all_errors++;
+      end
+      $display("%s: %0d checks, %0d decoded beats, %0d engine beats, %0d encoder beats, %0d return beats, %0d hint beats, %0d cycles",
+               test_name, all_checks, out_pointer, engine_pointer, enc_out_pointer, ret_pointer,
+               hint_pointer, cycle);
       if (all_errors == 0 && all_checks != 0) begin
         $display("TEST PASSED %s", test_name);
         $finish;

@@ -31,6 +31,8 @@ STRESS_WORDS = (
     "queue_checks",
     "ret_ready_low",
     "ret_ready_high",
+    "hint_valid_low",
+    "hint_valid_high",
 )
 
 # registered tests: name, seed and simulated cycle budget
@@ -59,6 +61,16 @@ STRAY_PROBABILITY = 0.15
 # The return enable comes from a third generator, so that a seed keeps its blocks and events.
 RETURN_STREAM = 2
 RETURN_PROBABILITY = 0.33
+
+# Hints come from a fourth generator, for the same reason. A block with hints
+# takes a list that may have a framing case, stray beats before its header, or
+# no list at all, and a reset may fall on the hint stream instead of its drawn
+# trigger.
+HINT_STREAM = 3
+HINT_PROBABILITY = 0.33
+HINT_EVENT_PROBABILITY = 0.25
+HINT_EVENTS = ("count", "early tlast", "missing tlast", "cut", "stray", "no list")
+HINT_RESET_PROBABILITY = 0.35
 
 
 def estimate_cycles(desc, rates):
@@ -223,10 +235,110 @@ def reset_point(events, case, dec_blocks, enc_blocks):
     return stream, block, int(events.integers(count))
 
 
+def random_records(hints, desc):
+    """Up to eight records over the tracks of a block, mostly short intervals."""
+    n_c, n_r = vectors.block_shape(desc)
+    tracks = desc["tracks_minus_one"] + 1
+    length = -(-n_c // tracks) * n_r
+    records = []
+    for _ in range(int(hints.choice(9, p=[0.1, 0.3, 0.2, 0.1, 0.08, 0.06, 0.06, 0.05, 0.05]))):
+        kind = hints.random()
+        if kind < 0.2:
+            mask = 1 << int(hints.integers(0, tracks))
+        elif kind < 0.3:
+            mask = (1 << model.MAX_TRACKS) - 1
+        else:
+            mask = int(hints.integers(0, 1 << model.MAX_TRACKS))
+        first = int(hints.integers(0, length + n_r))
+        if hints.random() < 0.1:
+            last = int(hints.integers(0, first + 1)) - 1
+        elif hints.random() < 0.05:
+            last = 0xFFFF
+        else:
+            last = first + int(hints.integers(0, 2 * n_r))
+        records.append((mask, min(first, 0xFFFF), max(0, min(last, 0xFFFF))))
+    return records
+
+
+def section_hints(hints, case, first, end):
+    """The hint lists of the blocks of a section, some with a framing case or none at all."""
+    hinted = [block for block in range(first, end) if case.dec_descs[block].get("hint_en", 0)]
+    previous = None
+    for position, block in enumerate(hinted):
+        desc = case.dec_descs[block]
+        records = random_records(hints, desc)
+        event = None
+        if hints.random() < HINT_EVENT_PROBABILITY:
+            event = HINT_EVENTS[int(hints.integers(len(HINT_EVENTS)))]
+            # a cut or a missing list needs a later list to end it, and never twice in a row
+            if event in ("cut", "no list") and (position + 1 == len(hinted) or previous == "no list"):
+                event = "stray"
+
+        # a cut list must meet the header of the next one
+        if previous == "cut":
+            event = None
+        previous = event
+        if event == "no list":
+            continue
+        if event == "stray":
+            case.add_stray_hints(int(hints.integers(1, 5)), hints)
+        if event == "count":
+            extra = int(hints.integers(max(1, 9 - len(records)), model.HINT_COUNT_MAX + 1 - len(records)))
+            case.add_hint_list(desc["tag"], records + [(int(hints.integers(0, 1 << model.MAX_TRACKS)), 0, 0xFFFF)] * extra)
+        elif event == "early tlast" and records:
+            case.add_hint_list(desc["tag"], records, last_at=int(hints.integers(0, len(records))))
+        elif event == "missing tlast":
+            surplus = int(hints.integers(0, 3))
+            case.add_hint_list(desc["tag"], records, last_at=-1)
+            if surplus:
+                case.add_stray_hints(surplus, hints)
+        elif event == "cut" and records:
+            kept = int(hints.integers(0, len(records)))
+            case.add_hint_beats(model.hint_list_beats(desc["tag"], records, last_at=-1)[: kept + 1])
+        else:
+            if event in ("early tlast", "cut"):
+                event = None
+            case.add_hint_list(desc["tag"], records)
+        if event in vectors.HINT_CASES:
+            case.hint_cases[block] = event
+
+
+def hint_reset(hints, case, first, end):
+    """Stop the hint stream of a section where the reset finds it, or move the
+    trigger of the reset onto a beat of one of the last lists. The servo goes
+    on with the rest of a cut list, which the design drops."""
+    reset = case.resets[-1]
+    candidates = [block for block in range(max(first, end - 3), end) if case.dec_descs[block].get("hint_en", 0)]
+    if candidates and hints.random() < HINT_RESET_PROBABILITY:
+        saved = dict(reset)
+        reset["hint_block"] = end - 1
+        takes, _ = case.hint_pass()
+        reset.clear()
+        reset.update(saved)
+        ranges = [(case.hint_ends[block] - takes[block]["beats_taken"], case.hint_ends[block])
+                  for block in candidates if takes[block] is not None and takes[block]["beats_taken"]]
+        if ranges:
+            start, stop = ranges[int(hints.integers(len(ranges)))]
+            beat = int(hints.integers(start, stop))
+            reset["at"] = (vectors.STREAM_HINT, None, beat)
+            reset.pop("hint_block", None)
+            _, limits = case.hint_pass()
+            tail = []
+            for hint in case.hint[limits[-1] : stop]:
+                if hint["tuser"]:
+                    break
+                tail.append(dict(hint, marks=hint["marks"] | vectors.HINT_DROP))
+            case.hint = case.hint[: limits[-1]] + tail
+            return
+    _, limits = case.hint_pass()
+    case.hint = case.hint[: limits[-1]]
+
+
 def case_random(name, seed, budget, registered=False):
     rng = np.random.default_rng(SEED_BASE + seed)
     events = np.random.default_rng([SEED_BASE + seed, EVENT_STREAM])
     returns = np.random.default_rng([SEED_BASE + seed, RETURN_STREAM])
+    hints = np.random.default_rng([SEED_BASE + seed, HINT_STREAM])
     case = vectors.Case(name)
     low, high = random_rates(rng)
     mean_rates = [(a + b) // 2 for a, b in zip(low, high)]
@@ -239,6 +351,8 @@ def case_random(name, seed, budget, registered=False):
             break
         erased, kind = random_erasures(rng, desc)
         desc["return_en"] = int(returns.random() < RETURN_PROBABILITY)
+        if hints.random() < HINT_PROBABILITY:
+            desc.update(hint_en=1, tracks_minus_one=int(hints.integers(0, model.MAX_TRACKS)))
         blocks.append((random_channel(rng, desc), erased, desc, kind))
         used += estimate_cycles(desc, mean_rates)
 
@@ -298,11 +412,17 @@ def case_random(name, seed, budget, registered=False):
             for block in range(max(enc_first, len(case.enc_descs) - 2), len(case.enc_descs)):
                 gates[block] = case.block_llr_start[max(first, end - 2)]
             at = reset_point(events, case, list(range(first, end)), list(range(enc_first, len(case.enc_descs))))
-            case.mark_reset(at, tail=int(events.random() < 0.5), apb=int(events.random() < 0.5))
+            section_hints(hints, case, first, end)
+
+            # an encoder trigger can only count on the lists taken before the llr gate
+            gate_block = max(first, end - 2) - 1 if at[0] in (vectors.STREAM_ENC_IN, vectors.STREAM_ENC_OUT) else None
+            case.mark_reset(at, tail=int(events.random() < 0.5), apb=int(events.random() < 0.5), hint_block=gate_block)
+            hint_reset(hints, case, first, end)
 
             # blocks that are surely sent before the reset, whatever the timing
             checked += range(first, end - 4)
         else:
+            section_hints(hints, case, first, end)
             checked += range(first, end)
     case.decode_stream()
 
@@ -311,6 +431,9 @@ def case_random(name, seed, budget, registered=False):
     ret_low = int(returns.integers(50, 91))
     ret_high = int(returns.integers(ret_low, 101))
     case.ret_ready = (ret_low + ret_high) // 2
+    hint_low = int(hints.integers(30, 91))
+    hint_high = int(hints.integers(hint_low, 101))
+    case.hint_percent = (hint_low + hint_high) // 2
     case.irq_enable = int(rng.integers(0, 16))
     case.percents = tuple(mean_rates)
     case.watchdog = 4 * used + 100000
@@ -323,6 +446,8 @@ def case_random(name, seed, budget, registered=False):
         "queue_checks": 1,
         "ret_ready_low": ret_low,
         "ret_ready_high": ret_high,
+        "hint_valid_low": hint_low,
+        "hint_valid_high": hint_high,
     }
     case.enc_push_delays = [
         NONE if rng.random() < 0.7 else int(rng.choice([0, 1, 2, 5, 30, EARLY + 2, EARLY + 6]))
@@ -337,8 +462,13 @@ def case_random(name, seed, budget, registered=False):
     )
     framing = sum(1 for result in results if result.framing_error)
     frames = sum(1 for result in results if result.return_frame)
-    print(f"{name}: seed {seed}, about {used} cycles, {len(case.resets)} resets, {framing} framing errors, "
-          f"{frames} return frames, {summary}")
+    hinted = sum(1 for result in results if result.hinted_count)
+    hint_framing = sum(1 for result in results if result.hint_framing)
+    mismatches = sum(1 for result in results if result.hint_mismatch)
+    hint_resets = sum(1 for reset in case.resets if reset["at"][0] == vectors.STREAM_HINT)
+    print(f"{name}: seed {seed}, about {used} cycles, {len(case.resets)} resets ({hint_resets} on the hint input), "
+          f"{framing} framing errors, {frames} return frames, {hinted} blocks hinted, {hint_framing} hint framing "
+          f"errors, {mismatches} hint mismatches, {summary}")
     if registered:
         sent = sum(1 for block in checked if results[block].framing_error)
         assert case.resets and sent, f"{name} has no reset or no framing error that is sure to be sent"
@@ -388,6 +518,8 @@ def case_encoder_stall():
         queue_checks=1,
         ret_ready_low=100,
         ret_ready_high=100,
+        hint_valid_low=100,
+        hint_valid_high=100,
     )
     return case
 

@@ -2,6 +2,7 @@
 """Write the $readmemh vectors of the top-level tests from the reference model."""
 
 import argparse
+import copy
 import math
 import multiprocessing
 import os
@@ -35,6 +36,7 @@ STREAM_DEC_OUT = 1
 STREAM_ENC_IN = 2
 STREAM_ENC_OUT = 3
 STREAM_RET = 4
+STREAM_HINT = 5
 
 # per-block flags for the cover points
 FLAG_EARLY_EXIT = 1 << 0
@@ -57,6 +59,32 @@ FLAG_COL_ODD = 1 << 23
 FLAG_SIZE_CHANGE = 1 << 24
 FLAG_RETURN_EN = 1 << 25
 FLAG_RETURN_FRAME = 1 << 26
+
+# hint beat marks: dropped while the input unit seeks a header, and a delay
+# before the beat in which the LLR input must stall
+HINT_DROP = 1 << 0
+HINT_STALL = 1 << 1
+HINT_DELAY_SHIFT = 8
+
+# per-block hint flags
+HINT_ENABLED = 1 << 0
+HINT_MATCHED = 1 << 1
+HINT_MISMATCH = 1 << 2
+HINT_FRAMING = 1 << 3
+HINT_COUNT_HIGH = 1 << 4
+HINT_EARLY_TLAST = 1 << 5
+HINT_MISSING_TLAST = 1 << 6
+HINT_CUT = 1 << 7
+HINT_OVERLOAD = 1 << 8
+HINT_TRACKS_32 = 1 << 9
+HINT_BOUND = 1 << 10
+HINT_HINTED = 1 << 11
+HINT_CASES = {
+    "count": HINT_COUNT_HIGH,
+    "early tlast": HINT_EARLY_TLAST,
+    "missing tlast": HINT_MISSING_TLAST,
+    "cut": HINT_CUT,
+}
 
 # refused push rows
 REFUSED_DECODER = 0
@@ -128,6 +156,12 @@ PLAN_WORDS = (
     "ret_hold_cycles",
     "ret_loop",
     "dec_holds",
+    "num_hint",
+    "hint_valid_percent",
+    "stat_hinted",
+    "hint_pairs",
+    "hint_final",
+    "hint_bound_min",
 )
 
 
@@ -256,12 +290,16 @@ def dec_registers(desc):
         | desc["reduce_en"] << 18
         | desc.get("return_en", 0) << 19
         | shortening_bits(desc)
+        | desc.get("hint_en", 0) << 30
     )
     desc1 = desc["stride"] | desc["offset"] << 8 | desc["tag"] << 16
-    desc2 = desc["reduce_threshold"] | desc["skip_threshold"] << 16
+    desc2 = desc["reduce_threshold"] | desc["skip_threshold"] << 16 | desc.get("tracks_minus_one", 0) << 24
     desc3 = sum(value << (4 * h) for h, value in enumerate(desc["alpha_table"]))
     desc4 = sum(value << (4 * h) for h, value in enumerate(desc["beta_table"]))
-    return [desc0, desc1, desc2, desc3, desc4]
+    registers = [desc0, desc1, desc2, desc3, desc4]
+    if desc["row_code"] < 3 and desc["col_code"] < 3 and desc["max_half_iters"] <= 8:
+        assert registers == model.dec_descriptor_registers(desc), desc
+    return registers
 
 
 def enc_registers(desc):
@@ -470,6 +508,103 @@ class Case:
         self.loop_links = {}
         self.garbage = np.random.default_rng(zlib.crc32(name.encode()))
 
+        # hint stream, the framing case built into each block's list, and the pairing from the model
+        self.hint = []
+        self.hint_cases = {}
+        self.hint_percent = 70
+        self.hint_pairs = []
+        self.hint_bound = set()
+        # blocks of hint_bound whose first llr beat the testbench must check, 0 for at least one
+        self.hint_bound_min = 0
+        self.hint_takes = []
+        self.hint_limits = []
+        self.hint_overload = []
+        self.hint_ends = []
+        self.hint_final = 0
+
+    # hint stream
+    def add_hint_beats(self, beats, drop=False, delay=0, stall=False):
+        start = len(self.hint)
+        for index, beat in enumerate(beats):
+            marks = (HINT_DROP if drop else 0) | (HINT_STALL if stall and index == 0 else 0)
+            self.hint.append(dict(beat, marks=marks, delay=delay if index == 0 else 0))
+        return start
+
+    def add_hint_list(self, tag, records, count=None, last_at=None, extra=0, delay=0, stall=False):
+        """One list, with its first beat offered only after delay cycles."""
+        return self.add_hint_beats(model.hint_list_beats(tag, records, count, last_at, extra), delay=delay, stall=stall)
+
+    def add_stray_hints(self, count, rng):
+        """Beats without tuser, which the input unit drops while it seeks a header."""
+        beats = [{"tdata": int(rng.integers(0, 1 << 63)), "tuser": 0, "tlast": int(rng.random() < 0.3)}
+                 for _ in range(count)]
+        return self.add_hint_beats(beats, drop=True)
+
+    def hint_last_block(self, reset):
+        """Last block whose list the input unit surely takes before a reset, or
+        None for every block of the section. The hint source stops at that
+        list, so the reset finds the hint input at a known beat."""
+        if reset is None or reset["drain"]:
+            return None
+        stream, block, _ = reset["at"]
+        if "hint_block" in reset:
+            return reset["hint_block"]
+        if stream in (STREAM_LLR, STREAM_DEC_OUT, STREAM_RET):
+            return block
+        return None
+
+    def hint_pass(self):
+        """The model's take of every block and the hint beat at every reset.
+        Blocks past the last one of a section that takes its list before the
+        reset are lost, and so is every block with hints behind them."""
+        hint_input = model.HintInput(self.hint)
+        takes = [None] * len(self.dec_descs)
+        self.hint_ends = [NONE] * len(self.dec_descs)
+        limits = []
+        bounds = [0] + [reset["dec_first"] for reset in self.resets] + [len(self.dec_descs)]
+        for section, (first, end) in enumerate(zip(bounds, bounds[1:])):
+            reset = self.resets[section] if section < len(self.resets) else None
+            last = self.hint_last_block(reset)
+            trigger = reset["at"][2] + 1 if reset is not None and reset["at"][0] == STREAM_HINT else None
+            stalled = False
+            for block in range(first, end):
+                desc = self.dec_descs[block]
+                if not desc.get("hint_en", 0):
+                    if not stalled:
+                        takes[block] = hint_input.take(desc)
+                        self.hint_ends[block] = hint_input.position
+                    continue
+                if stalled or (last is not None and block > last):
+                    stalled = True
+                    continue
+                if trigger is None:
+                    takes[block] = hint_input.take(desc)
+                    self.hint_ends[block] = hint_input.position
+                    continue
+                saved = copy.deepcopy(hint_input)
+                try:
+                    take = hint_input.take(desc)
+                except model.HintStreamError:
+                    take = None
+                if take is None or hint_input.position > trigger:
+                    hint_input = saved
+                    stalled = True
+                    continue
+                takes[block] = take
+                self.hint_ends[block] = hint_input.position
+            if reset is not None:
+                if trigger is None:
+                    assert reset["at"][0] not in (STREAM_ENC_IN, STREAM_ENC_OUT) or last is not None or not any(
+                        desc.get("hint_en", 0) for desc in self.dec_descs[first:end]
+                    ), (self.name, "an encoder trigger needs the last block that takes its list")
+                    limit = hint_input.position
+                else:
+                    limit = trigger
+                hint_input.reset(limit)
+                limits.append(limit)
+        self.hint_final = hint_input.position
+        return takes, limits
+
     # decoder blocks on the LLR stream
     def add_llr_beats(self, beats):
         for beat in beats:
@@ -488,12 +623,13 @@ class Case:
         self.dec_descs.append(desc)
         return beats
 
-    def mark_reset(self, at, tail=1, apb=0, drain=0):
+    def mark_reset(self, at, tail=1, apb=0, drain=0, hint_block=None):
         """Reset just after beat offset of block on stream (at), ahead of the blocks that follow.
 
         With tail set the sources offer the rest of a cut block after the reset, with apb
         set the reset waits for an APB access in flight, and with drain set it waits until
-        every output beat of the blocks before it has been taken.
+        every output beat of the blocks before it has been taken. A reset on the hint
+        stream is given as (STREAM_HINT, None, beat).
         """
         self.llr.append((KIND_RESET, 0))
         self.first_after_reset = len(self.dec_descs)
@@ -502,6 +638,8 @@ class Case:
             {"at": at, "tail": tail, "apb": apb, "drain": drain, "dec_first": self.first_after_reset,
              "enc_first": self.enc_first_after_reset, "marker": len(self.llr) - 1}
         )
+        if hint_block is not None:
+            self.resets[-1]["hint_block"] = hint_block
 
     def decode_stream(self):
         """Model view of every decoder block, split at the start markers of each section."""
@@ -538,11 +676,27 @@ class Case:
                 start += len(beats)
             blocks.extend(section_blocks)
         assert len(blocks) == len(self.dec_descs), (self.name, len(blocks), len(self.dec_descs))
+        self.hint_takes, self.hint_limits = self.hint_pass()
         jobs = []
-        for beats, desc in zip(blocks, self.dec_descs):
+        self.hint_overload = []
+        for index, (beats, desc) in enumerate(zip(blocks, self.dec_descs)):
+            take = self.hint_takes[index]
+            view = model.formatter_view(beats, desc, take)
             llr, erased, framing_error = model.llr_block_from_beats(beats, desc)
-            jobs.append((llr, erased, dict(desc, framing_error=framing_error), self.engine_check))
+            if not take or not take["records"]:
+                assert np.array_equal(view["llr"], llr) and np.array_equal(view["erased"], erased), (self.name, index)
+            self.hint_overload.append(
+                view["erased"].sum() > erased.sum()
+                and model.erasure_state(view["erased"], model.row_code_of(desc), model.col_code_of(desc))[2]
+                and not model.erasure_state(erased, model.row_code_of(desc), model.col_code_of(desc))[2]
+            )
+            loaded = dict(desc, framing_error=view["framing_error"], hinted_count=view["hinted_count"],
+                          hint_framing=view["hint_framing"], hint_mismatch=view["hint_mismatch"])
+            jobs.append((view["llr"], view["erased"], loaded, self.engine_check))
         self.dec_results = decode_all(jobs)
+        for index, desc in enumerate(self.dec_descs):
+            if index in self.hint_cases and self.hint_takes[index] and not self.hint_takes[index]["hint_mismatch"]:
+                assert self.hint_takes[index]["hint_framing"], (self.name, index, self.hint_cases[index])
 
     # encoder blocks
     def add_encoder_block(self, user, desc):
@@ -620,6 +774,37 @@ class Case:
         self.loop_blocks.append((soft, erased, desc))
         return codeword
 
+    def hint_rows(self):
+        """Per block: the hint beats of its take, start and end, and the flags of the cover points."""
+        rows = []
+        for index, (desc, result) in enumerate(zip(self.dec_descs, self.dec_results)):
+            take = self.hint_takes[index] if self.hint_takes else None
+            flags = 0
+            end = start = NONE
+            if take is not None:
+                end = self.hint_ends[index]
+                start = end - take["beats_taken"]
+            if desc.get("hint_en", 0):
+                flags |= HINT_ENABLED
+                if take is not None:
+                    if take["hint_mismatch"]:
+                        flags |= HINT_MISMATCH
+                    else:
+                        flags |= HINT_MATCHED
+                    if take["hint_framing"]:
+                        flags |= HINT_FRAMING | HINT_CASES.get(self.hint_cases.get(index), 0)
+                    if take["records"] and desc.get("tracks_minus_one", 0) == 31:
+                        flags |= HINT_TRACKS_32
+            if self.hint_overload and self.hint_overload[index]:
+                flags |= HINT_OVERLOAD
+            if result.hinted_count:
+                flags |= HINT_HINTED
+            if index in self.hint_bound:
+                assert take is not None and take["beats_taken"], (self.name, index)
+                flags |= HINT_BOUND
+            rows.append(end | flags << 32 | start << 64)
+        return rows
+
     def write(self, folder):
         os.makedirs(folder, exist_ok=True)
         header = f"generated by dv/tb/write_vectors.py for {self.name}"
@@ -668,9 +853,12 @@ class Case:
         # one row per reset, whose trigger beat must lie in the traffic before it
         reset_rows = []
         dec_first = enc_first = 0
-        for reset in self.resets:
+        for reset, hint_limit in zip(self.resets, self.hint_limits or [0] * len(self.resets)):
             stream, block, offset = reset["at"]
-            if stream == STREAM_LLR:
+            if stream == STREAM_HINT:
+                beat = offset
+                assert beat < len(self.hint), (self.name, reset)
+            elif stream == STREAM_LLR:
                 beat = self.block_llr_start[block] + offset
                 assert beat < reset["marker"], (self.name, reset)
             elif stream == STREAM_DEC_OUT:
@@ -685,14 +873,16 @@ class Case:
             else:
                 beat = (enc_table[block] >> 64 & NONE) + offset
                 assert offset < enc_table[block] >> 96, (self.name, reset)
-            if stream in (STREAM_LLR, STREAM_DEC_OUT, STREAM_RET):
+            if stream == STREAM_HINT:
+                pass
+            elif stream in (STREAM_LLR, STREAM_DEC_OUT, STREAM_RET):
                 assert dec_first <= block < reset["dec_first"], (self.name, reset)
             else:
                 assert enc_first <= block < reset["enc_first"], (self.name, reset)
             dec_first, enc_first = reset["dec_first"], reset["enc_first"]
             reset_rows.append(
                 beat | stream << 32 | reset["tail"] << 40 | reset["apb"] << 41 | reset["drain"] << 42
-                | dec_first << 64 | enc_first << 96
+                | dec_first << 64 | enc_first << 96 | hint_limit << 128
             )
 
         flags = []
@@ -719,6 +909,7 @@ class Case:
             "stat_corrected": sum(result.corrected_bits for result in post),
             "stat_dec_framing": sum(1 for result in post if result.framing_error),
             "stat_returned": sum(1 for result in post if result.return_frame),
+            "stat_hinted": sum(1 for result in post if result.hinted_count),
             "stat_enable_lo": enable & NONE,
             "stat_enable_hi": enable >> 32,
             "irq_status": (1 if post else 0)
@@ -761,8 +952,14 @@ class Case:
             "ret_hold_cycles": self.ret_hold[1],
             "ret_loop": int(bool(self.loop_links)),
             "dec_holds": len(self.dec_holds),
+            "num_hint": len(self.hint),
+            "hint_valid_percent": self.hint_percent,
+            "hint_pairs": len(self.hint_pairs),
+            "hint_final": self.hint_final,
+            "hint_bound_min": self.hint_bound_min,
             **stats,
         }
+        assert self.hint_bound_min <= len(self.hint_bound), self.name
         model.write_memh(os.path.join(folder, "plan.hex"), [plan[name] for name in PLAN_WORDS], 32, header)
         model.write_memh(
             os.path.join(folder, "llr_in.hex"), [kind << 128 | data for kind, data in self.llr] or [0], 136, header
@@ -772,7 +969,7 @@ class Case:
             registers = dec_registers(desc)
             dec_descs.append(sum(value << (32 * i) for i, value in enumerate(registers)))
         model.write_memh(os.path.join(folder, "dec_desc.hex"), dec_descs, 160, header)
-        model.write_memh(os.path.join(folder, "reset.hex"), reset_rows or [0], 128, header)
+        model.write_memh(os.path.join(folder, "reset.hex"), reset_rows or [0], 160, header)
         model.write_memh(os.path.join(folder, "dec_block.hex"), table, 128, header)
         model.write_memh(os.path.join(folder, "dec_flags.hex"), flags, 32, header)
         model.write_memh(os.path.join(folder, "ret_block.hex"), ret_table or [0], 128, header)
@@ -811,6 +1008,16 @@ class Case:
                 words, bits = (registers[0] | registers[1] << 32) << 160, ERROR_ENC_INVALID
             refused_rows.append(words | kind << 224 | reasons << 228 | bits << 232)
         model.write_memh(os.path.join(folder, "refused.hex"), refused_rows or [0], 240, header)
+        model.write_memh(
+            os.path.join(folder, "hint_in.hex"),
+            [beat["tdata"] | (beat["tuser"] | beat["tlast"] << 1 | beat["marks"] << 2) << 64
+             | beat["delay"] << 72 for beat in self.hint] or [0],
+            96,
+            header,
+        )
+        model.write_memh(os.path.join(folder, "hint_block.hex"), self.hint_rows() or [0], 96, header)
+        model.write_memh(os.path.join(folder, "hint_pair.hex"),
+                         [first | second << 32 for first, second in self.hint_pairs] or [0], 64, header)
         rate_rows = []
         for first, count, figure in self.rate_groups:
             rate_rows.append(first | count << 16 | figure << 32)
@@ -2185,6 +2392,476 @@ def case_return_dec_held():
     return case
 
 
+def hint_descriptor(row_code, col_code, tag, tracks=1, **fields):
+    return dec_descriptor(row_code, col_code, tag, hint_en=1, tracks_minus_one=tracks - 1, **fields)
+
+
+def add_hinted(case, desc, ebn0_db, rng, records, erased=None, **list_options):
+    """A noisy block behind its hint list."""
+    case.add_hint_list(desc["tag"], records, **list_options)
+    return add_noisy(case, desc, ebn0_db, rng, erased)
+
+
+def hint_case(name, percents=(80, 70, 70, 70), hint_percent=70, watchdog=150000):
+    case = Case(name)
+    case.percents = percents
+    case.hint_percent = hint_percent
+    case.watchdog = watchdog
+    case.irq_enable = 0x7
+    return case
+
+
+def expected_hints(case, block, records):
+    """Hinted positions and erasures of a block from the records alone, against the model's status."""
+    desc = case.dec_descs[block]
+    beats = blocks_of(case)[block]
+    _, flagged, _ = model.llr_block_from_beats(beats, desc)
+    hinted = np.zeros(block_shape(desc), dtype=bool)
+    n_c, n_r = block_shape(desc)
+    tracks = desc.get("tracks_minus_one", 0) + 1
+    rows = line_rows(desc)
+    for mask, first, last in records:
+        for line in range(n_c):
+            if not mask >> (line % tracks) & 1:
+                continue
+            for position in range(n_r):
+                if first <= (line // tracks) * n_r + position <= last:
+                    hinted[rows[line], position] = True
+    result = case.dec_results[block]
+    assert result.hinted_count == int((hinted & ~flagged).sum()), (case.name, block, result.hinted_count)
+    assert result.erasure_count == int((hinted | flagged).sum()), (case.name, block, result.erasure_count)
+    return result
+
+
+def blocks_of(case):
+    """LLR beats of every block, split as the model splits them."""
+    sections = [[]]
+    for kind, data in case.llr:
+        if kind == KIND_RESET:
+            sections.append([])
+        else:
+            sections[-1].append({"tdata": data, "tuser": kind & KIND_USER, "tlast": (kind >> 1) & 1})
+    return [beats for section in sections for beats in model.split_blocks(section)]
+
+
+def case_hint_positions():
+    """Track counts of 1, 7 and 32, intervals across lines and tracks, whole tracks, empty and full lists."""
+    rng = np.random.default_rng(2801)
+    case = hint_case("top_hint_positions")
+    tag = 0x2800
+    settings = [
+        # an interval across the end of line 0, mask bits past T, an empty interval
+        (1, dict(stride=3, offset=5), [(1, 50, 70), (0xFFFFFFFE, 0, 4095), (1, 100, 90)]),
+        # track 3 of 7 from line 3 into line 17, track 0 in the last line, tracks 0 and 6 beyond the block
+        (7, dict(stride=9, offset=40), [(1 << 3, 60, 130), (1, 9 * 64 + 60, 9 * 64 + 70), (0x41, 575, 700)]),
+        # a whole track of 32 (lines 5 and 37), short stretches of tracks 31 and 0
+        (32, dict(stride=61, offset=2), [(1 << 5, 0, 0xFFFF), (1 << 31, 10, 20), (1 << 31, 64 + 5, 64 + 9), (1, 127, 128)]),
+        # an empty list
+        (4, dict(stride=1, offset=0), []),
+        # eight records over two tracks
+        (2, dict(stride=7, offset=11), [(1, 0, 2), (2, 60, 62), (3, 200, 201), (1, 1000, 1002), (2, 2047, 2047),
+                                        (0xFFFFFFFF, 513, 513), (2, 1500, 1400), (1, 1984, 1990)]),
+        # lines 0 and 1 met at their ends, and an interval past the last line
+        (1, dict(stride=5, offset=63), [(1, 63, 64), (1, 5000, 6000), (1, 4095, 4095)]),
+    ]
+    for index, (tracks, fields, records) in enumerate(settings):
+        desc = hint_descriptor(0, 0, tag, tracks, max_half_iters=4, **fields)
+        add_hinted(case, desc, 4.5, rng, records)
+        tag += 1
+        if index == 2:
+            add_noisy(case, dec_descriptor(0, 0, tag, stride=3, offset=9), 4.5, rng)
+            tag += 1
+    case.decode_stream()
+    hinted = [block for block, desc in enumerate(case.dec_descs) if desc.get("hint_en")]
+    for block, (_, _, records) in zip(hinted, settings):
+        result = expected_hints(case, block, records)
+        assert not result.hint_framing and not result.hint_mismatch and not result.erasure_overload, block
+    counts = [case.dec_results[block].hinted_count for block in hinted]
+    assert counts[3] == 0 and min(counts[:3]) > 0 and counts[4] > 0 and counts[5] == 3, counts
+    return case
+
+
+def case_hint_large():
+    """(256,239)-squared blocks with hints on seven and on 32 tracks."""
+    rng = np.random.default_rng(2802)
+    case = hint_case("top_hint_large", watchdog=200000)
+    records = [(0b1010101, 100, 140), (1 << 6, 8000, 8100), (0xFFFFFFFF, 9000, 9003), (1 << 2, 9210, 9300)]
+    desc = hint_descriptor(2, 2, 0x2810, 7, max_half_iters=3, stride=9, offset=33)
+    add_hinted(case, desc, 4.5, rng, records)
+    records = [(1 << track, 40 * track, 40 * track + 30) for track in range(0, 32, 4)]
+    desc = hint_descriptor(2, 2, 0x2811, 32, max_half_iters=2, stride=255, offset=200)
+    add_hinted(case, desc, 4.5, rng, records)
+    case.decode_stream()
+    for block, records in ((0, case.hint[1:5]), (1, case.hint[6:14])):
+        result = expected_hints(case, block, [model.hint_record_fields(beat["tdata"]) for beat in records])
+        assert result.hinted_count > 0 and not result.erasure_overload, block
+    return case
+
+
+def case_hint_short():
+    """Hints on shortened blocks with odd word counts, whose ignored lanes carry random flags. The
+    first and the last block decode with their hints, the second is an erasure overload."""
+    rng = np.random.default_rng(2803)
+    case = hint_case("top_hint_short")
+    settings = [
+        # (256,239)x(128,120) shortened to 248 by 120 on 5 tracks: tracks 0, 2 and 4 across the end of their
+        # first line, track 4 across its lines 5 and 6 (lines 29 and 34), two positions of the first line of
+        # every track with mask bits past T, and the last line of track 4 into a line past the block
+        (2, 1, 1, 1, 5, [(0b10101, 245, 250), (1 << 4, 6 * 248 - 4, 6 * 248 + 3), (0xFFFFFFFF, 100, 101),
+                         (1 << 4, 23 * 248 + 245, 24 * 248 + 5)]),
+        # (64,57)-squared shortened to 40 by 40 on 3 tracks: tracks 0 to 2 from position 20 of their first
+        # line to the end of their second, six heavy rows over 20 stuck columns, an overload
+        (0, 0, 3, 3, 3, [(0b111, 20, 2 * 40 - 1), (1 << 2, 0, 0)]),
+        # (128,120)x(64,57) shortened to 88 by 56 on 32 tracks: every track across the end of its first
+        # line, tracks 24 to 31 into a line past the block, track 31 up to past its only line and track
+        # 23 into line 55, the last
+        (1, 0, 5, 1, 32, [(0xFFFFFFFF, 87, 88), (1 << 31, 84, 95), (1 << 23, 86, 88)]),
+    ]
+    tag = 0x2820
+    for row_code, col_code, row_short, col_short, tracks, records in settings:
+        desc = short_descriptor(rng, row_code, col_code, row_short, col_short, tag, hint_en=1,
+                                tracks_minus_one=tracks - 1, max_half_iters=4)
+        add_hinted(case, desc, 4.5, rng, records)
+        tag += 1
+    case.decode_stream()
+    results = [expected_hints(case, block, records) for block, (*_, records) in enumerate(settings)]
+    for block, result in enumerate(results):
+        assert result.hinted_count > 0 and not result.hint_framing and not result.hint_mismatch, block
+    if not shortening_off:
+        assert [result.hinted_count for result in results] == [39, 181, 60], [r.hinted_count for r in results]
+        assert [result.erasure_overload for result in results] == [False, True, False]
+        assert half_iteration_limit is not None or results[0].success and results[2].success
+    return case
+
+
+def case_hint_flagged():
+    """Hints over positions whose erasure flag is set, and over the missing positions of a short block."""
+    rng = np.random.default_rng(2804)
+    case = hint_case("top_hint_flagged")
+    desc = hint_descriptor(0, 0, 0x2830, 1, stride=3, offset=1)
+    rows = line_rows(desc)
+    erased = np.zeros((64, 64), dtype=bool)
+    erased[rows[2], 10:40] = True
+    erased[rows[5], :] = True
+    erased[rows[9], 0:3] = True
+    records = [(1, 2 * 64 + 30, 2 * 64 + 50), (1, 5 * 64 + 20, 5 * 64 + 30), (1, 9 * 64, 9 * 64 + 1)]
+    add_hinted(case, desc, 4.5, rng, records, erased)
+
+    # every hinted position already flagged
+    desc = hint_descriptor(0, 0, 0x2831, 1, stride=5, offset=7)
+    erased = np.zeros((64, 64), dtype=bool)
+    erased[line_rows(desc)[7], 0:20] = True
+    add_hinted(case, desc, 4.5, rng, [(1, 7 * 64 + 5, 7 * 64 + 15)], erased)
+
+    # a block cut by an early tlast after 25 lines, hinted across the cut
+    desc = hint_descriptor(0, 0, 0x2832, 1, stride=7, offset=0)
+    case.add_hint_list(desc["tag"], [(1, 24 * 64 + 50, 26 * 64 + 10), (1, 40 * 64, 40 * 64 + 63)])
+    _, codeword = desc_codeword(desc, rng)
+    soft = noisy_soft(codeword, desc_sigma(desc, 4.5), rng)
+    beats = llr_beats(soft, np.zeros((64, 64), dtype=bool), desc, case.garbage)[: 25 * 4]
+    beats[-1]["tlast"] = 1
+    case.add_llr_beats(beats)
+    case.dec_descs.append(desc)
+    add_noisy(case, dec_descriptor(0, 0, 0x2833, stride=3, offset=2), 4.5, rng)
+    case.decode_stream()
+    first = expected_hints(case, 0, records)
+    assert 0 < first.hinted_count < 21 + 11 + 2, first.hinted_count
+    second = expected_hints(case, 1, [(1, 7 * 64 + 5, 7 * 64 + 15)])
+    assert second.hinted_count == 0 and second.erasure_count == 20
+    third = case.dec_results[2]
+    assert third.framing_error and third.hinted_count == 14, third.hinted_count
+    return case
+
+
+def case_hint_overload():
+    """Erasure overloads that the hints cause, alone and together with erasure flags."""
+    rng = np.random.default_rng(2805)
+    case = hint_case("top_hint_overload")
+
+    # four whole lines of a (64,57)-squared block
+    desc = hint_descriptor(0, 0, 0x2840, 1, stride=3, offset=4)
+    add_hinted(case, desc, 4.5, rng, [(1, 64, 4 * 64 + 63)])
+
+    # four tracks of 32 in a (128,120)-squared block, sixteen whole lines
+    desc = hint_descriptor(1, 1, 0x2841, 32, stride=5, offset=9)
+    add_hinted(case, desc, 4.5, rng, [(0xF0, 0, 0xFFFF)])
+
+    # two flagged lines and two hinted ones, neither enough alone
+    desc = hint_descriptor(0, 0, 0x2842, 2, stride=1, offset=0)
+    erased = np.zeros((64, 64), dtype=bool)
+    erased[[10, 20]] = True
+    add_hinted(case, desc, 4.5, rng, [(1, 64 * 7, 64 * 8 - 1), (2, 64 * 12, 64 * 13 - 1)], erased)
+
+    # an ordinary hinted block after the overloads
+    desc = hint_descriptor(0, 0, 0x2843, 3, stride=11, offset=3)
+    add_hinted(case, desc, 4.5, rng, [(0b110, 100, 140)])
+    case.decode_stream()
+    for block in range(3):
+        result = case.dec_results[block]
+        assert result.erasure_overload and not result.success and case.hint_overload[block], block
+    assert not case.dec_results[3].erasure_overload
+    return case
+
+
+def case_hint_mismatch():
+    """A block whose list the servo never sends, a block without hints, then the list's owner."""
+    rng = np.random.default_rng(2806)
+    case = hint_case("top_hint_mismatch")
+    add_hinted(case, hint_descriptor(0, 0, 0x2850, 3), 4.5, rng, [(0b101, 20, 90)])
+    add_noisy(case, hint_descriptor(0, 0, 0x2851, 3, stride=3, offset=3), 4.5, rng)
+    add_noisy(case, dec_descriptor(0, 1, 0x2852, stride=5), 4.5, rng)
+    add_hinted(case, hint_descriptor(0, 0, 0x2853, 5, stride=7, offset=30), 4.5, rng, [(0b11111, 300, 340)])
+    add_hinted(case, hint_descriptor(0, 0, 0x2854, 1, stride=9), 4.5, rng, [(1, 1000, 1020)])
+    case.decode_stream()
+    results = case.dec_results
+    assert [result.hint_mismatch for result in results] == [False, True, False, False, False]
+    assert results[1].hinted_count == 0 and not results[1].hint_framing
+    assert results[3].hinted_count > 0 and results[4].hinted_count > 0
+    return case
+
+
+def hint_reset_case(name, seed, tag, cut):
+    """R13: a reset in mid-list or between a list and its block, with the servo
+    and the read channel still sending. The read channel sends the block whose
+    list was cut again after the reset, and the servo goes on with the rest."""
+    rng = np.random.default_rng(seed)
+    case = hint_case(name, percents=(85, 70, 70, 70), hint_percent=80)
+    descs = [hint_descriptor(0, 0, tag + index, 1 + 3 * index, stride=2 * index + 1, offset=index) for index in range(8)]
+    lists = [[(0b1011, 40 * index, 40 * index + 25), (1 << (index % 4), 700, 720), (1, 64 * index, 64 * index + 5)]
+             for index in range(8)]
+    starts = []
+    for index in range(3):
+        starts.append(case.add_hint_list(descs[index]["tag"], lists[index]))
+        add_noisy(case, descs[index], 4.5, rng)
+    starts.append(case.add_hint_list(descs[3]["tag"], lists[3]))
+    add_noisy(case, descs[3], 4.5, rng)
+    trigger = starts[3] + 2 if cut else starts[3] + len(lists[3])
+    case.mark_reset((STREAM_HINT, None, trigger), tail=1, apb=0)
+    for beat in case.hint[trigger + 1 :]:
+        beat["marks"] |= HINT_DROP
+
+    # block 3 again, then the blocks whose lists follow, one of them without hints
+    add_noisy(case, descs[3], 4.5, rng)
+    add_noisy(case, dec_descriptor(1, 0, tag + 0x20, stride=3), 4.5, rng)
+    for index in range(4, 7):
+        case.add_hint_list(descs[index]["tag"], lists[index])
+        add_noisy(case, descs[index], 4.5, rng)
+    case.decode_stream()
+    results = case.dec_results[case.first_after_reset :]
+    assert case.hint_ends[3] == (NONE if cut else trigger + 1), (name, case.hint_ends[3])
+    assert [result.hint_mismatch for result in results] == [True, False, False, False, False], name
+    assert results[0].hinted_count == 0 and all(result.hinted_count for result in results[2:])
+    return case
+
+
+def case_hint_no_tlast():
+    """R14: a list without tlast, then blocks without hints, then a block with hints."""
+    rng = np.random.default_rng(2807)
+    case = hint_case("top_hint_r14_no_tlast")
+    desc = hint_descriptor(0, 0, 0x2860, 2, stride=3)
+    case.add_hint_list(desc["tag"], [(1, 10, 20), (2, 30, 40), (3, 2000, 2010)], last_at=-1)
+    case.add_hint_beats(model.hint_list_beats(0, [], extra=2)[1:], drop=True)
+    case.hint_cases[0] = "missing tlast"
+    add_noisy(case, desc, 4.5, rng)
+    for index in range(3):
+        add_noisy(case, dec_descriptor(index % 2, 0, 0x2861 + index, stride=5), 4.5, rng)
+
+    # a count of 0 without tlast on its header
+    desc = hint_descriptor(0, 0, 0x2864, 1, stride=7)
+    case.add_hint_list(desc["tag"], [], last_at=-1)
+    case.hint_cases[4] = "missing tlast"
+    add_noisy(case, desc, 4.5, rng)
+    add_hinted(case, hint_descriptor(0, 0, 0x2865, 4, stride=9), 4.5, rng, [(0b1001, 64, 200)])
+    case.decode_stream()
+    results = case.dec_results
+    assert [result.hint_framing for result in results] == [True, False, False, False, True, False]
+    assert results[0].hinted_count > 0 and results[5].hinted_count > 0 and results[4].hinted_count == 0
+    return case
+
+
+def case_hint_cut():
+    """R14: lists cut by the header of the next one, with and without a block between."""
+    rng = np.random.default_rng(2808)
+    case = hint_case("top_hint_r14_cut")
+    first = hint_descriptor(0, 0, 0x2870, 1, stride=3)
+    second = hint_descriptor(0, 0, 0x2871, 2, stride=5)
+    third = hint_descriptor(0, 0, 0x2872, 3, stride=7)
+    case.add_hint_beats(model.hint_list_beats(first["tag"], [(1, 5, 10), (1, 70, 75), (1, 0, 4095), (1, 0, 4095)],
+                                              extra=1)[:3])
+    case.add_hint_beats(model.hint_list_beats(second["tag"], [(3, 300, 320), (3, 0, 4095)])[:2])
+    case.add_hint_list(third["tag"], [(0b111, 500, 510)])
+    case.hint_cases[0] = case.hint_cases[2] = "cut"
+    add_noisy(case, first, 4.5, rng)
+    add_noisy(case, dec_descriptor(1, 1, 0x2873, stride=3), 4.5, rng)
+    add_noisy(case, second, 4.5, rng)
+    add_noisy(case, third, 4.5, rng)
+    case.decode_stream()
+    results = case.dec_results
+    assert [result.hint_framing for result in results] == [True, False, True, False]
+    assert not any(result.hint_mismatch for result in results)
+    expected_hints(case, 0, [(1, 5, 10), (1, 70, 75)])
+    expected_hints(case, 2, [(3, 300, 320)])
+    expected_hints(case, 3, [(0b111, 500, 510)])
+    return case
+
+
+def case_hint_early_tlast():
+    """R14: tlast on a record before the last counted one and on the header of a list with records."""
+    rng = np.random.default_rng(2809)
+    case = hint_case("top_hint_r14_early_tlast")
+    records = [(1, 5, 10), (1, 100, 120), (1, 700, 710), (1, 2000, 2003)]
+    add_hinted(case, hint_descriptor(0, 0, 0x2880, 1, stride=3), 4.5, rng, records, last_at=2)
+    add_hinted(case, hint_descriptor(0, 0, 0x2881, 2, stride=5), 4.5, rng, [(2, 64, 127), (1, 9, 9)], last_at=0)
+    add_hinted(case, hint_descriptor(0, 0, 0x2882, 1, stride=7), 4.5, rng, [(1, 300, 310)])
+    case.hint_cases[0] = case.hint_cases[1] = "early tlast"
+    case.decode_stream()
+    results = case.dec_results
+    assert [result.hint_framing for result in results] == [True, True, False]
+    expected_hints(case, 0, records)
+    expected_hints(case, 1, [(2, 64, 127), (1, 9, 9)])
+    return case
+
+
+def case_hint_count():
+    """R14: counts above eight, whose records past the eighth would erase the whole block."""
+    rng = np.random.default_rng(2810)
+    case = hint_case("top_hint_r14_count")
+    records = [(1 << (index % 3), 100 * index, 100 * index + 7) for index in range(8)]
+    add_hinted(case, hint_descriptor(0, 0, 0x2890, 3, stride=3), 4.5, rng, records, count=9, extra=1)
+    add_hinted(case, hint_descriptor(0, 0, 0x2891, 3, stride=5), 4.5, rng, records, count=15, extra=7)
+    add_hinted(case, hint_descriptor(0, 0, 0x2892, 3, stride=7), 4.5, rng, records[:2])
+    case.hint_cases[0] = case.hint_cases[1] = "count"
+    case.decode_stream()
+    results = case.dec_results
+    assert [result.hint_framing for result in results] == [True, True, False]
+    expected_hints(case, 0, records)
+    expected_hints(case, 1, records)
+    return case
+
+
+def case_hint_r17():
+    """R17: blocks with hints load in as many cycles as without them, with the
+    source never stalling. The second pair has at least d_r stuck columns, by
+    hints in one block and by erasure flags in the other."""
+    rng = np.random.default_rng(2811)
+    case = hint_case("top_hint_r17", percents=(100, 100, 70, 70), hint_percent=100)
+
+    # no half-iteration, so that a buffer is always free and only the load sets the pace
+    fields = dict(max_half_iters=0, stride=3, offset=1)
+    add_noisy(case, dec_descriptor(0, 0, 0x28A0, **fields), 5.0, rng)
+    for hinted_tag, plain_tag, records in ((0x28A1, 0x28A3, [(1, 70, 90), (1, 700, 720)]),
+                                           (0x28A5, 0x28A7, [(1, 64, 4 * 64 + 63)])):
+        desc = hint_descriptor(0, 0, hinted_tag, 1, **fields)
+        _, codeword = desc_codeword(desc, rng)
+        soft = noisy_soft(codeword, desc_sigma(desc, 5.0), rng)
+        case.add_hint_list(hinted_tag, records)
+        case.add_block(soft, np.zeros((64, 64), dtype=bool), desc)
+        case.hint_bound.add(len(case.dec_descs) - 1)
+        add_noisy(case, dec_descriptor(0, 0, hinted_tag + 1, **fields), 5.0, rng)
+        plain = dec_descriptor(0, 0, plain_tag, **fields)
+        erased = model.hint_erasures(records, desc) if len(records) == 1 else np.zeros((64, 64), dtype=bool)
+        case.add_block(soft, erased, plain)
+        case.hint_pairs.append((len(case.dec_descs) - 3, len(case.dec_descs) - 1))
+        add_noisy(case, dec_descriptor(0, 0, plain_tag + 1, **fields), 5.0, rng)
+    case.decode_stream()
+    results = case.dec_results
+    assert results[1].hinted_count > 0 and not results[1].erasure_overload and not results[3].erasure_count
+    assert results[5].erasure_overload and results[7].erasure_overload
+    assert results[5].erasure_count == results[7].erasure_count == 4 * 64
+    return case
+
+
+def case_hint_back_to_back():
+    """Blocks with and without hints back to back, every descriptor queued ahead, no drain between them.
+    The decoded output is always ready and the first eight blocks run no half-iteration, so that each
+    block is sent while the next one loads and every block with hints finds a buffer free for the bound
+    of its first llr beat. The last two blocks, whose output no bound waits for, run one half-iteration."""
+    rng = np.random.default_rng(2812)
+    case = hint_case("top_hint_back_to_back", percents=(100, 100, 70, 70), hint_percent=100)
+    tag = 0x28B0
+    for index, hinted in enumerate([True, False, True, True, False, False, True, False, True, True]):
+        fields = dict(max_half_iters=int(index >= 8), stride=2 * index + 1, offset=index)
+        if index == 6:
+            desc = short_descriptor(rng, 0, 0, 3, 3, tag, hint_en=1, tracks_minus_one=2, **fields)
+        elif hinted:
+            desc = hint_descriptor(0, 0, tag, 1 + index, **fields)
+        else:
+            desc = dec_descriptor(0, 0, tag, **fields)
+        if hinted:
+            case.add_hint_list(tag, [(0xFFFF, 30 * index, 30 * index + 20)])
+            case.hint_bound.add(len(case.dec_descs))
+        add_noisy(case, desc, 4.5, rng)
+        tag += 1
+    case.decode_stream()
+    assert all(result.hinted_count for result, desc in zip(case.dec_results, case.dec_descs) if desc.get("hint_en"))
+    assert half_iteration_limit is not None or [result.half_iters for result in case.dec_results] == [0] * 8 + [1, 1]
+    # every block with hints but one must be checked against the bound
+    case.hint_bound_min = len(case.hint_bound) - 1
+    return case
+
+
+def case_hint_servo_hold():
+    """A servo that holds its list back for longer than a block, before the header and within the list."""
+    rng = np.random.default_rng(2813)
+    case = hint_case("top_hint_servo_hold", percents=(90, 80, 70, 70), hint_percent=90)
+    add_noisy(case, dec_descriptor(0, 0, 0x28C0, stride=3), 4.5, rng)
+    desc = hint_descriptor(0, 0, 0x28C1, 2, stride=5)
+    case.add_hint_list(desc["tag"], [(3, 100, 180)], delay=2500, stall=True)
+    add_noisy(case, desc, 4.5, rng)
+    desc = hint_descriptor(0, 0, 0x28C2, 4, stride=7)
+    beats = model.hint_list_beats(desc["tag"], [(1, 10, 20), (0b1100, 200, 260), (2, 900, 950)])
+    case.add_hint_beats(beats[:2])
+    case.add_hint_beats(beats[2:], delay=1500, stall=True)
+    add_noisy(case, desc, 4.5, rng)
+    add_noisy(case, dec_descriptor(1, 0, 0x28C3, stride=9), 4.5, rng)
+    case.decode_stream()
+    assert all(result.hinted_count for result in case.dec_results[1:3])
+    return case
+
+
+def case_hint_reset_first_cycle():
+    """A reset in mid-list, then a hint beat, an llr beat and an APB read in the first cycle after it."""
+    rng = np.random.default_rng(2814)
+    case = hint_case("top_hint_reset_first_cycle", percents=(90, 70, 70, 70), hint_percent=90)
+    for index in range(2):
+        add_hinted(case, hint_descriptor(0, 0, 0x28D0 + index, 3, stride=3 + 2 * index), 4.5, rng,
+                   [(0b11, 50 + 10 * index, 90)])
+    desc = hint_descriptor(0, 0, 0x28D2, 3, stride=7)
+    start = case.add_hint_list(desc["tag"], [(1, 5, 6), (2, 7, 8), (4, 9, 10), (7, 11, 12), (1, 0, 4095)])
+    add_noisy(case, desc, 4.5, rng)
+    case.mark_reset((STREAM_HINT, None, start + 3), tail=1)
+    for beat in case.hint[start + 4 :]:
+        beat["marks"] |= HINT_DROP
+
+    # the servo goes on with the lists of the blocks after the reset
+    for index in range(4):
+        records = [(0b101, 400 + 20 * index, 430 + 20 * index)]
+        add_hinted(case, hint_descriptor(0, index % 2, 0x28E0 + index, 2 + index, stride=5), 4.5, rng, records)
+    case.decode_stream()
+    results = case.dec_results[case.first_after_reset :]
+    assert not any(result.hint_mismatch or result.hint_framing for result in results)
+    assert all(result.hinted_count for result in results)
+    return case
+
+
+def case_hint_throughput():
+    """(256,239)-squared blocks at eight half-iterations, each with a list of one record, stalls on every stream."""
+    rng = np.random.default_rng(2815)
+    case = hint_case("top_hint_throughput", percents=(90, 90, 90, 90), hint_percent=90)
+    blocks = 6
+    for index in range(blocks):
+        desc = hint_descriptor(2, 2, 0x28F0 + index, 1 + 5 * index, early_term_en=0, stride=2 * index + 1,
+                               offset=index)
+        add_hinted(case, desc, 4.5, rng, [(1 << index, 256 * index, 256 * index + 40)])
+    case.decode_stream()
+    assert half_iteration_limit is not None or all(
+        result.half_iters == 8 and result.hinted_count for result in case.dec_results)
+    case.measure = (2, blocks - 2)
+    case.ret_ready = 90
+    case.watchdog = 120000 + 9000 * blocks
+    return case
+
+
 CASES = {
     "top_smoke": case_smoke,
     "top_modes": case_modes,
@@ -2225,6 +2902,23 @@ CASES = {
     "top_return_loop": case_return_loop,
     "top_return_throughput": case_return_throughput,
     "top_return_dec_held": case_return_dec_held,
+    "top_hint_positions": case_hint_positions,
+    "top_hint_large": case_hint_large,
+    "top_hint_short": case_hint_short,
+    "top_hint_flagged": case_hint_flagged,
+    "top_hint_overload": case_hint_overload,
+    "top_hint_mismatch": case_hint_mismatch,
+    "top_hint_r13_mid": lambda: hint_reset_case("top_hint_r13_mid", 2816, 0x2900, cut=True),
+    "top_hint_r13_between": lambda: hint_reset_case("top_hint_r13_between", 2817, 0x2940, cut=False),
+    "top_hint_r14_no_tlast": case_hint_no_tlast,
+    "top_hint_r14_cut": case_hint_cut,
+    "top_hint_r14_early_tlast": case_hint_early_tlast,
+    "top_hint_r14_count": case_hint_count,
+    "top_hint_r17": case_hint_r17,
+    "top_hint_back_to_back": case_hint_back_to_back,
+    "top_hint_servo_hold": case_hint_servo_hold,
+    "top_hint_reset_first_cycle": case_hint_reset_first_cycle,
+    "top_hint_throughput": case_hint_throughput,
 }
 
 
