@@ -14,6 +14,12 @@ line no longer holds the old text, is reported and must leave the table. A
 row counts as killed only when its test ran and failed in the simulation.
 With --test, run tries the rows against another test, so that each row can
 name the shortest test that kills it.
+
+A row whose proof column names a file in equivalence/ is proved equivalent
+there instead of being run against its test: the copy holds the changed file
+and, below build/gold, the file as it was, and the proof must pass. Every row
+of equivalence/nonequivalent.tsv is run through its proof in the same way and
+must come out not equivalent, so that a proof that cannot fail is found.
 """
 
 import argparse
@@ -30,7 +36,10 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 TABLE = HERE / "table.tsv"
 UNITS = HERE / "units.txt"
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+PROOFS = HERE / "equivalence"
+NONEQUIVALENT = PROOFS / "nonequivalent.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "proof"]
+PROOF_TIMEOUT = 3000
 
 OPERATORS = [
     ("==", "!="),
@@ -70,18 +79,20 @@ def read_units():
     return units
 
 
-def read_table():
-    if not TABLE.exists():
+def read_table(path=TABLE):
+    if not path.exists():
         return []
+    lines = path.read_text().splitlines()
+    fields = lines[0].split("\t")
     rows = []
-    for raw in TABLE.read_text().splitlines()[1:]:
+    for raw in lines[1:]:
         values = raw.split("\t")
-        rows.append(dict(zip(FIELDS, values + [""] * (len(FIELDS) - len(values)))))
+        rows.append(dict(zip(fields, values + [""] * (len(fields) - len(values)))))
     return rows
 
 
 def write_table(rows):
-    lines = ["\t".join(FIELDS)] + ["\t".join(row[field] for field in FIELDS) for row in rows]
+    lines = ["\t".join(FIELDS)] + ["\t".join(row.get(field, "") for field in FIELDS) for row in rows]
     TABLE.write_text("\n".join(lines) + "\n")
 
 
@@ -163,14 +174,13 @@ def draw(args):
             rows.append(
                 dict(id=str(len(rows) + 1), unit=name, kind=unit["kind"], file=file, line=line,
                      old=text, new=text.replace(operator, replacement, 1), test=test,
-                     waiver="")
+                     waiver="", proof="")
             )
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
 
-def run_row(row, args):
-    copy = Path(args.work) / f"m{row['id']}"
+def make_copy(copy):
     if copy.exists():
         shutil.rmtree(copy)
     files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT,
@@ -181,20 +191,50 @@ def run_row(row, args):
             target = copy / name
             target.parent.mkdir(parents=True, exist_ok=True)
             shutil.copy2(source, target)
-    # the copy reads the test inputs of the tree instead of writing its own
-    (copy / "build").mkdir(parents=True, exist_ok=True)
-    for folder in ("vectors", "cases"):
-        (copy / "build" / folder).symlink_to(ROOT / "build" / folder)
+
+
+def apply_change(copy, row):
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     # the line is found by its text, nearest to where it was drawn, so that
     # edits above it do not lose it
-    matches = [i for i, text in enumerate(lines) if text.split("//", 1)[0].strip() == row["old"]]
+    matches = [i for i, text in enumerate(lines) if text.split("//", 1)[0].strip() == row["old"].strip()]
     if not matches:
-        return row, "gone"
+        return False
+    if row["proof"]:
+        gold = copy / "build" / "gold" / row["file"]
+        gold.parent.mkdir(parents=True, exist_ok=True)
+        gold.write_text("".join(lines))
     index = min(matches, key=lambda i: abs(i - (int(row["line"]) - 1)))
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    lines[index] = lines[index].replace(row["old"].strip(), row["new"].strip(), 1)
     path.write_text("".join(lines))
+    return True
+
+
+def run_proof(copy, proof):
+    work = copy / "build" / "proof"
+    try:
+        subprocess.run(["sby", "-f", "-d", str(work), proof], cwd=copy / PROOFS.relative_to(ROOT),
+                       capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    status = work / "status"
+    words = status.read_text().split() if status.is_file() else []
+    return words[0] if words else "no result"
+
+
+def run_row(row, args):
+    copy = Path(args.work) / f"m{row['id']}"
+    make_copy(copy)
+    (copy / "build").mkdir(parents=True, exist_ok=True)
+    if not apply_change(copy, row):
+        return row, "gone"
+    if row["proof"]:
+        status = run_proof(copy, row["proof"])
+        return row, {"PASS": "proved equivalent", "FAIL": "not equivalent"}.get(status, f"proof {status}")
+    # the copy reads the test inputs of the tree instead of writing its own
+    for folder in ("vectors", "cases"):
+        (copy / "build" / folder).symlink_to(ROOT / "build" / folder)
     test = args.test or row["test"]
     test_line = next((t for t in (copy / "dv/tests.txt").read_text().splitlines()
                       if t.split() and t.split()[0] == test), None)
@@ -238,24 +278,40 @@ def run(args):
         if not any((ROOT / "build" / folder).glob("*")):
             sys.exit(f"mutants: build/{folder} is empty, write the test inputs first (make vectors)")
 
+    # the rows that must come out not equivalent, run as rows of their own
+    checks = []
+    if any(row["proof"] for row in rows):
+        for number, check in enumerate(read_table(NONEQUIVALENT), 1):
+            checks.append(dict(check, id=f"n{number}", unit="proof", test="", waiver=""))
+    if any(row["proof"] for row in rows) and not checks:
+        sys.exit(f"mutants: {NONEQUIVALENT.relative_to(ROOT)} holds no row")
+
     def timed(row):
         start = time.monotonic()
         row, result = run_row(row, args)
         return row, result, time.monotonic() - start
 
+    # the proofs take longest, so they start first
+    order = sorted(checks + rows, key=lambda row: not row["proof"])
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, result, elapsed in pool.map(timed, rows):
+        for row, result, elapsed in pool.map(timed, order):
             outcome[row["id"]] = result
+            what = row["proof"] if row["proof"] else args.test or row["test"]
             print(f"{row['id']:>3} {row['unit']:<12} {row['file']}:{row['line']} "
-                  f"'{row['old'].strip()}' -> '{row['new'].strip()}' {args.test or row['test']}: {result} "
+                  f"'{row['old'].strip()}' -> '{row['new'].strip()}' {what}: {result} "
                   f"({elapsed:.1f} s)", flush=True)
-    killed = [i for i, r in outcome.items() if r == "killed"]
+    killed = [row["id"] for row in rows if outcome[row["id"]] == "killed"]
+    proved = [row["id"] for row in rows if outcome[row["id"]] == "proved equivalent"]
     waived = [row["id"] for row in rows if outcome[row["id"]] == "survived" and row["waiver"]]
-    bad = [i for i, r in outcome.items() if r not in ("killed",) and i not in waived]
-    print(f"mutants: {len(killed)} killed, {len(waived)} waived, {len(bad)} not killed of {len(rows)}")
-    print(f"{len(killed) + len(waived)} passed, {len(bad)} failed")
-    return 1 if bad or len(waived) > 2 else 0
+    bad = [row["id"] for row in rows if row["id"] not in killed + proved + waived]
+    refuted = [check["id"] for check in checks if outcome[check["id"]] == "not equivalent"]
+    if checks:
+        print(f"nonequivalent checks: {len(refuted)} not equivalent of {len(checks)}")
+    print(f"mutants: {len(killed)} killed, {len(proved)} proved equivalent, {len(waived)} waived, "
+          f"{len(bad)} not killed of {len(rows)}")
+    print(f"{len(killed) + len(proved) + len(waived)} passed, {len(bad)} failed")
+    return 1 if bad or len(waived) > 2 or len(refuted) < len(checks) else 0
 
 
 def main():

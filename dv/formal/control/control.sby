@@ -20,7 +20,7 @@ enable: depth 5
 ring: abc pdr
 success: smtbmc bitwuzla
 completion: abc &get -n; &scorr; &put; scleanup; bmc3
-completion_run: abc scleanup; bmc3
+completion_run: abc &get -n; &scorr; &put; scleanup; bmc3
 enable: smtbmc yices
 
 [script]
