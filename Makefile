@@ -18,18 +18,21 @@ RUN_TESTS = $(PYTHON) tools/run_tests.py --tests $(TESTS) --known $(KNOWN_FAILUR
 	--out $(BUILD)/$(TEST_FOLDER) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --seed $(SEED)
 TEST_FOLDER = $@
 # the longest tests in the simulator and in the coverage build start first
-SLOW_TESTS = top_power top_random_1 top_random_2 top_random_4 top_short_rate top_random_3 top_power_reduction \
-	top_throughput_heavy top_throughput top_short_r10 top_short_encoder top_short_codes top_short_mixed
+SLOW_TESTS = top_power top_short_rate top_random_1 top_random_2 top_random_4 top_random_3 top_power_reduction \
+	top_return_throughput top_throughput top_throughput_heavy top_short_encoder top_return_backpressure \
+	top_return_dec_held top_short_r10 top_short_codes top_short_mixed
 
 # one coverage build per testbench, shared by its tests
 # The builds run before the tests, so that the time limit of a test counts
 # its simulation alone. Every C++ file is compiled on its own, because the
 # grouped files of the top-level testbench were uneven and the largest held
-# up its build for minutes.
+# up its build for minutes. The model's hot code is compiled at -O1 instead
+# of the default -Os, which takes a third less compile time and simulates
+# at the same speed.
 VERILATOR_OBJ = $(abspath $(BUILD))/coverage-build/obj_{top}
 VERILATOR_BUILD = verilator --binary --timing --assert -Wno-fatal \
 	--coverage-line --coverage-user --x-assign unique --x-initial unique \
-	-j $(JOBS) --output-groups 0
+	-j $(JOBS) --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
 VERILATOR_TEST_COMMAND = test -x $(VERILATOR_OBJ)/V{top} \
 	&& $(VERILATOR_OBJ)/V{top} +verilator+rand+reset+2 +verilator+seed+{seed} \
 	+verilator+coverage+file+{work}/coverage.dat {plusargs}
@@ -84,14 +87,17 @@ regression:
 # CI starts the checks that need no test inputs at once, and the tests,
 # the coverage tests and the mutants once the vectors are written. Each step
 # runs with its own share of JOBS, in eighths, and its output is printed
-# whole when it ends.
+# whole when it ends. The shares add up to more than JOBS, so that the
+# cores of a step that has ended go to the steps still running. The coverage
+# tests may take every core, because they take the most time and end last,
+# and each of their simulations is small.
 CI_STEPS = model-test lint elab vectors coverage-build formal test coverage-tests mutants
 CI_DIR = $(BUILD)/ci
 CI_EIGHTHS_vectors = 4
 CI_EIGHTHS_coverage-build = 6
-CI_EIGHTHS_coverage-tests = 6
+CI_EIGHTHS_coverage-tests = 8
 CI_EIGHTHS_formal = 4
-CI_EIGHTHS_test = 2
+CI_EIGHTHS_test = 3
 CI_EIGHTHS_mutants = 2
 ci_jobs = $(shell echo $$(( $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 > 0 ? $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 : 1 )))
 
@@ -229,25 +235,30 @@ netlist-files:
 	printf '%s\n' $(NETLIST_CELL_MODELS) $(abspath $(NETLIST_MACRO_MODELS) $(NETLIST_DIR)/vx_tpc_gates.v) \
 	  >$(NETLIST_DIR)/gates.f
 
-netlist-test: NETLIST_CASE = top_smoke
-netlist-x: NETLIST_CASE = netlist_x
+# the netlist runs one test of each path that the top-level tests reach
+netlist-test: NETLIST_CASES = top_smoke top_hint_positions top_return_r9 top_encoder_framing
+netlist-x: NETLIST_CASES = netlist_x
 netlist-test: vectors
 
 netlist-test netlist-x: netlist-files
-	@rm -rf $(BUILD)/$@
-	@set +e; \
-	$(PYTHON) tools/run_tests.py --tests $(NETLIST_TESTS) --known $(KNOWN_FAILURES) --only $(NETLIST_CASE) \
-	  --out $(BUILD)/$@ --jobs 1 --timeout $(NETLIST_TIMEOUT) --seed $(SEED) \
-	  --command '$(NETLIST_SIM_COMMAND)' 2>&1 | tee $(BUILD)/$@.log; \
-	status=$${PIPESTATUS[0]}; \
-	set -e; \
-	if [[ $$status -eq 0 ]] && grep -q '^PASS  $(NETLIST_CASE) ' $(BUILD)/$@.log; then \
-	  echo "$@: $(NETLIST_CASE) passed on the synthesized netlist"; \
-	else \
-	  grep -q '^KNOWN $(NETLIST_CASE):' $(BUILD)/$@.log && known=", listed in $(KNOWN_FAILURES)" || known=""; \
-	  echo "$@: $(NETLIST_CASE) FAILED on the synthesized netlist$$known, see $(BUILD)/$@/$(NETLIST_CASE)/run.log" >&2; \
-	  exit 1; \
-	fi
+	@rm -rf $(BUILD)/$@ $(BUILD)/$@.log
+	@failed=0; \
+	for case in $(NETLIST_CASES); do \
+	  set +e; \
+	  $(PYTHON) tools/run_tests.py --tests $(NETLIST_TESTS) --known $(KNOWN_FAILURES) --only $$case \
+	    --out $(BUILD)/$@/$$case --jobs 1 --timeout $(NETLIST_TIMEOUT) --seed $(SEED) \
+	    --command '$(NETLIST_SIM_COMMAND)' 2>&1 | tee -a $(BUILD)/$@.log; \
+	  status=$${PIPESTATUS[0]}; \
+	  set -e; \
+	  if [[ $$status -eq 0 ]] && grep -q "^PASS  $$case " $(BUILD)/$@.log; then \
+	    echo "$@: $$case passed on the synthesized netlist"; \
+	  else \
+	    grep -q "^KNOWN $$case:" $(BUILD)/$@.log && known=", listed in $(KNOWN_FAILURES)" || known=""; \
+	    echo "$@: $$case FAILED on the synthesized netlist$$known, see $(BUILD)/$@/$$case" >&2; \
+	    failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
 
 # units taken through layout, each with its own file list rtl/<unit>.f, longest first
 PNR_UNITS = vx_engine vx_soft_array vx_convergence_ctrl vx_input_formatter \
@@ -321,10 +332,10 @@ pnr-%:
 	finish $$status
 
 # proofs: each line is <folder under dv/formal> <sby file> <task>, longest first
-FORMAL_TASKS = $(foreach task,ring completion_run success completion,control control.sby $(task))
-FORMAL_TASKS += $(foreach task,count_256_256 count_136_248,array array.sby $(task))
-FORMAL_TASKS += $(foreach task,count_256_128 count_248_88 count_128_256 count_120_72 count_128_128 \
-	count_64_256 count_256_64 count_40_56 count_128_64 count_64_128 count_64_64 map once,array array.sby $(task))
+FORMAL_TASKS = $(foreach task,completion_run ring success completion,control control.sby $(task))
+FORMAL_TASKS += $(foreach task,count_256_256 count_136_248 count_248_88 count_128_256 count_256_128 map \
+	count_120_72 count_128_128 count_64_256 count_256_64 count_40_56 count_64_128 count_128_64 count_64_64 once,\
+	array array.sby $(task))
 FORMAL_TASKS += control control.sby enable
 
 formal:

@@ -5,13 +5,15 @@ the matching systematic product encoder, for the read and write paths of a
 tape drive. Rows and columns use extended BCH codes chosen per block, with up
 to eight half-iterations, early termination, line skipping and pattern
 reduction. A failing block can return its extrinsic information to the read
-channel's detector for turbo equalization. Everything runs on one clock of
-425 MHz in ASAP7.
+channel's detector for turbo equalization, and the servo channel can mark
+stretches of tape as erased before their soft values arrive. Everything
+runs on one clock of 425 MHz in ASAP7.
 
 ```
              APB ──► vx_apb_regs ──► descriptor queues (decoder, encoder)
                                           │                    │
- LLR in (128) ──► vx_input_formatter ──► vx_soft_array ◄──► vx_engine x16
+ hint in (64) ──┐
+ LLR in (128) ──┴► vx_input_formatter ──► vx_soft_array ◄──► vx_engine x16
                         │                 3 buffers          │
                         └──► vx_iteration_scheduler ◄──► vx_convergence_ctrl
                                           │
@@ -41,6 +43,11 @@ channel's detector for turbo equalization. Everything runs on one clock of
   the sum of its last row and column extrinsics in channel order on a
   128-bit return output, in the layout of the LLR input, so the read
   channel can run its detector again and send the block as a new one.
+- Servo erasure hints: a 64-bit hint input carries one list of up to eight
+  records per block (a track mask and an interval along the tape), paired
+  with its block by tag. Every hinted position is loaded as an erasure, so
+  it counts in the erasure overload check, and the status reports the
+  hinted positions, a hint framing error and a tag mismatch.
 - Systematic product encoder with the same interleave as the decoder.
 - APB register block with descriptor queues of four, statistics, interrupts
   and a consistent read of the last status record.
@@ -80,9 +87,9 @@ runs N random seeds. `tools/README.rst` names the tool behind each target.
 
 Tests are listed in `dv/tests.txt` and their inputs are written by the
 model on fixed seeds into `build/` before every run. The mutant table, with
-the old and new text of every fault and the shortest test shown to kill it,
-is `dv/mutants/table.tsv`. These are deliberate test bugs, applied only to
-copies of the tree. `dv/mutants/mutants.py run --ids N --test T` tries a
+the old and new text of every fault and the shortest test shown to kill it
+or the proof that shows it equivalent, is `dv/mutants/table.tsv`. These are
+deliberate test bugs, applied only to copies of the tree. `dv/mutants/mutants.py run --ids N --test T` tries a
 row against another test.
 
 ## Measured results
@@ -95,22 +102,24 @@ requirements are given beside the result and are never adjusted to it.
 | decoded user data, (256,239)-squared, 8 half-iterations, early termination off, 10% stalls on both streams | at most 7,587 cycles per block (400 MB/s at 425 MHz) | 5,424 cycles per block, 559 MB/s | `make test` (top_throughput) |
 | decoded user data, as above with the LLR input valid 70% and the decoded output ready 30% of cycles | at most 7,587 cycles per block | 5,829 cycles per block, 521 MB/s | `make test` (top_throughput_heavy) |
 | decoded user data, (256,239)-squared, 8 half-iterations, early termination off, every block failing with the return enabled, random backpressure on every stream | at most 7,587 cycles per block | 5,943 cycles per block, 510 MB/s | `make test` (top_return_throughput) |
+| decoded user data, (256,239)-squared, 8 half-iterations, early termination off, a one-record hint list on every block, 10% random stalls on every stream | at most 7,587 cycles per block | 5,424 cycles per block, 559 MB/s | `make test` (top_hint_throughput) |
+| load cycles of blocks with hints against the same blocks without them and against the same blocks with the hinted positions flagged | equal, with the released hold after the last beat | equal (262 cycles from first beat to the next block's first beat in each pair) | `make test` (top_hint_r17) |
 | cycles per block of shortened modes, each parent code at p = 3 and p = 5, 8 half-iterations, early termination off | none, the rate target applies to the unshortened (256,239)-squared mode | from 920 cycles ((40,33)-squared, p = 3) to 5,416 cycles ((248,231)-squared, p = 5), table in `doc/interface.rst` (Decoding rate) | `make test` (top_short_rate) |
 | encoder user data, (256,239)-squared, 30% valid and 25% ready | at most 7,587 cycles per block | 5,366 cycles per block | `make test` (encoder_backpressure) |
 | engine enable count against the baseline, 200 (256,239)-squared blocks at 4.9 dB, 2.995 half-iterations on average (model) | at most 35% | 33.1% | `make model-power` |
 | engine enable count against the baseline, the same 200 blocks in RTL with the return off, every block equal to the model | at most 35% | 33.1% (16,789,925 against 50,662,400 cycles), unchanged by the return path | `make test` (top_power) |
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
-| random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks and the return on about a third of blocks with random ready on the return output (each CI seed has at least one reset and one framing error) | pass | the 4 seeds of CI pass, and seeds 401 to 416 pass on the RTL with the return path | `make test` (top_random_1 to 4), `make regression SEEDS=16 FIRST_SEED=401` |
-| line and branch coverage of the RTL, Verilator | 90% | 98.1% of lines, 98.8% of branches | `make coverage` |
-| cover points of the test plan, shortened modes and the return path included | all | 63 of 63 hit | `make coverage` |
+| random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks, the return on about a third of blocks with random ready on the return output, and hints on about a third of blocks with random valid on the hint input, hint framing errors, missing lists and resets on the hint input (each CI seed has at least one reset and one framing error) | pass | the 4 seeds of CI pass, and seeds 501 to 516, 601 to 616 and 701 to 716 pass on the RTL with the hint input | `make test` (top_random_1 to 4), `make regression SEEDS=16` with `FIRST_SEED=501`, `601` and `701` |
+| line and branch coverage of the RTL, Verilator | 90% | 98.2% of lines (707 of 720), 98.8% of branches (1,039 of 1,052) | `make coverage` |
+| cover points of the test plan, shortened modes, the return path and the hint input included | all | 77 of 77 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight, block order on the decoded and the return output | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
-| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes and 15 drawn on the lines of the return path and of the shortened encoder and formatter paths | at most two waived survivors | 61 of 61 killed, none waived | `make mutants` |
-| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +65 ps, and no failing path with ideal clocks (worst +73.6 ps). The product encoder's former failing groups keep at least +547.7 ps. 1,462,942 cells, 298,195 flops, 321 macros | `make synth` |
-| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +935.1 ps (convergence controller's reduced-p decision to the scheduler's line latency) | `make synth` |
-| synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke passes with the same checks as on the RTL, and every control output is known through and after reset | `make netlist-test`, `make netlist-x` |
-| layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all ten units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +97.5 ps (product encoder, WC), worst hold +9.8 ps (input formatter, BC), every routed netlist proved equal | `make pnr` |
-| clean-clone CI run, eight cores | at most 30 minutes | 21 minutes (1,261 s), every step passed, with no other work on the machine. The proofs are the longest step (1,176 s on half of the cores), ahead of the coverage build and its tests (713 s and 513 s) | `.ci/run` |
+| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 drawn on the lines of the return path and of the shortened encoder and formatter paths, and 12 drawn on the lines of the hint input | at most two waived survivors | 71 of 73 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of the unit from reset), none waived. A change that reaches an output is refuted by the same proof in every run | `make mutants` |
+| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +65 ps, and no failing path with ideal clocks (worst +132.9 ps, inside the engines' extrinsic scaling). 1,468,042 cells, 299,154 flops, 321 macros | `make synth` |
+| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +704.9 ps (scheduler's read start to the convergence controller's column flags) | `make synth` |
+| synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9 and top_encoder_framing pass with the same checks as on the RTL (2,394, 5,619, 23,639 and 6,866 checks), and every control output, `s_hint_tready` among them, is known through and after reset | `make netlist-test`, `make netlist-x` |
+| layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all ten units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +97.5 ps (product encoder, WC), worst hold +8.6 ps (iteration scheduler, BC), every routed netlist proved equal. The seven units that the hint input changed were laid out again on the final RTL, and the engine, soft array and product encoder keep their layouts of the unchanged RTL | `make pnr` |
+| clean-clone CI run, eight cores | at most 30 minutes | 20 minutes (1,214 s), every step passed, with no other work on the machine. The mutants end last (1,029 s on a quarter of the cores, after the test inputs, of which the two equivalence proofs and their refuted check take up to 12 minutes), ahead of the proofs (998 s on half of the cores) and the coverage build and its tests (466 s and 434 s) | `.ci/run` |
 
 `syn/README.rst` has the synthesis and layout tables and
 `dv/model/results.rst` the model figures with the settings behind them.
@@ -120,12 +129,12 @@ eight failing lines.
 
 ## Release
 
-The ID register reads 0x5658_0102 (major version 1, minor version 2).
-Minor version 1 added shortened component codes to release 1.0, and minor
-version 2 adds the extrinsic return path. A descriptor that uses neither
-behaves exactly as in release 1.0. Every
-feature of the specification is built, and no known data corruption or hang
-remains.
+The ID register reads 0x5658_0103 (major version 1, minor version 3).
+Minor version 1 added shortened component codes to release 1.0, minor
+version 2 the extrinsic return path, and minor version 3 adds the servo
+erasure hints. A descriptor that uses none of them behaves exactly as in
+release 1.0. Every feature of the specification is built, and no known data
+corruption or hang remains.
 
 ## Known issues
 
@@ -137,15 +146,17 @@ short of what they could show.
 | completion proof | bounded. The completion proofs run to 90 cycles with early termination free and 140 with it off, which takes a block of limit 0 to its end and checks the first half-iteration of every limit. Two unbounded attempts (PDR on the whole harness and on the per-phase bounds) did not close. Blocks of limits 1 to 8 run to their end only in simulation |
 | `top_power` under coverage | left out of the coverage run, because its 400 blocks take about 23 minutes in the coverage build (`dv/coverage_skipped_tests.txt`). It runs in `make test` |
 | unknown values in Verilator | the testbench's checks that no vector word is unknown cannot fire in Verilator, which simulates in two states. They run in the simulator of `make test` |
-| engine storage | about 33 kbit of RAM and 15,000 flops per engine, about three times the architecture's estimate, so the design holds about 280,000 flops |
+| engine storage | about 33 kbit of RAM and 15,000 flops per engine, about three times the architecture's estimate, so the design holds about 300,000 flops |
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
 | layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
 | soft array checks of load and unload beats | the soft array checks every word that a load or unload beat requests against the row length, but it does not receive the column length, so the row of such a beat is checked against n_c' by the input unit's and against k_c' by the output unit's own assertions, not by the array |
 | odd row length at the zero-iteration exit | a fault in the extension lane of the load-time check of a line with an odd word count (mutant 40) is caught only by the random seeds (top_random_1 and top_random_4), because no directed test sends a clean shortened block of that shape with early termination on |
 | shortened blocks in the encoder's unit testbench | `tb_encoder` runs unshortened blocks only. Shortened encoding is checked at the top level (top_short_encoder, top_short_loop, top_short_r10, top_short_codes and the random seeds) |
-| input formatter's `desc_pop` in synthesis | missed. The path from `s_llr_tvalid` and `s_llr_tuser` to `desc_pop` keeps +90.0 ps by the synthesis estimate of the unit, against the 100 ps aimed at in synthesis, and +127.9 ps after layout (`make pnr`). It is one gate between a block port and a unit port, the stream inputs now drive only that gate and one other, and the estimate moved between +81 and +96 ps over trials of the same logic with its wire estimate. Moving `desc_pop` a cycle later would move the queue level that software reads, which the interface fixes |
-| hold margin at the input formatter's start arm | the flop that arms a start from a held beat reaches `desc_pop` with +9.8 ps of hold at the fast corner, just under the 10 ps that hold repair keeps in hand. In this layout the repair buffered the arm, not the port, but a change of placement can put a buffer behind the gate on the setup path again, which took 30 ps in an earlier layout |
-| return data in the synthesized netlist | `make netlist-test` runs top_smoke, which sends no return frame, so the return pass and the return unit's data path were simulated only in RTL. `make netlist-x` checks that `m_ret_tvalid`, `m_ret_tuser` and `m_ret_tlast` are known from reset |
-| STAT_RETURNED at its maximum | the register testbench counts returned frames and checks the edges, but no test reaches 2^32 frames. Every statistics counter goes through the same saturating adder, whose limit STAT_CORRECTED reaches in `apb_regs` |
+| input formatter's `desc_pop` in synthesis | missed. The path from `s_llr_tuser` to `desc_pop` keeps +98.6 ps by the synthesis estimate of the unit, against the 100 ps aimed at in synthesis, and +100.3 ps after layout (`make pnr`). It is one gate between a block port and a unit port, the stream inputs drive only that gate and one other, and the estimate moved between +81 and +99 ps over trials of the same logic. Moving `desc_pop` a cycle later would move the queue level that software reads, which the interface fixes |
+| hold margins at the fast corner | the iteration scheduler keeps +8.6 ps and the output unit +9.9 ps of hold slack at the fast corner, under the 10 ps that hold repair keeps in hand, with no negative slack. Routing after the last repair took them below it. In the input formatter, hold repair now puts a buffer of 31.8 ps on the port `desc_pop`, on the setup path from `s_llr_tuser`, which keeps +100.3 ps after layout against +127.9 ps in the layout before the hint input |
+| STAT_RETURNED and STAT_HINTED at their maximum | the register testbench counts returned frames and blocks with hinted positions and checks the edges, but no test reaches 2^32 of them. Every statistics counter goes through the same saturating adder, whose limit STAT_CORRECTED reaches in `apb_regs` |
+| mutant equivalence proofs | rows 72 and 73 are proved equivalent by a SymbiYosys miter of the convergence controller (`dv/mutants/equivalence/README.rst`), not by eqy or mcy. The equivalence checker of the flow gave no answer on row 72, and eqy had not finished partitioning the unit after seven minutes. The registers of the unit without a reset start at zero in both copies, so the proof covers that power-up value only. Each proof takes about four minutes of an idle core, and up to thirteen minutes while CI runs its other steps |
+| statistics address branches | the coverage build reports the branches for STAT_RETURNED and STAT_HINTED in the register block's address function `stat_address` as never taken, although both registers are read and counted in `apb_regs` and the top-level tests. The function is called with the index of a constant loop. No exclusion was added, and the two branches count against the branch figure |
+| hint bound in top_hint_back_to_back | the bound from the last beat of a list to the first LLR beat of its block is checked only when a block buffer is surely free. The test keeps a buffer free by running its first eight blocks without half-iterations, with 8 to 17 cycles in hand on four of its blocks, so an output path a few cycles slower would fail the test on its count of checked blocks rather than on a late beat |
 | engine macro placement | the flow's own macro placer left the engine's five register-file macros with unreachable pins (562 router violations), so the engine keeps the project's placement script (`syn/README.rst`, Macro placement). Every other unit uses the flow's placer |
