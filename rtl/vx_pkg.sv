@@ -191,6 +191,39 @@ package vx_pkg;
     logic [4:0] step;
   } region_t;
 
+  // array requests
+  localparam int unsigned BUFFER_W = $clog2(NUM_BUFFERS);
+  localparam int unsigned LINE_BEAT_W = 4;
+
+  typedef logic [BUFFER_W-1:0] buffer_t;
+  typedef logic [NUM_EXT_COPIES-1:0] ext_copies_t;
+
+  // one beat of sixteen positions of a row, on the load, unload and return ports
+  typedef struct packed {
+    logic valid;
+    buffer_t buffer;
+    code_e row_code;
+    short_t row_short;
+    pos_t row;
+    logic [LINE_BEAT_W-1:0] beat;
+  } line_req_t;
+
+  // one region of the DECODE buffer, on the read, write and return pass ports
+  typedef struct packed {
+    logic valid;
+    region_t region;
+    ext_copies_t ext_copies;
+  } region_req_t;
+
+  // block shape of the DECODE buffer, for the region ports
+  typedef struct packed {
+    buffer_t buffer;
+    code_e row_code;
+    short_t row_short;
+    code_e col_code;
+    short_t col_short;
+  } decode_shape_t;
+
   // what the input unit hands over with a loaded buffer
   typedef struct packed {
     dec_desc_t desc;
