@@ -8,7 +8,10 @@ PYTHON ?= python3
 BUILD ?= build
 JOBS ?= $(shell nproc)
 SEED ?= 1
-TEST_TIMEOUT ?= 600
+# A test's wall-clock limit only guards against a stuck simulator, because
+# every testbench ends a hung run by its own cycle watchdog. top_power takes
+# about 200 s alone and over 600 s while the other CI steps share the cores.
+TEST_TIMEOUT ?= 1800
 COVERAGE_GOAL ?= 90
 
 SHIPPED_LISTS ?= rtl/vx_tpc.f rtl/vx_engine.f
