@@ -105,8 +105,10 @@ package vx_pkg;
       out_fifo_depth: 16
   };
 
-  // decoder descriptor, as staged in DEC_DESC0..DEC_DESC4
+  // decoder descriptor, as staged in DEC_DESC0..DEC_DESC4 and DEC_ROW_MAP0..DEC_ROW_MAP7
   typedef struct packed {
+    logic [MAX_N-1:0] row_map;
+    logic row_only;
     logic [TRACK_W-1:0] tracks_minus_one;
     logic hint_en;
     logic return_en;
@@ -144,6 +146,8 @@ package vx_pkg;
   typedef struct packed {
     logic [MAX_N-1:0] fail_col_map;
     logic [MAX_N-1:0] fail_row_map;
+    logic rows_valid;
+    logic row_only;
     logic [BLOCK_COUNT_W-1:0] hinted_count;
     logic hint_mismatch;
     logic hint_framing;
@@ -312,6 +316,8 @@ package vx_pkg;
     beats[0][23] = status.return_frame;
     beats[0][24] = status.hint_framing;
     beats[0][25] = status.hint_mismatch;
+    beats[0][26] = status.row_only;
+    beats[0][27] = status.rows_valid;
     beats[0][48:32] = status.corrected_bits;
     beats[1][16:0] = status.erasure_count;
     beats[1][40:32] = status.fail_row_count;

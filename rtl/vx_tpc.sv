@@ -53,7 +53,6 @@ module vx_tpc
     output logic                  m_enc_tlast
 );
 
-  localparam int unsigned BUFFER_W = 2;
 
   // reset release
   logic core_rst_n;

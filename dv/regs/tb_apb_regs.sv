@@ -442,6 +442,8 @@ module tb_apb_regs;
     desc.row_short = desc0[24:20];
     desc.col_short = desc0[29:25];
     desc.hint_en = desc0[30];
+    desc.row_only = desc0[31];
+    desc.row_map = '0;
     desc.stride = 8'(desc1[7:0] % block_rows(desc0));
     desc.offset = 8'(desc1[15:8] % block_rows(desc0));
     desc.tag = desc1[31:16];
@@ -620,6 +622,8 @@ module tb_apb_regs;
     write_reg(DEC_DESC4, 32'h1234_5678);
     dec_push_expect(DEC0_VALID, 32'hbeef_2a07, 32'h0, "valid");
     expected_desc = '{
+        row_map: '0,
+        row_only: 1'b0,
         tracks_minus_one: 5'd0,
         hint_en: 1'b0,
         return_en: 1'b0,

@@ -24,7 +24,6 @@ module vx_scheduler_ring
     input  status_t          block_status
 );
 
-  localparam int unsigned BUFFER_W = 2;
 
   typedef enum logic [2:0] {
     BUFFER_FREE,

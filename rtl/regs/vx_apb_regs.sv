@@ -64,6 +64,7 @@ module vx_apb_regs #(
   localparam logic [WORD_W-1:0] ADDR_STAT_ENABLE_HI = WORD_W'('h07C >> 2);
   localparam logic [WORD_W-1:0] ADDR_STAT_RETURNED = WORD_W'('h080 >> 2);
   localparam logic [WORD_W-1:0] ADDR_STAT_HINTED = WORD_W'('h084 >> 2);
+  localparam logic [WORD_W-1:0] ADDR_DEC_ROW_MAP0 = WORD_W'('h0C0 >> 2);
   localparam logic [WORD_W-1:0] ADDR_LAST_STATUS0 = WORD_W'('h100 >> 2);
 
   // ERROR and IRQ_STATUS bits
@@ -91,10 +92,12 @@ module vx_apb_regs #(
   localparam int unsigned NUM_STATS = 8;
 
   // read word selects, in the order of the word values
+  localparam int unsigned ROW_MAP_WORDS = vx_pkg::MAX_N / 32;
   localparam int unsigned SELECT_ID = 0;
   localparam int unsigned SELECT_CONFIG = 1;
   localparam int unsigned SELECT_DEC_DESC = 2;
-  localparam int unsigned SELECT_ENC_DESC = SELECT_DEC_DESC + 5;
+  localparam int unsigned SELECT_ROW_MAP = SELECT_DEC_DESC + 5;
+  localparam int unsigned SELECT_ENC_DESC = SELECT_ROW_MAP + ROW_MAP_WORDS;
   localparam int unsigned SELECT_ERROR = SELECT_ENC_DESC + 2;
   localparam int unsigned SELECT_ENC_FRAMING_TAG = SELECT_ERROR + 1;
   localparam int unsigned SELECT_IRQ_STATUS = SELECT_ENC_FRAMING_TAG + 1;
@@ -106,6 +109,8 @@ module vx_apb_regs #(
   localparam int unsigned NUM_SELECTS = SELECT_SHADOW + STATUS_WORDS - 1;
 
   logic [31:0] dec_staging_q[5];
+  logic [ROW_MAP_WORDS-1:0][31:0] row_map_q;
+  logic row_map_word;
   logic [31:0] enc_staging_q[2];
   logic [ERROR_W-1:0] error_q;
   vx_pkg::tag_t framing_tag_q;
@@ -189,6 +194,8 @@ module vx_apb_regs #(
   assign write_access = access && pwrite;
   assign last_status_word = (word >= ADDR_LAST_STATUS0) &&
       (word < ADDR_LAST_STATUS0 + WORD_W'(STATUS_WORDS));
+  assign row_map_word = (word >= ADDR_DEC_ROW_MAP0) &&
+      (word < ADDR_DEC_ROW_MAP0 + WORD_W'(ROW_MAP_WORDS));
 
   always_comb begin
     case (word)
@@ -199,7 +206,7 @@ module vx_apb_regs #(
       ADDR_STAT_CORRECTED, ADDR_STAT_DEC_FRAMING, ADDR_STAT_ENABLE_LO, ADDR_STAT_ENABLE_HI,
       ADDR_STAT_RETURNED, ADDR_STAT_HINTED:
       mapped = 1'b1;
-      default: mapped = last_status_word;
+      default: mapped = last_status_word || row_map_word;
     endcase
   end
 
@@ -233,6 +240,9 @@ module vx_apb_regs #(
         for (int unsigned w = 1; w < STATUS_WORDS; w++) begin
           word_select[SELECT_SHADOW+w-1] = word == ADDR_LAST_STATUS0 + WORD_W'(w);
         end
+        for (int unsigned w = 0; w < ROW_MAP_WORDS; w++) begin
+          word_select[SELECT_ROW_MAP+w] = word == ADDR_DEC_ROW_MAP0 + WORD_W'(w);
+        end
       end
     endcase
   end
@@ -259,6 +269,8 @@ module vx_apb_regs #(
   assign enc_staged_col_short = enc_staging_q[0][29:25];
 
   assign dec_push_desc = '{
+          row_map: row_map_q,
+          row_only: dec_staging_q[0][31],
           tracks_minus_one: dec_staging_q[2][28:24],
           hint_en: dec_staging_q[0][30],
           return_en: dec_staging_q[0][19],
@@ -395,6 +407,7 @@ module vx_apb_regs #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned i = 0; i < 5; i++) dec_staging_q[i] <= '0;
+      row_map_q <= '0;
       for (int unsigned i = 0; i < 2; i++) enc_staging_q[i] <= '0;
       for (int unsigned i = 0; i < NUM_STATS; i++) stat_q[i] <= '0;
       error_q <= '0;
@@ -417,6 +430,11 @@ module vx_apb_regs #(
           ADDR_IRQ_ENABLE: irq_enable_q <= pwdata[IRQ_W-1:0];
           default: ;
         endcase
+        for (int unsigned w = 0; w < ROW_MAP_WORDS; w++) begin
+          if (word == ADDR_DEC_ROW_MAP0 + WORD_W'(w)) begin
+            row_map_q[w] <= pwdata;
+          end
+        end
       end
 
       error_q <= (error_q & ~error_clear) | error_set;
@@ -449,6 +467,7 @@ module vx_apb_regs #(
     word_value[SELECT_ID] = ID_VALUE;
     word_value[SELECT_CONFIG] = {20'd0, 4'(CFG.queue_depth), 8'(CFG.num_engines)};
     for (int unsigned i = 0; i < 5; i++) word_value[SELECT_DEC_DESC+i] = dec_staging_q[i];
+    for (int unsigned w = 0; w < ROW_MAP_WORDS; w++) word_value[SELECT_ROW_MAP+w] = row_map_q[w];
     for (int unsigned i = 0; i < 2; i++) word_value[SELECT_ENC_DESC+i] = enc_staging_q[i];
     word_value[SELECT_ERROR] = 32'(error_q);
     word_value[SELECT_ENC_FRAMING_TAG] = 32'(framing_tag_q);
