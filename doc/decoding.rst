@@ -392,6 +392,69 @@ An overloaded block never reports success. In addition to the invalid
 lines, its failing maps mark the dead rows and the dead columns. Heavy rows
 and stuck columns that are not dead are not marked.
 
+Row-only re-decode
+------------------
+
+A row-only block holds the m rows that its row map lists, which arrive as
+lines in increasing row order (see the interface chapter, section Row-only
+blocks). It is decoded by its row code alone. The rules below replace those
+of the other sections where they differ, and every other rule applies
+unchanged. Rows that the map does not list take no part in the block.
+
+During loading the formatter checks every listed row of the channel hard
+decisions against the row code and counts the erasures of every listed row.
+Column syndromes and column erasures are not counted, no column is stuck,
+and the block is never in erasure overload. A listed row is dead when it
+holds at least d_r erasures, with a hinted position counted as an erasure
+and a position both hinted and flagged counted once. A dead row fails
+whatever its decisions are, because an erased row decodes to a codeword of
+the decoder's own choosing.
+
+With early termination enabled, a block whose listed rows are all codewords
+at loading and none of which is dead runs no half-iteration and leaves with
+the channel hard decisions. A block whose descriptor allows zero
+half-iterations leaves in the same way, whatever the check found. Otherwise
+the block runs exactly one half-iteration, half-iteration 0 over the listed
+rows, with entry 0 of the alpha and beta tables, the descriptor's p and line
+skipping as in other blocks. Its extrinsics are not stored, as for any last
+allowed half-iteration, and no column half-iteration follows.
+
+After the block, a listed row is valid when its decisions form a codeword of
+the row code and it is not dead. The decisions are those of half-iteration 0,
+or the channel hard decisions when no half-iteration ran. The rows-valid bit
+is set when every listed row is valid. A row-only block never reports
+success, because its decisions are not a product codeword.
+
+Hints apply as in other blocks (section Erasure hints), with line i counted
+over the m lines of the block.
+
+.. list-table:: Status of a row-only block
+   :header-rows: 1
+
+   * - field
+     - rule
+   * - success, erasure_overload, return_frame
+     - 0
+   * - row_only
+     - 1
+   * - rows_valid
+     - every listed row is valid
+   * - half_iters
+     - 0 or 1
+   * - fail_row_map, fail_row_count
+     - the listed rows that are not valid, and their number
+   * - fail_col_map, fail_col_count
+     - 0
+   * - corrected_bits
+     - the number of positions of the listed rows whose output decision
+       differs from the channel hard decision
+   * - erasure_count
+     - the number of erased positions of the listed rows
+   * - enable_cycles
+     - as under Engine enable count, 0 when no half-iteration ran
+   * - tag, framing_error, hint_framing, hint_mismatch, hinted_count
+     - as for any block
+
 Status
 ------
 
@@ -402,7 +465,8 @@ Status
      - rule
    * - success
      - the block converged after its last half-iteration (or at loading,
-       with zero half-iterations) and is not in erasure overload
+       with zero half-iterations) and is not in erasure overload. A
+       row-only block never succeeds
    * - half_iters
      - the number of half-iterations run
    * - corrected_bits
@@ -432,6 +496,11 @@ Status
        another tag, so the block was loaded without hints
    * - hinted_count
      - the number of hinted positions, as defined under Erasure hints
+   * - row_only
+     - the descriptor sets the row-only bit
+   * - rows_valid
+     - every listed row of a row-only block is valid (section Row-only
+       re-decode), 0 for other blocks
 
 Return frame
 ------------
@@ -460,7 +529,8 @@ Interleave
 
 Line i of a block on a stream, counted from 0, is row
 (offset + stride i) mod n_c', where n_c' is the column code length after
-shortening. The stride must be coprime with n_c', so every row is written
+shortening. A row-only block has no interleave (section Row-only
+re-decode). The stride must be coprime with n_c', so every row is written
 once. For the parent lengths that means an odd stride. For a shortened
 n_c' the stride must also not be divisible by any odd prime that divides
 n_c'/8 (for example 3 for n_c' = 120, or 5 for n_c' = 200).
@@ -521,3 +591,12 @@ Its enabled cycles are
 and 0 when u = 0. The enable count of a block is the sum over its
 half-iterations, engines and stages, and a block that runs no half-iteration
 counts 0. The global counter of the register block is the sum over blocks.
+
+In the half-iteration of a row-only block only the groups of sixteen rows
+that hold a listed row are dispatched. They take consecutive slots in
+increasing row order, the k-th such group in slot k, so their lines start kS
+cycles after the first line start. Engine e has a line in the slot of group
+g only when row 16g + e is listed, and its stages are not enabled for a slot
+in which it has no line. The count above applies with the slots numbered in
+this way. A map of every row gives the count of a row half-iteration of the
+whole block.

@@ -281,3 +281,56 @@ those above.
      - top_hint_r17 (blocks with hints load in as many cycles as the same
        blocks with the hinted positions flagged instead, with the released
        hold), top_hint_throughput
+
+Row-only re-decode
+------------------
+
+The row-only re-decode was reviewed in the same way before its design work.
+Its rows keep the identifiers of that review, which are separate from those
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R15
+     - Row-only blocks met the released erasure overload rule. Six fully
+       erased listed rows of a (256,239)-squared block make every column
+       stuck and declare an overload with an all-ones column map, while up
+       to five erased rows leave every all-zero row a codeword, and the
+       block leaves after zero half-iterations as valid.
+     - medium
+     - In a row-only block column erasures are not counted and overload is
+       never declared. A listed row with at least d_r erasures is dead and
+       fails (decoding rules, Row-only re-decode).
+     - top_row_r15 (one to six fully erased listed rows of a (256,239)
+       block beside clean ones, the six alone at limits of 1 and 0, and six
+       rows erased by a hint list), top_row_zero_exit (a dead listed row in
+       a clean block, and five erasures that leave a row a codeword),
+       model test
+   * - R16
+     - A row-only block of parity rows only has no data beat. With a map of
+       row 250 and k_c' = 239 the first-beat marker has no beat to mark.
+     - medium
+     - `m_dec_tuser[0]` marks the first beat of every block, which is the
+       first status beat of a block without data beats (interface, Decoded
+       output).
+     - top_row_parity (parity rows of each code and of shortened codes,
+       between blocks with data beats), top_row_reset (a reset in the
+       status beats of such a block), model test
+   * - R18
+     - A row-only block reported as a success breaks the requirement that
+       success means every row and every column of the block is a codeword.
+     - low
+     - A row-only block never succeeds. Its rows-valid bit gives its result,
+       and STAT_DEC_FAILED and IRQ_STATUS.DEC_FAIL take the block when that
+       bit is clear.
+     - top_row_r18 (blocks with the bit set ahead of every failing block,
+       then set and clear in turn beside blocks of both dimensions), the
+       status, counters and interrupts of every other top_row test and of
+       top_random_5 and top_random_7, model test

@@ -5,7 +5,9 @@ Vauxite-TPC has one clock, one reset, an APB slave for descriptors, status
 and statistics, an interrupt output and six AXI4-Stream ports. The decoder
 takes channel LLRs on the LLR input and returns user data and a status record
 on the decoded output. The servo channel can mark stretches of tape as
-erased on the hint input. For a block that fails with the return enabled,
+erased on the hint input. Rows of a block that were written again on the
+tape can be sent alone as a row-only block, which is decoded by its row
+code. For a block that fails with the return enabled,
 the decoder also sends the extrinsic information of the block on the return
 output, for the read channel's detector. The encoder takes user data on the
 encoder input and returns the coded block on the encoder output. Every block needs a
@@ -185,7 +187,8 @@ and Shortened codes). Without shortening n_r' = n_r and n_c' = n_c. Rows 0
 to k_c'-1 and columns 0 to k_r'-1 hold the user data, which is k_r' k_c'
 bits. A block crosses the channel as n_c' lines of n_r' positions, and line
 i of the block is row (offset + stride i) mod n_c', with the stride and
-offset of the block's descriptor.
+offset of the block's descriptor. A row-only block crosses it as the lines
+of its listed rows only (see Row-only blocks).
 
 .. list-table::
    :header-rows: 1
@@ -303,7 +306,9 @@ MB/s are at 425 MHz.
      - 386.8
 
 The unshortened (256,239)-squared mode takes 5,424 cycles per block at p = 4
-with 10% stalls on both streams (top_throughput).
+with 10% stalls on both streams (top_throughput). A row-only block runs at
+most one row half-iteration, over the groups of sixteen rows that hold a
+listed row.
 
 A failing block with the return enabled keeps the decoding buffer for its
 return pass, which takes one cycle for every 128 positions of the block
@@ -321,9 +326,9 @@ erasure flag and bits 6 to 0 are a signed soft value from -64 to 63, where a
 positive value means bit 0. The soft value is saturated to -31..31. An
 erased lane enters as 0 whatever its soft value, and is counted as an
 erasure. A line has ceil(n_r'/16) beats, every line starts on a new beat,
-and a block has n_c' lines. When n_r'/8 is odd, lanes 8 to 15 of the last
-beat of every line lie past the line and are ignored with their erasure
-flags. They are not stored, not counted as erasures and have no effect on
+and a block has n_c' lines (a row-only block has one line for each listed
+row). When n_r'/8 is odd, lanes 8 to 15 of the last beat of every line lie
+past the line and are ignored with their erasure flags. They are not stored, not counted as erasures and have no effect on
 the block.
 
 `s_llr_tuser` marks the first beat of a block and `s_llr_tlast` its last.
@@ -471,6 +476,37 @@ The hint framing error is reported in the status record of the block that
 took the list. A list whose header does not match takes no records and sets
 no hint framing error.
 
+Row-only blocks
+---------------
+
+Read-while-write verification writes the failing rows of a block again
+further down the tape and reads them back without the rest of their block.
+They are sent as a row-only block, whose descriptor sets the row-only bit
+and lists the rows in the row map (DEC_ROW_MAP0 to DEC_ROW_MAP7, see
+Decoder descriptor). The map numbers rows in the shortened block, as the
+failing row map of the status does, so the failing row map of a block can
+be pushed as the row map of its rewrite. The block is decoded by its row
+code alone, in at most one row half-iteration (see the decoding rules,
+section Row-only re-decode). No state is kept from the block whose rows were
+written again.
+
+A row-only block with m listed rows has m lines on the LLR input. Line i is
+the i-th listed row in increasing row order, and each line has
+ceil(n_r'/16) beats in the layout of any other line, so the block has
+m ceil(n_r'/16) beats. The interleave stride and offset are not used. The
+framing rules apply to this length, and the positions that a short block
+does not bring are erasures of its listed rows. Rows that the map does not
+list are not part of the block. A row-only block counts no stuck columns,
+so `s_llr_tready` stays low for 6 cycles after its last beat. A row-only
+block can take a hint list, whose lines are counted over the m lines of the
+block.
+
+A row-only block never reports success, because its decisions are not a
+product codeword. Its rows-valid bit gives its result instead, and
+STAT_DEC_FAILED and IRQ_STATUS.DEC_FAIL take the block when that bit is
+clear. The return enable cannot be combined with the row-only bit (see Push
+and refusal).
+
 Decoded output
 --------------
 
@@ -479,8 +515,15 @@ with ceil(k_r' k_c' / 64) data beats, which hold rows 0 to k_c'-1 and
 columns 0 to k_r'-1 of the decisions in row-major order. User bit u (row u
 div k_r', column u mod k_r') is bit u mod 64 of data beat u div 64, and the
 bits past the last user bit are zero. Eleven status beats follow.
-`m_dec_tuser[0]` marks the first data beat, `m_dec_tuser[1]` marks every
-status beat, and `m_dec_tlast` marks the last status beat.
+`m_dec_tuser[0]` marks the first beat of every block, `m_dec_tuser[1]`
+marks every status beat, and `m_dec_tlast` marks the last status beat.
+
+The data beats of a row-only block hold columns 0 to k_r'-1 of the
+decisions of its listed rows below k_c', in increasing row order and packed
+in the same way. With m_d such rows the block has ceil(k_r' m_d / 64) data
+beats, and user bit u is column u mod k_r' of the (u div k_r')-th of these
+rows. A block whose listed rows all lie at or above k_c' (parity rows only)
+has no data beat, so its first status beat carries `m_dec_tuser` = 3.
 
 .. list-table:: Status beats
    :header-rows: 1
@@ -512,6 +555,12 @@ status beat, and `m_dec_tlast` marks the last status beat.
    * - 0
      - 25
      - hint mismatch
+   * - 0
+     - 26
+     - row-only block
+   * - 0
+     - 27
+     - rows valid
    * - 0
      - 48:32
      - corrected-bit count
@@ -625,15 +674,15 @@ in the first cycle after release completes normally once the block is
 ready.
 
 A reset discards every block in flight in either direction, empties both
-descriptor queues, and clears the staging registers, statistics, error and
-interrupt bits and the last status record. It also discards a partly taken
-hint list and any kept hint header. A block that was partly sent on the
-decoded or encoder output, and a frame partly sent on the return output, is
-abandoned without `tlast`. The receiver recognises the next block or frame
-by its first-beat marker (`tuser[0]` or `m_ret_tuser`), and a first beat
-always discards any unfinished block or frame at the receiver. RAM contents
-are not reset and are never read before they are written for the current
-block.
+descriptor queues, and clears the staging registers (the row map included),
+statistics, error and interrupt bits and the last status record. It also
+discards a partly taken hint list and any kept hint header. A block that was
+partly sent on the decoded or encoder output, and a frame partly sent on the
+return output, is abandoned without `tlast`. The receiver recognises the
+next block or frame by its first-beat marker (`tuser[0]` or `m_ret_tuser`),
+and a first beat always discards any unfinished block or frame at the
+receiver. RAM contents are not reset and are never read before they are
+written for the current block.
 
 APB
 ---
@@ -722,7 +771,8 @@ and reads as 0.
    * - 0x064
      - STAT_DEC_FAILED
      - RO
-     - decoded blocks sent without success
+     - decoded blocks sent without success, counting a row-only block when
+       its rows-valid bit is clear
    * - 0x068
      - STAT_ENC_BLOCKS
      - RO
@@ -755,6 +805,10 @@ and reads as 0.
      - STAT_HINTED
      - RO
      - decoded blocks sent with at least one hinted position
+   * - 0x0C0 to 0x0DC
+     - DEC_ROW_MAP0 to DEC_ROW_MAP7
+     - RW
+     - decoder staging, row map of a row-only block
    * - 0x100 to 0x154
      - LAST_STATUS0 to LAST_STATUS21
      - RO
@@ -816,12 +870,15 @@ Decoder descriptor
    * - DEC_DESC0
      - 30
      - hint enable, the block takes one list from the hint input
+   * - DEC_DESC0
+     - 31
+     - row-only enable, the block holds the rows of the row map only
    * - DEC_DESC1
      - 7:0
-     - interleave stride, coprime with n_c'
+     - interleave stride, coprime with n_c' (not used by a row-only block)
    * - DEC_DESC1
      - 15:8
-     - interleave offset
+     - interleave offset (not used by a row-only block)
    * - DEC_DESC1
      - 31:16
      - tag
@@ -842,6 +899,20 @@ Decoder descriptor
      - beta of half-iteration h
 
 Other bits are ignored on push and read back as written.
+
+.. list-table:: Row map
+   :header-rows: 1
+
+   * - register
+     - bits
+     - field
+   * - DEC_ROW_MAPw, w = 0 to 7
+     - k, for k = 0 to 31
+     - row 32w + k is listed
+
+The row map is used only by a descriptor with the row-only bit set, and is
+pushed with the other decoder staging registers. Like them, DEC_ROW_MAP0 to
+DEC_ROW_MAP7 are cleared by a reset and keep their values after a push.
 
 Encoder descriptor
 ~~~~~~~~~~~~~~~~~~
@@ -898,7 +969,18 @@ a field is invalid:
   code,
 * a stride that is not coprime with n_c', which is an even stride or one
   divisible by an odd prime that divides n_c'/8 (for example stride 3 with
-  n_c' = 120, or stride 5 with n_c' = 200).
+  n_c' = 120, or stride 5 with n_c' = 200). The stride of a row-only
+  descriptor is not checked.
+
+A decoder descriptor with the row-only bit set is also refused when
+
+* its return enable is set,
+* it allows more than one half-iteration,
+* its row map is empty, or
+* its row map lists a row at or above n_c'.
+
+A descriptor without the row-only bit is checked by the rules above alone,
+whatever its row map holds.
 
 The interleave takes the stride and the offset modulo n_c', so any stride
 and offset up to 255 that pass these checks can be pushed. For example
@@ -945,7 +1027,8 @@ Interrupts
      - the last status beat of a decoded block was sent
    * - 1
      - DEC_FAIL
-     - that block had no success
+     - that block had no success, or for a row-only block, its rows-valid
+       bit was clear
    * - 2
      - ENC_DONE
      - the last beat of an encoded block was sent
@@ -1001,6 +1084,9 @@ Concurrent requests
    * - the decoded output and the return output of one block
      - independent; the order of beats between the two streams is free, and
        the block's buffer is freed when both are sent
+   * - a row-only block and the blocks before and after it
+     - independent. A row-only block reads and writes only its listed rows,
+       and a block of any other mode decodes as it would without it
    * - a read of the last status record while it is replaced
      - the shadow rule above decides. A read of LAST_STATUS0 in the cycle of
        the replacement returns the old record
