@@ -1589,6 +1589,336 @@ class HintPairing(unittest.TestCase):
         self.assertEqual((status["hint_framing"], status["hint_mismatch"], status["hinted_count"], status["erasure_count"]), (1, 0, 5, 5))
 
 
+def row_desc(code, rows, **fields):
+    desc = block_desc(code, row_only=1, row_map=sum(1 << row for row in rows), max_half_iters=1)
+    desc.update(fields)
+    return desc
+
+
+def rows_of(row_map):
+    return [row for row in range(row_map.bit_length()) if (row_map >> row) & 1]
+
+
+def load(soft, erased, desc, hints=None):
+    view = model.formatter_view(model.llr_stream_beats(soft, erased, desc), desc, hints)
+    loaded = dict(desc, framing_error=view["framing_error"], hinted_count=view["hinted_count"])
+    return view, model.decode_block(view["llr"], view["erased"], loaded)
+
+
+def compacted_enable_cycles(listed, n, p, skipped):
+    """Enable count by marking cycles, the k-th group that holds a listed row in slot k."""
+    slot = max(n // 8, 1 << p)
+    windows = {"A": n // 8 + 5, "B": (1 << p) + 11, "C": max((1 << p) + 2, n // 8 + 1), "D": n // 8 + 5}
+    groups = [g for g in range(-(-len(listed) // 16)) if any(listed[16 * g : 16 * g + 16])]
+    total = 0
+    for engine in range(16):
+        for number, stage in enumerate("ABCD"):
+            enabled = set()
+            for k, g in enumerate(groups):
+                row = 16 * g + engine
+                if row >= len(listed) or not listed[row] or (stage in "BC" and skipped[row]):
+                    continue
+                begin = number * (slot + 16) + k * slot
+                enabled.update(range(begin, begin + windows[stage]))
+            total += len(enabled)
+    return total
+
+
+class RowOnly(unittest.TestCase):
+    def test_refusals(self):
+        desc = row_desc(2, [0, 100, 255], stride=2, offset=7)
+        self.assertEqual(model.push_refusals(desc), [])
+        self.assertEqual(model.push_refusals(dict(desc, stride=6, max_half_iters=0)), [])
+        self.assertEqual(model.push_refusals(dict(desc, return_en=1)), ["row_only_return"])
+        for limit in (2, 8):
+            self.assertEqual(model.push_refusals(dict(desc, max_half_iters=limit)), ["row_only_half_iters"])
+        self.assertEqual(model.push_refusals(dict(desc, max_half_iters=9)), ["max_half_iters", "row_only_half_iters"])
+        self.assertEqual(model.push_refusals(dict(desc, row_map=0)), ["row_map_empty"])
+        self.assertEqual(model.push_refusals(dict(desc, col_short=1)), ["row_map_range"])
+        self.assertEqual(model.push_refusals(dict(desc, col_short=1, row_map=1 << 247)), [])
+        self.assertEqual(model.push_refusals(dict(desc, col_code=0, row_map=1 << 64)), ["row_map_range"])
+        self.assertEqual(model.push_refusals(dict(desc, col_code=0, col_short=3, row_map=(1 << 39) | (1 << 40))), ["row_map_range"])
+        self.assertEqual(model.push_refusals(dict(desc, p=6, return_en=1)), ["p", "row_only_return"])
+        self.assertEqual(model.push_refusals(dict(desc, row_short=17)), ["row_short"])
+        self.assertEqual(model.push_refusals(dict(desc, col_code=3)), ["col_code"])
+        with self.assertRaises(ValueError):
+            model.decode_block(np.zeros((256, 256), dtype=np.int64), np.zeros((256, 256), dtype=bool), dict(desc, row_map=0))
+
+        # without the row-only bit the map is ignored and the stride is checked as before
+        plain = dict(desc, row_only=0, stride=3)
+        self.assertEqual(model.push_refusals(dict(plain, row_map=0, max_half_iters=8, return_en=1)), [])
+        self.assertEqual(model.push_refusals(dict(plain, stride=2)), ["stride"])
+
+    def test_descriptor_registers(self):
+        rows = [0, 31, 32, 100, 255]
+        desc = row_desc(2, rows)
+        registers = model.dec_descriptor_registers(desc)
+        self.assertEqual(registers[0] ^ model.dec_descriptor_registers(dict(desc, row_only=0))[0], 1 << 31)
+        self.assertEqual(model.dec_descriptor_registers(dict(desc, row_only=0)), model.dec_descriptor_registers(dict(desc, row_only=0, row_map=0)))
+        words = model.dec_row_map_registers(desc)
+        self.assertEqual(words, [0x80000001, 1, 0, 1 << 4, 0, 0, 0, 1 << 31])
+        self.assertEqual(model.dec_row_map_registers(block_desc(2)), [0] * 8)
+        self.assertEqual(model.DESCRIPTOR_OPTIONS["row_only"], 0)
+
+    def test_r15_erased_rows(self):
+        # one to six fully erased listed rows of a (256,239) frame beside clean ones
+        rng = np.random.default_rng(70)
+        _, word = random_codeword_block(2, rng)
+        soft = codeword_soft(word, 20)
+        candidates = [3, 17, 40, 90, 130, 131, 200, 250, 251, 255]
+        for count in range(1, 7):
+            erased_rows = [int(row) for row in rng.choice(candidates, count, replace=False)]
+            clean_rows = [row for row in (5, 64, 160, 254) if row not in erased_rows]
+            desc = row_desc(2, sorted(erased_rows + clean_rows), early_term_en=1)
+            erased = np.zeros(word.shape, dtype=bool)
+            erased[erased_rows] = True
+            view, result = load(soft, erased, desc)
+            self.assertEqual(result.half_iters, 1)
+            self.assertFalse(result.success or result.rows_valid or result.erasure_overload)
+            self.assertEqual(result.fail_row_map, sum(1 << row for row in erased_rows))
+            self.assertEqual(result.fail_row_count, count)
+            self.assertEqual((result.fail_col_map, result.fail_col_count), (0, 0))
+            self.assertEqual(result.erasure_count, 256 * count)
+            self.assertTrue(model.counts_failed(result))
+            for row in clean_rows:
+                self.assertTrue(np.array_equal(result.decisions[row], word[row]))
+
+            # the released rule counts the erased rows against the columns, an overload at six
+            self.assertEqual(model.erasure_state(view["erased"], 2, 2)[2], count == 6)
+
+        # the erased rows alone, with no half-iteration allowed
+        desc = row_desc(2, erased_rows, max_half_iters=0)
+        _, result = load(soft, erased, desc)
+        self.assertEqual((result.half_iters, result.enable_cycles, result.fail_row_map), (0, 0, sum(1 << row for row in erased_rows)))
+        self.assertFalse(result.rows_valid or result.erasure_overload)
+
+    def test_dead_rows_need_row_distance(self):
+        # d_r - 1 erasures leave a (64,57) row decodable, d_r make it dead
+        rng = np.random.default_rng(71)
+        _, word = random_codeword_block(0, rng)
+        soft = codeword_soft(word, 20)
+        erased = np.zeros(word.shape, dtype=bool)
+        erased[10, :3] = True
+        erased[20, :4] = True
+        erased[30, 60:64] = True
+        _, result = load(soft, erased, row_desc(0, [10, 20, 30, 40]))
+        self.assertEqual(result.fail_row_map, (1 << 20) | (1 << 30))
+        self.assertEqual(result.erasure_count, 11)
+        self.assertTrue(np.array_equal(result.decisions[10], word[10]))
+        self.assertEqual(int(result.dead_rows.sum()), 2)
+        self.assertFalse(result.stuck_cols.any() or result.dead_cols.any())
+
+    def test_parity_rows_only(self):
+        # R16: no data beat, the first status beat carries the first-beat marker
+        rng = np.random.default_rng(72)
+        for code, col_short, rows in ((2, 0, [250]), (0, 1, [49, 50, 55]), (1, 5, [80, 87])):
+            desc = row_desc(code, rows, col_short=col_short)
+            n_c = model.line_n(code, col_short)
+            _, word = random_codeword_block(code, rng, col_short=col_short)
+            self.assertEqual(word.shape[0], n_c)
+            view, result = load(codeword_soft(word, 20), np.zeros(word.shape, dtype=bool), desc)
+            self.assertEqual(result.user_bits.size, 0)
+            self.assertEqual(model.decoded_data_beats(desc), 0)
+            beats = model.decoded_output_beats(result)
+            self.assertEqual(len(beats), STATUS_TAIL)
+            self.assertEqual([beat["tuser"] for beat in beats], [3] + [2] * (STATUS_TAIL - 1))
+            self.assertEqual((result.half_iters, result.rows_valid), (0, True))
+            self.assertTrue(np.array_equal(result.decisions[rows], word[rows]))
+
+    def test_decoded_data_of_listed_rows(self):
+        rng = np.random.default_rng(73)
+        _, word = random_codeword_block(0, rng, col_short=1)
+        rows = [0, 7, 48, 49, 55]
+        desc = row_desc(0, rows, col_short=1, stride=4)
+        soft = codeword_soft(word, 15)
+        soft[7, 5] = 3 if word[7, 5] else -3
+        _, result = load(soft, np.zeros(word.shape, dtype=bool), desc)
+        self.assertEqual((result.half_iters, result.corrected_bits, result.rows_valid), (1, 1, True))
+        self.assertEqual(result.user_bits.shape, (3, 57))
+        beats = model.decoded_output_beats(result)
+        count = model.decoded_data_beats(desc)
+        self.assertEqual(count, 3)
+        self.assertEqual(len(beats), count + STATUS_TAIL)
+        self.assertEqual([beat["tuser"] for beat in beats[:2]], [1, 0])
+        bits = model.unpack_bits([beat["tdata"] for beat in beats[:count]], 3 * 57)
+        self.assertTrue(np.array_equal(bits.reshape(3, 57), word[[0, 7, 48], :57]))
+        self.assertEqual(beats[count - 1]["tdata"] >> (3 * 57 - 128), 0)
+        status = model.status_from_words([beat["tdata"] for beat in beats[count:]])
+        self.assertEqual(status, result.status())
+        self.assertEqual((status["row_only"], status["rows_valid"], status["success"]), (1, 1, 0))
+        self.assertEqual((model.status_words(status)[0] >> 26) & 3, 3)
+        self.assertFalse(model.counts_failed(status))
+
+    def test_rows_valid_after_the_half_iteration(self):
+        # a (256,239) line that no pattern decodes fails, the others decode
+        rng = np.random.default_rng(74)
+        code = model.CODES[2]
+        zero = np.zeros(code.n, dtype=np.uint8)
+        for _ in range(4000):
+            line = codeword_soft(zero, 10) + rng.integers(-16, 6, code.n)
+            batch = model.decode_lines(np.clip(line, -31, 31)[None, :], None, 2, 3, first_half=True)
+            if not batch.codeword[0]:
+                break
+        else:
+            self.fail("no undecodable line found")
+        _, word = random_codeword_block(2, rng)
+        word[60] = 0
+        soft = codeword_soft(word, 12)
+        soft[60] = np.clip(line, -31, 31)
+        soft[100, [4, 77]] *= -1
+        desc = row_desc(2, [60, 100, 101], p=3, skip_threshold=0, early_term_en=1)
+        _, result = load(soft, np.zeros(word.shape, dtype=bool), desc)
+        self.assertEqual(result.half_iters, 1)
+        self.assertEqual(result.fail_row_map, 1 << 60)
+        self.assertFalse(result.rows_valid)
+        self.assertTrue(model.counts_failed(result))
+        self.assertTrue(np.array_equal(result.decisions[100], word[100]))
+        _, valid = load(soft, np.zeros(word.shape, dtype=bool), dict(desc, row_map=(1 << 100) | (1 << 101)))
+        self.assertTrue(valid.rows_valid and not valid.success and not model.counts_failed(valid))
+        self.assertEqual(valid.corrected_bits, 2)
+
+        # limit 0 reports the load check
+        _, held = load(soft, np.zeros(word.shape, dtype=bool), dict(desc, row_map=(1 << 100) | (1 << 101), max_half_iters=0))
+        self.assertEqual((held.half_iters, held.rows_valid, held.fail_row_map, held.corrected_bits), (0, False, 1 << 100, 0))
+
+    def test_zero_iteration_exit(self):
+        rng = np.random.default_rng(75)
+        _, word = random_codeword_block(1, rng)
+        soft = codeword_soft(word, 9)
+        rows = [2, 3, 64, 127]
+        _, result = load(soft, np.zeros(word.shape, dtype=bool), row_desc(1, rows, early_term_en=1))
+        self.assertEqual((result.half_iters, result.enable_cycles, result.corrected_bits), (0, 0, 0))
+        self.assertTrue(result.rows_valid and not result.success)
+        self.assertTrue(np.array_equal(result.user_bits, word[[2, 3, 64], :120]))
+        self.assertEqual(result.halves, [])
+        _, full = load(soft, np.zeros(word.shape, dtype=bool), row_desc(1, rows, early_term_en=0))
+        self.assertEqual(full.half_iters, 1)
+        self.assertTrue(full.rows_valid)
+        self.assertGreater(full.enable_cycles, 0)
+
+        # a clean frame with a dead row runs its half-iteration
+        erased = np.zeros(word.shape, dtype=bool)
+        erased[64, 10:14] = True
+        soft[64, 10:14] = 0
+        _, dead = load(soft, erased, row_desc(1, rows, early_term_en=1))
+        self.assertEqual((dead.half_iters, dead.fail_row_map, dead.rows_valid), (1, 1 << 64, False))
+
+    def test_skipping_and_enable_count(self):
+        rng = np.random.default_rng(76)
+        _, word = random_codeword_block(2, rng)
+        soft = codeword_soft(word, 10)
+        noisy = [1, 33, 34, 200]
+        for row in noisy:
+            soft[row, rng.choice(256, 2, replace=False)] = rng.integers(-2, 3, 2)
+        rows = [0, 1, 15, 16, 33, 34, 100, 200, 255]
+        desc = row_desc(2, rows, early_term_en=0, skip_threshold=5)
+        _, result = load(soft, np.zeros(word.shape, dtype=bool), desc)
+        half = result.halves[0]
+        self.assertEqual(rows_of(model.bits_to_int(half.skipped)), [0, 15, 16, 100, 255])
+        self.assertEqual(result.enable_cycles, compacted_enable_cycles(result.listed, 256, 4, half.skipped))
+        _, baseline = load(soft, np.zeros(word.shape, dtype=bool), dict(desc, skip_en=0))
+        self.assertFalse(baseline.halves[0].skipped.any())
+        self.assertGreater(baseline.enable_cycles, result.enable_cycles)
+        self.assertEqual(baseline.enable_cycles, compacted_enable_cycles(result.listed, 256, 4, baseline.halves[0].skipped))
+        self.assertTrue(np.array_equal(baseline.decisions, result.decisions))
+
+        # every row listed counts as a row half-iteration of the whole block
+        for n_c, n, p in ((256, 256, 4), (56, 64, 5), (120, 248, 3)):
+            skipped = rng.random(n_c) < 0.4
+            listed = np.ones(n_c, dtype=bool)
+            self.assertEqual(model.row_only_enable_cycles(listed, n, p, skipped), model.half_enable_cycles(n_c, n, p, skipped))
+        for _ in range(20):
+            listed = rng.random(256) < rng.uniform(0.01, 0.5)
+            skipped = listed & (rng.random(256) < 0.5)
+            p = int(rng.integers(3, 6))
+            self.assertEqual(model.row_only_enable_cycles(listed, 128, p, skipped), compacted_enable_cycles(listed, 128, p, skipped))
+        self.assertEqual(list(model.dispatched_groups(np.isin(np.arange(256), [3, 40, 47, 250]))), [0, 2, 15])
+
+    def test_frame_stream(self):
+        rng = np.random.default_rng(77)
+        rows = [1, 9, 10, 60, 99]
+        desc = row_desc(1, rows, row_code=2, row_short=1, col_short=3, stride=2, offset=200)
+        n_c, n_r = 104, 248
+        soft = rng.integers(-64, 64, (n_c, n_r))
+        erased = rng.random(soft.shape) < 0.05
+        beats = model.llr_stream_beats(soft, erased, desc, filler=rng.integers(0, 256, (n_c, 8)))
+        self.assertEqual(len(beats), 5 * 16)
+        self.assertEqual((beats[0]["tuser"], beats[-1]["tlast"], sum(b["tuser"] for b in beats)), (1, 1, 1))
+        self.assertEqual(beats[16]["tdata"] & 0x7F, int(soft[9, 0]) & 0x7F)
+        llr, flags, framing = model.llr_block_from_beats(beats, desc)
+        self.assertFalse(framing)
+        self.assertTrue(np.array_equal(flags[rows], erased[rows]))
+        self.assertFalse(np.delete(flags, rows, axis=0).any())
+        self.assertTrue(np.array_equal(llr[rows], np.where(erased[rows], 0, np.clip(soft[rows], -31, 31))))
+        self.assertFalse(np.delete(llr, rows, axis=0).any())
+
+        # an early tlast in the third line erases the rest of the listed rows only
+        cut = [dict(beat) for beat in beats[:2 * 16 + 4]]
+        cut[-1]["tlast"] = 1
+        _, flags, framing = model.llr_block_from_beats(cut, desc)
+        self.assertTrue(framing)
+        self.assertTrue(flags[10, 64:].all() and flags[[60, 99]].all())
+        self.assertEqual(int(flags.sum()), int(erased[[1, 9]].sum()) + int(erased[10, :64].sum()) + (n_r - 64) + 2 * n_r)
+
+        # a frame of the whole block's length is long
+        whole = model.llr_stream_beats(soft, erased, dict(desc, row_only=0, stride=3))
+        self.assertTrue(model.llr_block_from_beats(whole, desc)[2])
+
+    def test_hints_count_frame_lines(self):
+        # frame line i is on track i mod 2, so track 1 holds rows 9 and 60
+        rng = np.random.default_rng(78)
+        _, word = random_codeword_block(0, rng)
+        rows = [1, 9, 10, 60, 63]
+        desc = row_desc(0, rows, hint_en=1, tracks_minus_one=1)
+        hinted = model.hint_erasures([(2, 62, 66)], desc)
+        self.assertEqual(cells(hinted), span(9, range(62, 64)) | span(60, range(0, 3)))
+        flagged = np.zeros(word.shape, dtype=bool)
+        flagged[9, 62] = True
+        view, result = load(codeword_soft(word, 20), flagged, desc, {"records": [(2, 62, 66), (1, 0, 4 * 64)]})
+        self.assertEqual(view["hinted_count"], 5 + 3 * 64 - 1)
+        self.assertEqual(result.erasure_count, 5 + 3 * 64)
+        self.assertTrue(np.array_equal(result.decisions[[9, 60]], word[[9, 60]]))
+        self.assertEqual(result.fail_row_map, (1 << 1) | (1 << 10) | (1 << 63))
+        self.assertEqual((result.hinted_count, result.erasure_overload), (view["hinted_count"], False))
+
+    def test_unlisted_rows_not_read(self):
+        rng = np.random.default_rng(79)
+        _, word = random_codeword_block(2, rng)
+        soft = codeword_soft(word, 8) + rng.integers(-10, 11, word.shape)
+        rows = [7, 130, 131]
+        desc = row_desc(2, rows, early_term_en=0)
+        llr = model.formatter_llr(soft, np.zeros(word.shape, dtype=bool))
+        first = model.decode_block(llr, np.zeros(word.shape, dtype=bool), desc)
+        other = llr.copy()
+        other[np.delete(np.arange(256), rows)] = -5
+        erased = np.zeros(word.shape, dtype=bool)
+        erased[0] = True
+        other[0] = 0
+        second = model.decode_block(other, erased, desc)
+        self.assertEqual(first.status(), second.status())
+        self.assertTrue(np.array_equal(first.decisions, second.decisions))
+        self.assertFalse(first.decisions[np.delete(np.arange(256), rows)].any())
+
+    def test_without_row_only_unchanged(self):
+        rng = np.random.default_rng(80)
+        desc = block_desc(1, row_code=0, row_short=1, col_short=3, stride=3, offset=101, max_half_iters=3)
+        word, llr = noisy_block(rng, 1, 0.9, row_code=0, row_short=1, col_short=3)
+        flagged = np.zeros(word.shape, dtype=bool)
+        flagged[4, 10:20] = True
+        staged = dict(desc, row_map=(1 << 4) | (1 << 50))
+        beats = model.llr_stream_beats(llr, flagged, desc)
+        self.assertEqual(model.llr_stream_beats(llr, flagged, staged), beats)
+        before = model.decode_block(*model.llr_block_from_beats(beats, desc)[:2], desc)
+        after = model.decode_block(*model.llr_block_from_beats(beats, staged)[:2], dict(staged, row_only=0))
+        self.assertEqual(before.status(), after.status())
+        self.assertEqual((before.row_only, before.rows_valid), (False, False))
+        self.assertTrue(np.array_equal(before.decisions, after.decisions))
+        self.assertEqual(model.decoded_output_beats(before), model.decoded_output_beats(after))
+        self.assertEqual((model.status_words(before.status())[0] >> 26) & 3, 0)
+        self.assertEqual(model.counts_failed(before), not before.success)
+        self.assertEqual(model.decoded_data_beats(desc), model.user_beat_count(0, 1, 1, 3))
+
+
 def main():
     suite = unittest.defaultTestLoader.loadTestsFromModule(sys.modules[__name__])
     result = unittest.TextTestRunner(verbosity=2).run(suite)

@@ -29,6 +29,8 @@ STATUS_LAYOUT = (
     ("return_frame", 0, 23, 1),
     ("hint_framing", 0, 24, 1),
     ("hint_mismatch", 0, 25, 1),
+    ("row_only", 0, 26, 1),
+    ("rows_valid", 0, 27, 1),
     ("corrected_bits", 0, 32, 17),
     ("erasure_count", 1, 0, 17),
     ("fail_row_count", 1, 32, 9),
@@ -43,6 +45,10 @@ STATUS_BEATS = 11
 OUT_BEAT_BITS = 64
 IN_LANES = 16
 SHORT_UNIT = 8
+
+# row map of a row-only block
+MAX_ROWS = 256
+ROW_MAP_REGISTERS = 8
 
 # hint input
 HINT_RECORDS = 8
@@ -614,6 +620,8 @@ DESCRIPTOR_OPTIONS = {
     "return_en": 0,
     "hint_en": 0,
     "tracks_minus_one": 0,
+    "row_only": 0,
+    "row_map": 0,
 }
 
 
@@ -674,6 +682,9 @@ class BlockResult:
     hint_framing: bool = False
     hint_mismatch: bool = False
     hinted_count: int = 0
+    row_only: bool = False
+    rows_valid: bool = False
+    listed: Optional[np.ndarray] = None
 
     def status(self):
         return {name: int(getattr(self, name)) for name in STATUS_FIELDS}
@@ -722,7 +733,8 @@ def decode_block(llr, erased, desc, details=False):
     """Decode one block. llr is (n_c, n_r) in row order, saturated, with
     erased positions 0. desc holds the dec_desc_t fields and the load results
     framing_error, hint_framing, hint_mismatch and hinted_count, which are 0
-    when absent. Hinted positions must already be erased in erased."""
+    when absent. Hinted positions must already be erased in erased. A
+    row-only descriptor reads only the rows of its map."""
     missing = [name for name in DEFAULT_DESCRIPTOR if name not in desc]
     if missing:
         raise KeyError("descriptor fields missing: " + ", ".join(missing))
@@ -732,6 +744,8 @@ def decode_block(llr, erased, desc, details=False):
     erased = np.asarray(erased, dtype=bool)
     assert llr.shape == (col_code.n, row_code.n)
     assert np.all(np.abs(llr) <= LLR_MAX) and np.all(llr[erased] == 0)
+    if is_row_only(desc):
+        return _decode_rows(llr, erased, desc, details)
     max_half_iters = int(desc["max_half_iters"])
     assert 0 <= max_half_iters <= MAX_HALF_ITERS
     early_term = bool(desc["early_term_en"])
@@ -862,6 +876,196 @@ def decode_block(llr, erased, desc, details=False):
     )
 
 
+# row-only re-decode
+
+
+def is_row_only(desc):
+    return bool(int(desc.get("row_only", 0)))
+
+
+def listed_rows(desc):
+    """Rows of a row-only descriptor's map in increasing order."""
+    row_map = int(desc.get("row_map", 0))
+    return [row for row in range(row_map.bit_length()) if (row_map >> row) & 1]
+
+
+def row_only_refusals(desc):
+    """Fields of a row-only descriptor that refuse its push."""
+    reasons = []
+    if int(desc.get("return_en", 0)):
+        reasons.append("row_only_return")
+    if int(desc["max_half_iters"]) > 1:
+        reasons.append("row_only_half_iters")
+    row_map = int(desc.get("row_map", 0))
+    if row_map == 0:
+        reasons.append("row_map_empty")
+    code, shortening = int(desc["col_code"]), int(desc.get("col_short", 0))
+    if code in CODES and 0 <= shortening <= CODES[code].short_max and row_map >> line_n(code, shortening):
+        reasons.append("row_map_range")
+    return reasons
+
+
+def dispatched_groups(listed):
+    """Row groups of sixteen that hold a listed row, in the order of their slots."""
+    listed = np.asarray(listed, dtype=bool)
+    groups = -(-listed.size // NUM_ENGINES)
+    padded = np.zeros(groups * NUM_ENGINES, dtype=bool)
+    padded[: listed.size] = listed
+    return np.flatnonzero(padded.reshape(groups, NUM_ENGINES).any(axis=1))
+
+
+def row_only_enable_cycles(listed, n, p, skipped):
+    """Enable count of the row half-iteration of a row-only block. The groups
+    that hold a listed row take consecutive slots, and an engine whose row
+    of a group is not listed has no line in that slot. listed and skipped
+    hold one entry per row of the block."""
+    slot = max(n // LANES, 1 << p)
+    listed = np.asarray(listed, dtype=bool)
+    skipped = np.asarray(skipped, dtype=bool)
+    assert listed.shape == skipped.shape and not (skipped & ~listed).any()
+    groups = dispatched_groups(listed)
+    rows = groups[:, None] * NUM_ENGINES + np.arange(NUM_ENGINES)[None, :]
+    inside = rows < listed.size
+    safe = np.where(inside, rows, 0)
+    present = inside & listed[safe]
+    working = present & ~skipped[safe]
+    window_a, window_b, window_c, window_d = stage_windows(n, p)
+    total = 0
+    for engine in range(NUM_ENGINES):
+        total += stage_enable_cycles(present[:, engine], slot, window_a)
+        total += stage_enable_cycles(working[:, engine], slot, window_b)
+        total += stage_enable_cycles(working[:, engine], slot, window_c)
+        total += stage_enable_cycles(present[:, engine], slot, window_d)
+    return total
+
+
+def _decode_rows(llr, erased, desc, details):
+    """A row-only block: the listed rows alone, at most one row half-iteration.
+    Rows that the map does not list read as zero and are never decoded."""
+    refused = row_only_refusals(desc)
+    if refused:
+        raise ValueError("a push of this descriptor is refused: " + ", ".join(refused))
+    row_code = row_code_of(desc)
+    n_c, n_r = llr.shape
+    rows = np.array(listed_rows(desc), dtype=np.int64)
+    listed = np.zeros(n_c, dtype=bool)
+    listed[rows] = True
+    erased = erased & listed[:, None]
+    llr = np.where(listed[:, None], llr, 0)
+    hinted_count = int(desc.get("hinted_count", 0))
+    assert 0 <= hinted_count <= int(erased.sum())
+
+    # load-time check over the listed rows, with dead rows from the row erasures alone
+    channel_hard = (llr < 0).astype(np.uint8)
+    dead = listed & (erased.sum(axis=1) >= row_code.d)
+    load_valid = np.ones(n_c, dtype=bool)
+    load_valid[rows] = is_codeword_lines(channel_hard[rows], row_code)
+    clean = bool(load_valid.all() and not dead.any())
+
+    decisions = channel_hard.copy()
+    valid = load_valid
+    halves = []
+    enable_cycles = 0
+    corrected = 0
+    if int(desc["max_half_iters"]) > 0 and not (desc["early_term_en"] and clean):
+        p = int(desc["p"])
+        alpha = int(desc["alpha_table"][0])
+        beta = int(desc["beta_table"][0])
+        batch = decode_lines(
+            llr[rows],
+            None,
+            row_code,
+            p,
+            skip_en=bool(desc["skip_en"]),
+            skip_threshold=int(desc["skip_threshold"]),
+            alpha=alpha,
+            beta=beta,
+            first_half=True,
+        )
+        decisions[rows] = batch.decision
+        assert np.array_equal(batch.codeword, is_codeword_lines(batch.decision, row_code))
+        valid = np.ones(n_c, dtype=bool)
+        valid[rows] = batch.codeword
+
+        def per_row(values, fill):
+            out = np.full(n_c, fill, dtype=np.asarray(values).dtype)
+            out[rows] = values
+            return out
+
+        extrinsics = np.zeros(llr.shape, dtype=np.int64)
+        extrinsics[rows] = batch.ext
+        skipped = per_row(batch.skipped, False)
+        enable_cycles = row_only_enable_cycles(listed, n_r, p, skipped)
+        corrected = int(batch.diff_count.sum())
+        lines = None
+        if details:
+            lines = [None] * n_c
+            for index, row in enumerate(rows):
+                lines[row] = line_result(batch, index)
+        halves.append(
+            HalfIteration(
+                index=0,
+                dimension="row",
+                p=p,
+                alpha=alpha,
+                beta=beta,
+                decisions=decisions.copy(),
+                extrinsics=extrinsics,
+                ext_stored=False,
+                codeword=per_row(batch.codeword, False),
+                skip_eligible=per_row(batch.skip_eligible, False),
+                skipped=skipped,
+                diff_count=per_row(batch.diff_count, 0),
+                row_valid=valid.copy(),
+                col_valid=None,
+                failing=int((~valid).sum()),
+                enable_cycles=enable_cycles,
+                lines=lines,
+            )
+        )
+
+    # status, with the columns neither checked nor reported
+    fail_rows = ~valid | dead
+    assert corrected == int((decisions != channel_hard).sum())
+    user_rows = rows[rows < col_code_of(desc).k]
+    no_columns = np.zeros(n_r, dtype=bool)
+    return BlockResult(
+        tag=int(desc["tag"]),
+        half_iters=len(halves),
+        success=False,
+        erasure_overload=False,
+        framing_error=bool(desc.get("framing_error", False)),
+        corrected_bits=corrected,
+        erasure_count=int(erased.sum()),
+        fail_row_count=int(fail_rows.sum()),
+        fail_col_count=0,
+        fail_row_map=bits_to_int(fail_rows),
+        fail_col_map=0,
+        enable_cycles=enable_cycles,
+        decisions=decisions,
+        user_bits=decisions[user_rows, : row_code.k].copy(),
+        halves=halves,
+        heavy_rows=dead.copy(),
+        stuck_cols=no_columns,
+        dead_rows=dead,
+        dead_cols=no_columns.copy(),
+        load_row_valid=load_valid,
+        load_col_valid=None,
+        hint_framing=bool(desc.get("hint_framing", False)),
+        hint_mismatch=bool(desc.get("hint_mismatch", False)),
+        hinted_count=hinted_count,
+        row_only=True,
+        rows_valid=not bool(fail_rows.any()),
+        listed=listed,
+    )
+
+
+def counts_failed(result):
+    """The block is counted by STAT_DEC_FAILED and sets IRQ_STATUS.DEC_FAIL."""
+    status = result.status() if hasattr(result, "status") else result
+    return not status["rows_valid"] if status["row_only"] else not status["success"]
+
+
 def return_values(halves, shape):
     """T of a return frame, (n_c', n_r') in row order: the extrinsics of the
     last row and the last column half-iteration run, added and saturated. A
@@ -903,6 +1107,14 @@ def interleave_rows(desc, n_c):
     return [(offset + stride * i) % n_c for i in range(n_c)]
 
 
+def frame_rows(desc, n_c=None):
+    """Row of every line of a decoder block on the LLR input: the listed rows
+    in increasing order for a row-only block, the interleave otherwise."""
+    if is_row_only(desc):
+        return listed_rows(desc)
+    return interleave_rows(desc, col_code_of(desc).n if n_c is None else n_c)
+
+
 def queued_interleave(desc):
     """Stride and offset as the register block writes them into a queue."""
     n_c = col_code_of(desc).n
@@ -932,6 +1144,10 @@ def push_refusals(desc, decoder=True):
         if int(desc["max_half_iters"]) > MAX_HALF_ITERS:
             reasons.append("max_half_iters")
 
+    # a row-only block has no interleave, so its stride is not checked
+    if decoder and is_row_only(desc):
+        return reasons + row_only_refusals(desc)
+
     # without a valid column code only the odd stride can be checked
     stride = int(desc["stride"])
     n_c = codes["col"].n if "col" in codes else 2
@@ -954,6 +1170,7 @@ DEC_DESC_LAYOUT = (
     (0, "row_short", 20, 5),
     (0, "col_short", 25, 5),
     (0, "hint_en", 30, 1),
+    (0, "row_only", 31, 1),
     (1, "stride", 0, 8),
     (1, "offset", 8, 8),
     (1, "tag", 16, 16),
@@ -977,6 +1194,13 @@ def dec_descriptor_registers(desc):
     return registers
 
 
+def dec_row_map_registers(desc):
+    """DEC_ROW_MAP0 to DEC_ROW_MAP7, bit k of register w listing row 32w+k."""
+    row_map = int(desc.get("row_map", 0))
+    assert 0 <= row_map < 1 << MAX_ROWS
+    return [(row_map >> (32 * word)) & 0xFFFFFFFF for word in range(ROW_MAP_REGISTERS)]
+
+
 def _beat(data, user, last):
     return {"tdata": int(data), "tuser": int(user), "tlast": int(last)}
 
@@ -996,14 +1220,15 @@ def llr_stream_beats(soft, erased, desc, filler=None):
     7-bit signed values (-64..63), erased a boolean array of the same shape.
     Every line starts on a new beat. When n_r/8 is odd, lanes 8 to 15 of the
     last beat of each line carry filler (raw lane bytes, (n_c, 8) in row
-    order, zero when None), which the formatter ignores."""
+    order, zero when None), which the formatter ignores. A row-only block
+    sends its listed rows only."""
     soft = np.asarray(soft, dtype=np.int64)
     erased = np.asarray(erased, dtype=bool)
     n_c, n_r = soft.shape
     assert np.all((soft >= -64) & (soft <= 63))
-    order = interleave_rows(desc, n_c)
+    order = frame_rows(desc, n_c)
     line_lanes = IN_LANES * llr_beats_per_line(n_r)
-    lanes = np.zeros((n_c, line_lanes), dtype=np.uint8)
+    lanes = np.zeros((len(order), line_lanes), dtype=np.uint8)
     lanes[:, :n_r] = (soft[order] & 0x7F) | np.where(erased[order], 0x80, 0)
     if filler is not None and line_lanes > n_r:
         lanes[:, n_r:] = np.asarray(filler, dtype=np.uint8)[order]
@@ -1062,8 +1287,9 @@ def _formatter_lanes(beats, desc):
     arrays in row order."""
     n_r, n_c = row_code_of(desc).n, col_code_of(desc).n
     line_lanes = IN_LANES * llr_beats_per_line(n_r)
-    taken, framing_error = _take_block(beats, n_c * line_lanes // IN_LANES)
-    order = np.array(interleave_rows(desc, n_c))
+    order = np.array(frame_rows(desc, n_c), dtype=np.int64)
+    lines = order.size
+    taken, framing_error = _take_block(beats, lines * line_lanes // IN_LANES)
     raw = b"".join((beat["tdata"] & ((1 << (8 * IN_LANES)) - 1)).to_bytes(IN_LANES, "little") for beat in taken)
     lanes = np.frombuffer(raw, dtype=np.uint8).astype(np.int64)
     flagged = (lanes & 0x80) != 0
@@ -1072,18 +1298,19 @@ def _formatter_lanes(beats, desc):
     value = np.where(flagged, 0, saturate(value))
 
     # lanes in stream order, lanes past the line's n_r dropped
-    received = np.zeros(n_c * line_lanes, dtype=bool)
+    received = np.zeros(lines * line_lanes, dtype=bool)
     received[: lanes.size] = True
-    stream_value = np.zeros(n_c * line_lanes, dtype=np.int64)
+    stream_value = np.zeros(lines * line_lanes, dtype=np.int64)
     stream_value[: lanes.size] = value
-    stream_flag = np.zeros(n_c * line_lanes, dtype=bool)
+    stream_flag = np.zeros(lines * line_lanes, dtype=bool)
     stream_flag[: lanes.size] = flagged
-    received = received.reshape(n_c, line_lanes)[:, :n_r]
-    stream_value = stream_value.reshape(n_c, line_lanes)[:, :n_r]
-    stream_flag = stream_flag.reshape(n_c, line_lanes)[:, :n_r]
+    received = received.reshape(lines, line_lanes)[:, :n_r]
+    stream_value = stream_value.reshape(lines, line_lanes)[:, :n_r]
+    stream_flag = stream_flag.reshape(lines, line_lanes)[:, :n_r]
 
+    # rows that a row-only block does not list are no part of it
     llr = np.zeros((n_c, n_r), dtype=np.int64)
-    erased = np.ones((n_c, n_r), dtype=bool)
+    erased = np.zeros((n_c, n_r), dtype=bool)
     arrived = np.zeros((n_c, n_r), dtype=bool)
     flags = np.zeros((n_c, n_r), dtype=bool)
     llr[order] = np.where(received, stream_value, 0)
@@ -1095,7 +1322,8 @@ def _formatter_lanes(beats, desc):
 
 def llr_block_from_beats(beats, desc):
     """Formatter view of one block: (llr, erased, framing_error) in row order.
-    Positions that a short block did not bring are erased."""
+    Positions that a short block did not bring are erased. The rows that a
+    row-only block does not list are 0 and not erased."""
     llr, erased, framing_error, _, _ = _formatter_lanes(beats, desc)
     return llr, erased, framing_error
 
@@ -1215,19 +1443,22 @@ class HintInput:
 
 
 def hint_erasures(records, desc):
-    """Positions erased by hint records, (n_c', n_r') in row order."""
+    """Positions erased by hint records, (n_c', n_r') in row order. Line i
+    counts the lines of the block on the LLR input, the listed rows of a
+    row-only block."""
     n_r, n_c = row_code_of(desc).n, col_code_of(desc).n
     tracks = int(desc.get("tracks_minus_one", 0)) + 1
     assert 1 <= tracks <= MAX_TRACKS
-    line = np.arange(n_c)[:, None]
+    order = frame_rows(desc, n_c)
+    line = np.arange(len(order))[:, None]
     along = (line // tracks) * n_r + np.arange(n_r)[None, :]
     track = np.broadcast_to(line % tracks, along.shape)
-    hinted = np.zeros((n_c, n_r), dtype=bool)
+    hinted = np.zeros((len(order), n_r), dtype=bool)
     for mask, first, last in records:
         selected = ((int(mask) >> track) & 1).astype(bool)
         hinted |= selected & (along >= int(first)) & (along <= int(last))
     erased = np.zeros((n_c, n_r), dtype=bool)
-    erased[interleave_rows(desc, n_c)] = hinted
+    erased[order] = hinted
     return erased
 
 
@@ -1253,6 +1484,13 @@ def formatter_view(beats, desc, hints=None):
 def user_beat_count(row_code, col_code, row_short=0, col_short=0):
     bits = line_k(row_code, row_short) * line_k(col_code, col_short)
     return (bits + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS
+
+
+def decoded_data_beats(desc):
+    """Data beats of a decoder block, k_r' bits for each of its rows below k_c'."""
+    k_r, k_c = row_code_of(desc).k, col_code_of(desc).k
+    rows = sum(1 for row in listed_rows(desc) if row < k_c) if is_row_only(desc) else k_c
+    return (rows * k_r + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS
 
 
 def pack_bits(bits, width=OUT_BEAT_BITS):
@@ -1307,13 +1545,16 @@ def last_status_registers(status):
 
 def decoded_output_beats(result):
     """Decoded output of one block: data beats, then the status beats.
-    tuser bit 0 marks the first data beat and bit 1 every status beat."""
+    tuser bit 0 marks the first beat of the block and bit 1 every status beat."""
     status = result.status() if hasattr(result, "status") else result["status"]
     user_bits = result.user_bits if hasattr(result, "user_bits") else result["user_bits"]
     words = pack_bits(user_bits)
     beats = [_beat(word, 1 if i == 0 else 0, 0) for i, word in enumerate(words)]
     status = status_words(status)
     beats += [_beat(word, 2, i == STATUS_BEATS - 1) for i, word in enumerate(status)]
+
+    # a block without data beats marks its first status beat as its first beat
+    beats[0]["tuser"] |= 1
     return beats
 
 
