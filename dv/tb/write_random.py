@@ -35,8 +35,8 @@ STRESS_WORDS = (
     "hint_valid_high",
 )
 
-# registered tests: name, seed and simulated cycle budget
-CI_TESTS = [(f"top_random_{seed}", seed) for seed in range(1, 5)]
+# registered tests: name, seed and simulated cycle budget. Seed 6 draws no reset.
+CI_TESTS = [(f"top_random_{seed}", seed) for seed in (1, 2, 3, 4, 5, 7)]
 CI_BUDGET = 300000
 REGRESSION_BUDGET = 300000
 SEED_BASE = 0x5EED0000
@@ -72,12 +72,23 @@ HINT_EVENT_PROBABILITY = 0.25
 HINT_EVENTS = ("count", "early tlast", "missing tlast", "cut", "stray", "no list")
 HINT_RESET_PROBABILITY = 0.35
 
+# Row-only frames come from a fifth generator and start at seed 5, so that
+# seeds 1 to 4 keep every block. The first block of a seed is never row-only,
+# because the testbench draws its invalid pushes from it.
+ROW_STREAM = 4
+ROW_FIRST_SEED = 5
+ROW_PROBABILITY = 0.15
+ROW_MAPS = ("one", "spread", "group", "scattered", "parity", "every")
+ROW_MAP_WEIGHTS = (0.15, 0.25, 0.15, 0.25, 0.1, 0.1)
+
 
 def estimate_cycles(desc, rates):
     """Rough simulated cycles of one decoder block, for sizing a test."""
     n_c, n_r = vectors.block_shape(desc)
     load = vectors.llr_block_beats(desc) * 100 // max(rates[0], 1)
     decode = 0
+    if vectors.row_only(desc):
+        n_c = model.NUM_ENGINES * len(model.dispatched_groups(vectors.listed_mask(desc)))
     for half in range(desc["max_half_iters"]):
         n, lines = (n_r, n_c) if half % 2 == 0 else (n_c, n_r)
         slot = max(n // model.LANES, 1 << desc["p"])
@@ -142,6 +153,27 @@ def random_descriptor(rng, tag):
         **shortening,
     )
     return vectors.dec_descriptor(row_code, col_code, tag, **fields)
+
+
+def row_only_fields(rows, desc):
+    """Turn a drawn descriptor into a row-only one with a map of one of the kinds."""
+    n_c = vectors.block_shape(desc)[0]
+    k_c = vectors.user_shape(desc)[0]
+    kind = ROW_MAPS[int(rows.choice(len(ROW_MAPS), p=ROW_MAP_WEIGHTS))]
+    if kind == "one":
+        listed = [int(rows.integers(0, n_c))]
+    elif kind == "spread":
+        listed = vectors.spread_rows(rows, n_c, int(rows.integers(2, min(8, -(-n_c // 16)) + 1)))
+    elif kind == "group":
+        listed = vectors.group_rows(n_c, int(rows.integers(0, -(-n_c // 16))))
+    elif kind == "scattered":
+        listed = [int(row) for row in np.flatnonzero(rows.random(n_c) < rows.uniform(0.05, 0.5))] or [0]
+    elif kind == "parity":
+        listed = sorted(int(row) for row in rows.choice(np.arange(k_c, n_c), int(rows.integers(1, 5)), replace=False))
+    else:
+        listed = list(range(n_c))
+    desc.update(row_only=1, row_map=sum(1 << row for row in listed), max_half_iters=int(rows.random() < 0.8))
+    return kind
 
 
 def random_erasures(rng, desc):
@@ -237,9 +269,9 @@ def reset_point(events, case, dec_blocks, enc_blocks):
 
 def random_records(hints, desc):
     """Up to eight records over the tracks of a block, mostly short intervals."""
-    n_c, n_r = vectors.block_shape(desc)
+    n_r = vectors.block_shape(desc)[1]
     tracks = desc["tracks_minus_one"] + 1
-    length = -(-n_c // tracks) * n_r
+    length = -(-len(vectors.line_rows(desc)) // tracks) * n_r
     records = []
     for _ in range(int(hints.choice(9, p=[0.1, 0.3, 0.2, 0.1, 0.08, 0.06, 0.06, 0.05, 0.05]))):
         kind = hints.random()
@@ -339,6 +371,7 @@ def case_random(name, seed, budget, registered=False):
     events = np.random.default_rng([SEED_BASE + seed, EVENT_STREAM])
     returns = np.random.default_rng([SEED_BASE + seed, RETURN_STREAM])
     hints = np.random.default_rng([SEED_BASE + seed, HINT_STREAM])
+    rows = np.random.default_rng([SEED_BASE + seed, ROW_STREAM]) if seed >= ROW_FIRST_SEED else None
     case = vectors.Case(name)
     low, high = random_rates(rng)
     mean_rates = [(a + b) // 2 for a, b in zip(low, high)]
@@ -347,10 +380,15 @@ def case_random(name, seed, budget, registered=False):
     blocks = []
     while used < budget and len(blocks) < 60:
         desc = random_descriptor(rng, int(tags[len(blocks)]))
+        row_kind = None
+        if rows is not None and blocks and rows.random() < ROW_PROBABILITY:
+            row_kind = row_only_fields(rows, desc)
         if len(blocks) >= 4 and used + estimate_cycles(desc, mean_rates) > budget:
             break
         erased, kind = random_erasures(rng, desc)
-        desc["return_en"] = int(returns.random() < RETURN_PROBABILITY)
+        desc["return_en"] = int(returns.random() < RETURN_PROBABILITY and row_kind is None)
+        if row_kind is not None:
+            kind = f"rows_{row_kind}+{kind}"
         if hints.random() < HINT_PROBABILITY:
             desc.update(hint_en=1, tracks_minus_one=int(hints.integers(0, model.MAX_TRACKS)))
         blocks.append((random_channel(rng, desc), erased, desc, kind))
@@ -457,21 +495,25 @@ def case_random(name, seed, budget, registered=False):
         case.enc_push_delays[block] = LLR_GATE | beat
     results = case.dec_results
     summary = " ".join(
-        f"{mode_name(desc)}:{result.half_iters}{'s' if result.success else 'f'}{'r' if result.return_frame else ''}:{kind}"
+        f"{mode_name(desc)}:{result.half_iters}{vectors.outcome(result)}:{kind}"
         for desc, result, kind in zip(case.dec_descs, results, kinds)
     )
     framing = sum(1 for result in results if result.framing_error)
     frames = sum(1 for result in results if result.return_frame)
+    row_blocks = sum(1 for result in results if result.row_only)
     hinted = sum(1 for result in results if result.hinted_count)
     hint_framing = sum(1 for result in results if result.hint_framing)
     mismatches = sum(1 for result in results if result.hint_mismatch)
     hint_resets = sum(1 for reset in case.resets if reset["at"][0] == vectors.STREAM_HINT)
+    rows_text = f", {row_blocks} row-only blocks" if rows is not None else ""
     print(f"{name}: seed {seed}, about {used} cycles, {len(case.resets)} resets ({hint_resets} on the hint input), "
           f"{framing} framing errors, {frames} return frames, {hinted} blocks hinted, {hint_framing} hint framing "
-          f"errors, {mismatches} hint mismatches, {summary}")
+          f"errors, {mismatches} hint mismatches{rows_text}, {summary}")
     if registered:
         sent = sum(1 for block in checked if results[block].framing_error)
         assert case.resets and sent, f"{name} has no reset or no framing error that is sure to be sent"
+        if rows is not None:
+            assert any(results[block].row_only for block in checked), f"{name} sends no row-only block for sure"
     markers = sum(1 for block in checked if kinds[block].endswith("/start_marker"))
     return case, markers
 

@@ -59,6 +59,10 @@ FLAG_COL_ODD = 1 << 23
 FLAG_SIZE_CHANGE = 1 << 24
 FLAG_RETURN_EN = 1 << 25
 FLAG_RETURN_FRAME = 1 << 26
+FLAG_ROW_ONLY = 1 << 27
+FLAG_ROWS_VALID = 1 << 28
+FLAG_NO_DATA = 1 << 29
+FLAG_DEAD_ROW = 1 << 30
 
 # hint beat marks: dropped while the input unit seeks a header, and a delay
 # before the beat in which the LLR input must stall
@@ -92,6 +96,8 @@ REFUSED_ENCODER = 1
 REASON_SHORTENING = 1
 REASON_STRIDE = 2
 REASON_OTHER = 4
+REASON_ROW_ONLY = 8
+ROW_ONLY_REFUSALS = {"row_only_return", "row_only_half_iters", "row_map_empty", "row_map_range"}
 ERROR_DEC_INVALID = 1 << 1
 ERROR_ENC_INVALID = 1 << 3
 
@@ -197,8 +203,20 @@ def line_in_beats(desc):
     return -(-block_shape(desc)[1] // model.IN_LANES)
 
 
+def row_only(desc):
+    return bool(desc.get("row_only", 0))
+
+
+def listed_mask(desc):
+    """Rows of the block that its frame carries, every row unless row-only."""
+    n_c = block_shape(desc)[0]
+    if not row_only(desc):
+        return np.ones(n_c, dtype=bool)
+    return np.array([(desc["row_map"] >> row) & 1 for row in range(n_c)], dtype=bool)
+
+
 def llr_block_beats(desc):
-    return block_shape(desc)[0] * line_in_beats(desc)
+    return len(line_rows(desc)) * line_in_beats(desc)
 
 
 def line_out_beats(desc):
@@ -211,12 +229,17 @@ def enc_out_beat_count(desc):
 
 def user_beats(desc):
     rows, columns = user_shape(desc)
+    if row_only(desc):
+        rows = int(listed_mask(desc)[:rows].sum())
     return -(-rows * columns // model.OUT_BEAT_BITS)
 
 
 def line_rows(desc):
-    """Row of every line on a stream, stride and offset taken modulo n_c'."""
+    """Row of every line on a stream, stride and offset taken modulo n_c',
+    or the listed rows of a row-only block in increasing order."""
     n_c = block_shape(desc)[0]
+    if row_only(desc):
+        return [int(row) for row in np.flatnonzero(listed_mask(desc))]
     stride = desc["stride"] % n_c
     offset = desc["offset"] % n_c
     return [(offset + stride * i) % n_c for i in range(n_c)]
@@ -233,12 +256,18 @@ def refusal(desc, decoder=True):
     reasons = 0
     if desc["row_code"] > 2 or desc["col_code"] > 2:
         return REASON_OTHER
+    rows_only = decoder and row_only(desc)
     if desc.get("row_short", 0) > short_max(desc["row_code"]) or desc.get("col_short", 0) > short_max(desc["col_code"]):
         reasons |= REASON_SHORTENING
+    elif rows_only:
+        if desc["row_map"] == 0 or desc["row_map"] >> block_shape(desc)[0]:
+            reasons |= REASON_ROW_ONLY
     elif not stride_allowed(desc["stride"], block_shape(desc)[0]):
         reasons |= REASON_STRIDE
     if decoder and not (3 <= desc["p"] <= 5 and 3 <= desc["reduced_p"] <= desc["p"] and desc["max_half_iters"] <= 8):
         reasons |= REASON_OTHER
+    if rows_only and (desc.get("return_en", 0) or desc["max_half_iters"] > 1):
+        reasons |= REASON_ROW_ONLY
     return reasons
 
 
@@ -274,6 +303,14 @@ def enc_descriptor(row_code, col_code, tag, stride=1, offset=0, row_short=0, col
             "row_short": row_short, "col_short": col_short}
 
 
+def row_map_word(desc):
+    """DEC_ROW_MAP7 to DEC_ROW_MAP0 as one word, 0 for a block that is not row-only."""
+    if not row_only(desc):
+        return 0
+    words = model.dec_row_map_registers(desc)
+    return sum(word << (32 * index) for index, word in enumerate(words))
+
+
 def shortening_bits(desc):
     return desc.get("row_short", 0) << 20 | desc.get("col_short", 0) << 25
 
@@ -291,6 +328,7 @@ def dec_registers(desc):
         | desc.get("return_en", 0) << 19
         | shortening_bits(desc)
         | desc.get("hint_en", 0) << 30
+        | desc.get("row_only", 0) << 31
     )
     desc1 = desc["stride"] | desc["offset"] << 8 | desc["tag"] << 16
     desc2 = desc["reduce_threshold"] | desc["skip_threshold"] << 16 | desc.get("tracks_minus_one", 0) << 24
@@ -346,13 +384,13 @@ def llr_beats(soft, erased, desc, garbage=None):
     assert soft.shape == (n_c, n_r), (soft.shape, desc)
     assert np.all((soft >= -64) & (soft <= 63))
     width = line_in_beats(desc) * model.IN_LANES
-    lanes = np.zeros((n_c, width), dtype=np.uint8)
     rows = line_rows(desc)
+    lanes = np.zeros((len(rows), width), dtype=np.uint8)
     lanes[:, :n_r] = ((soft[rows] & 0x7F) | np.where(erased[rows], 0x80, 0)).astype(np.uint8)
     if width > n_r and garbage is not None:
-        lanes[:, n_r:] = garbage.integers(0, 256, (n_c, width - n_r), dtype=np.uint8)
+        lanes[:, n_r:] = garbage.integers(0, 256, (len(rows), width - n_r), dtype=np.uint8)
     raw = lanes.tobytes()
-    count = n_c * width // model.IN_LANES
+    count = len(rows) * width // model.IN_LANES
     size = model.IN_LANES
     return [
         {"tdata": int.from_bytes(raw[size * i : size * (i + 1)], "little"), "tuser": int(i == 0), "tlast": int(i == count - 1)}
@@ -373,7 +411,9 @@ def encoder_out_beats(codeword, desc):
 def engine_words(result):
     """Engine output beats of a decoded block in schedule order, with the
     engines that must be valid. The last group of a half-iteration over an
-    odd multiple of eight lines has engines 0 to 7 only."""
+    odd multiple of eight lines has engines 0 to 7 only. A row-only block
+    dispatches only the groups that hold a listed row, and only the engines
+    of listed rows are valid."""
     words = []
     lanes = np.arange(model.LANES)
     for half in result.halves:
@@ -383,9 +423,14 @@ def engine_words(result):
         lines, length = decisions.shape
         groups = -(-lines // model.NUM_ENGINES)
         padded = groups * model.NUM_ENGINES
+        present = np.zeros(padded, dtype=bool)
+        present[:lines] = result.listed if result.row_only else True
         if padded != lines:
             decisions = np.concatenate([decisions, np.zeros((padded - lines, length), dtype=decisions.dtype)])
             extrinsics = np.concatenate([extrinsics, np.zeros((padded - lines, length), dtype=extrinsics.dtype)])
+        present = present.reshape(groups, model.NUM_ENGINES)
+        engine_masks = [sum(1 << int(engine) for engine in np.flatnonzero(row)) for row in present]
+        lane_masks = [sum(((1 << 56) - 1) << (56 * int(engine)) for engine in np.flatnonzero(row)) for row in present]
         shape = (groups, model.NUM_ENGINES, length // model.LANES, model.LANES)
         ext = (extrinsics.astype(np.int64) & 0x3F).astype(np.uint64).reshape(shape)
         bits = decisions.astype(np.uint64).reshape(shape)
@@ -398,10 +443,11 @@ def engine_words(result):
         size = 7 * model.NUM_ENGINES
         for index in range(shape[0] * shape[2]):
             group = index // shape[2]
-            engines = min(model.NUM_ENGINES, lines - group * model.NUM_ENGINES)
+            if not engine_masks[group]:
+                continue
             word = int.from_bytes(raw[size * index : size * (index + 1)], "little")
-            word &= (1 << (56 * engines)) - 1
-            words.append(word | ((1 << engines) - 1) << ENGINE_MASK_SHIFT | int(column) << ENGINE_COLUMN_SHIFT)
+            word &= lane_masks[group]
+            words.append(word | engine_masks[group] << ENGINE_MASK_SHIFT | int(column) << ENGINE_COLUMN_SHIFT)
     return words
 
 
@@ -439,6 +485,8 @@ def framing_flags(beats, desc):
 def block_flags(result, desc):
     flags = (desc["row_code"] | desc["col_code"] << 2) << FLAG_CODES_SHIFT
     converged = bool(result.halves) and result.halves[-1].failing == 0
+    if result.row_only:
+        converged = result.rows_valid
     if result.success:
         flags |= FLAG_SUCCESS
     if desc["early_term_en"] and 0 < result.half_iters < desc["max_half_iters"] and converged:
@@ -466,6 +514,14 @@ def block_flags(result, desc):
         flags |= FLAG_RETURN_EN
     if result.return_frame:
         flags |= FLAG_RETURN_FRAME
+    if result.row_only:
+        flags |= FLAG_ROW_ONLY
+        if result.rows_valid:
+            flags |= FLAG_ROWS_VALID
+        if not user_beats(desc):
+            flags |= FLAG_NO_DATA
+        if result.dead_rows.any():
+            flags |= FLAG_DEAD_ROW
     return flags
 
 
@@ -616,8 +672,10 @@ class Case:
 
         # the model must read back what the stream carries, whatever the ignored lanes hold
         llr, erased_read, framing_error = model.llr_block_from_beats(beats, desc)
-        assert not framing_error and np.array_equal(erased_read, erased), (self.name, desc["tag"])
-        assert np.array_equal(llr, model.formatter_llr(soft, erased)), (self.name, desc["tag"])
+        listed = listed_mask(desc)[:, None]
+        sent = model.formatter_llr(soft, erased)
+        assert not framing_error and np.array_equal(erased_read, erased & listed), (self.name, desc["tag"])
+        assert np.array_equal(llr, np.where(listed, sent, 0)), (self.name, desc["tag"])
         self.block_llr_start.append(len(self.llr))
         self.add_llr_beats(beats)
         self.dec_descs.append(desc)
@@ -686,7 +744,8 @@ class Case:
             if not take or not take["records"]:
                 assert np.array_equal(view["llr"], llr) and np.array_equal(view["erased"], erased), (self.name, index)
             self.hint_overload.append(
-                view["erased"].sum() > erased.sum()
+                not row_only(desc)
+                and view["erased"].sum() > erased.sum()
                 and model.erasure_state(view["erased"], model.row_code_of(desc), model.col_code_of(desc))[2]
                 and not model.erasure_state(erased, model.row_code_of(desc), model.col_code_of(desc))[2]
             )
@@ -900,7 +959,7 @@ class Case:
 
         post_enc = self.enc_descs[self.enc_first_after_reset :]
         enable = sum(result.enable_cycles for result in post)
-        failed = sum(1 for result in post if not result.success)
+        failed = sum(1 for result in post if model.counts_failed(result))
         stats = {
             "stat_dec_blocks": len(post),
             "stat_dec_failed": failed,
@@ -969,6 +1028,8 @@ class Case:
             registers = dec_registers(desc)
             dec_descs.append(sum(value << (32 * i) for i, value in enumerate(registers)))
         model.write_memh(os.path.join(folder, "dec_desc.hex"), dec_descs, 160, header)
+        model.write_memh(os.path.join(folder, "dec_row_map.hex"), [row_map_word(desc) for desc in self.dec_descs],
+                         model.MAX_ROWS, header)
         model.write_memh(os.path.join(folder, "reset.hex"), reset_rows or [0], 160, header)
         model.write_memh(os.path.join(folder, "dec_block.hex"), table, 128, header)
         model.write_memh(os.path.join(folder, "dec_flags.hex"), flags, 32, header)
@@ -1008,6 +1069,8 @@ class Case:
                 words, bits = (registers[0] | registers[1] << 32) << 160, ERROR_ENC_INVALID
             refused_rows.append(words | kind << 224 | reasons << 228 | bits << 232)
         model.write_memh(os.path.join(folder, "refused.hex"), refused_rows or [0], 240, header)
+        refused_maps = [row_map_word(desc) if kind == REFUSED_DECODER else 0 for kind, desc, _ in self.refused]
+        model.write_memh(os.path.join(folder, "refused_map.hex"), refused_maps or [0], model.MAX_ROWS, header)
         model.write_memh(
             os.path.join(folder, "hint_in.hex"),
             [beat["tdata"] | (beat["tuser"] | beat["tlast"] << 1 | beat["marks"] << 2) << 64
@@ -1022,17 +1085,21 @@ class Case:
         for first, count, figure in self.rate_groups:
             rate_rows.append(first | count << 16 | figure << 32)
         model.write_memh(os.path.join(folder, "rate.hex"), rate_rows or [0], 96, header)
-        summary = ", ".join(
-            f"{result.tag:04x}:{result.half_iters}{'s' if result.success else 'f'}{'r' if result.return_frame else ''}"
-            for result in self.dec_results[:40]
-        )
+        summary = ", ".join(f"{result.tag:04x}:{result.half_iters}{outcome(result)}" for result in self.dec_results[:40])
         if len(self.dec_results) > 40:
-            failed = sum(1 for result in self.dec_results if not result.success)
+            failed = sum(1 for result in self.dec_results if model.counts_failed(result))
             summary += f" and {len(self.dec_results) - 40} more, {failed} of all failed"
         print(f"{self.name}: {len(self.dec_results)} decoder blocks ({summary}), {len(self.enc_descs)} encoder blocks")
-        if self.power_blocks:
+        if self.power_blocks and baseline_enable:
             print(f"{self.name}: model enable count {power_enable} against {baseline_enable} for the baseline, "
                   f"ratio {power_enable / baseline_enable:.4f}")
+
+
+def outcome(result):
+    """s or f for success, v or i for the rows of a row-only block, r for a return frame."""
+    if result.row_only:
+        return "v" if result.rows_valid else "i"
+    return ("s" if result.success else "f") + ("r" if result.return_frame else "")
 
 
 def find_noisy(row_code, col_code, desc, ebn0_db, rng, low, high, need_success=True, erased=None, tries=40):
@@ -2417,11 +2484,11 @@ def expected_hints(case, block, records):
     beats = blocks_of(case)[block]
     _, flagged, _ = model.llr_block_from_beats(beats, desc)
     hinted = np.zeros(block_shape(desc), dtype=bool)
-    n_c, n_r = block_shape(desc)
+    n_r = block_shape(desc)[1]
     tracks = desc.get("tracks_minus_one", 0) + 1
     rows = line_rows(desc)
     for mask, first, last in records:
-        for line in range(n_c):
+        for line in range(len(rows)):
             if not mask >> (line % tracks) & 1:
                 continue
             for position in range(n_r):
@@ -2862,6 +2929,571 @@ def case_hint_throughput():
     return case
 
 
+# row-only re-decode
+
+
+def row_descriptor(row_code, col_code, tag, rows, **fields):
+    """A row-only descriptor listing rows, with one half-iteration unless fields say otherwise."""
+    fields.setdefault("max_half_iters", 1)
+    return dec_descriptor(row_code, col_code, tag, row_only=1, row_map=sum(1 << int(row) for row in rows), **fields)
+
+
+def short_rows(rng, row_code, col_code, row_short, col_short, tag, rows, **fields):
+    """A row-only descriptor of a shortened block, with a stride and offset that it ignores."""
+    fields.setdefault("stride", int(rng.integers(0, 256)))
+    fields.setdefault("offset", int(rng.integers(0, 256)))
+    return row_descriptor(row_code, col_code, tag, rows, row_short=row_short, col_short=col_short, **fields)
+
+
+def group_rows(n_c, group):
+    return [row for row in range(16 * group, 16 * group + 16) if row < n_c]
+
+
+def spread_rows(rng, n_c, count):
+    """One row in each of count different groups."""
+    groups = rng.choice(-(-n_c // 16), count, replace=False)
+    return sorted(int(rng.choice(group_rows(n_c, int(group)))) for group in groups)
+
+
+def add_frame(case, desc, ebn0_db, rng, erased=None):
+    """The listed rows of a product codeword on a noisy channel, or a clean one for ebn0_db None."""
+    _, codeword = desc_codeword(desc, rng)
+    soft = clean_soft(codeword, rng) if ebn0_db is None else noisy_soft(codeword, desc_sigma(desc, ebn0_db), rng)
+    case.add_block(soft, np.zeros(soft.shape, dtype=bool) if erased is None else erased, desc)
+    return codeword, soft
+
+
+def add_frame_where(case, desc, ebn0_db, rng, rows_valid, tries=200):
+    """A noisy frame whose listed rows end valid or not, as asked."""
+    for _ in range(tries):
+        _, codeword = desc_codeword(desc, rng)
+        soft = noisy_soft(codeword, desc_sigma(desc, ebn0_db), rng)
+        erased = np.zeros(soft.shape, dtype=bool)
+        result = model.decode_block(model.formatter_llr(soft, erased), erased, desc)
+        if result.rows_valid == rows_valid or half_iteration_limit is not None:
+            case.add_block(soft, erased, desc)
+            return codeword
+    raise SystemExit(f"no frame with rows valid {rows_valid} at {ebn0_db} dB for {desc}")
+
+
+def check_row_results(case, expected):
+    """Half-iterations and rows valid of every row-only block, None where any value will do."""
+    for result, (half_iters, rows_valid) in zip(case.dec_results, expected):
+        if not result.row_only:
+            continue
+        assert not result.success and not result.erasure_overload, (case.name, hex(result.tag))
+        assert result.fail_col_map == result.fail_col_count == 0, (case.name, hex(result.tag))
+        assert not result.return_frame, (case.name, hex(result.tag))
+        if half_iteration_limit is not None:
+            continue
+        assert half_iters is None or result.half_iters == half_iters, (case.name, hex(result.tag), result.half_iters)
+        assert rows_valid is None or result.rows_valid == rows_valid, (case.name, hex(result.tag))
+
+
+def case_row_maps():
+    """Maps of one row, of rows in different groups, of a whole group and of every row, for each code."""
+    rng = np.random.default_rng(3001)
+    case = Case("top_row_maps")
+    tag = 0x3000
+    for row_code, col_code in [(0, 0), (1, 1), (2, 2), (0, 2), (2, 1)]:
+        n_c = line_length(col_code)
+        maps = [
+            [int(rng.integers(0, n_c))],
+            spread_rows(rng, n_c, 4),
+            group_rows(n_c, int(rng.integers(0, n_c // 16))),
+            list(range(n_c)),
+        ]
+        for index, rows in enumerate(maps):
+            fields = dict(p=3 + index % 3, stride=int(rng.integers(0, 256)), offset=int(rng.integers(0, 256)),
+                          early_term_en=int(index != 3), skip_en=index % 2)
+            add_frame(case, row_descriptor(row_code, col_code, tag, rows, **fields), 4.5, rng)
+            tag += 1
+        add_noisy(case, dec_descriptor(row_code, col_code, tag, stride=3, offset=tag & 0xFF), 4.5, rng)
+        tag += 1
+    case.decode_stream()
+    check_row_results(case, [(None, None)] * len(case.dec_descs))
+
+    # the groups of rows in different groups each take a slot of their own
+    for result, desc in zip(case.dec_results, case.dec_descs):
+        if result.row_only:
+            groups = model.dispatched_groups(result.listed)
+            assert len(groups) == len({row // 16 for row in line_rows(desc)}), hex(result.tag)
+    case.irq_enable = 0x7
+    case.watchdog = 400000
+    return case
+
+
+def case_row_short():
+    """Row-only frames of shortened codes with odd word counts, among them the half-empty last row group."""
+    rng = np.random.default_rng(3002)
+    case = Case("top_row_short")
+    tag = 0x3040
+    for row_code, col_code, row_short, col_short in [(0, 0, 1, 1), (1, 1, 1, 3), (2, 2, 1, 7), (2, 0, 3, 1), (0, 2, 3, 3)]:
+        n_c = line_length(col_code, col_short)
+        last = -(-n_c // 16) - 1
+        maps = [
+            [n_c - 3],
+            group_rows(n_c, last),
+            spread_rows(rng, n_c, 3) + [n_c - 1],
+            list(range(n_c)),
+        ]
+        for index, rows in enumerate(maps):
+            desc = short_rows(rng, row_code, col_code, row_short, col_short, tag, sorted(set(rows)),
+                              p=3 + index % 3, early_term_en=int(index % 2 == 0))
+            if not shortening_off:
+                n_r = block_shape(desc)[1]
+                assert (n_r // SHORT_UNIT) % 2 and (n_c // SHORT_UNIT) % 2 and len(group_rows(n_c, last)) == 8, desc
+            add_frame(case, desc, 4.5, rng)
+            tag += 1
+    case.decode_stream()
+    check_row_results(case, [(None, None)] * len(case.dec_descs))
+    case.irq_enable = 0x7
+    case.watchdog = 400000
+    return case
+
+
+def case_row_parity():
+    """R16: maps of parity rows only, whose block has no data beat, between blocks that have them."""
+    rng = np.random.default_rng(3003)
+    case = Case("top_row_parity")
+    tag = 0x3080
+    settings = [
+        (0, 0, 0, 0, list(range(57, 64))),
+        (1, 1, 0, 0, [127]),
+        (2, 2, 0, 0, [250]),
+        (2, 2, 0, 1, [231, 240, 247]),
+        (0, 0, 1, 3, [33, 39]),
+        (1, 2, 5, 7, [183, 199]),
+    ]
+    expected = []
+    for index, (row_code, col_code, row_short, col_short, rows) in enumerate(settings):
+        desc = short_rows(rng, row_code, col_code, row_short, col_short, tag, rows, early_term_en=index % 2)
+        add_frame(case, desc, None if index % 2 else 5.0, rng)
+        expected.append((None, None))
+        tag += 1
+        if index % 2:
+            # a block with data beats between, row-only or not
+            if index == 3:
+                add_noisy(case, dec_descriptor(row_code, col_code, tag, stride=3), 4.5, rng)
+            else:
+                add_frame(case, row_descriptor(row_code, col_code, tag, [0, 1]), 4.5, rng)
+            expected.append((None, None))
+            tag += 1
+
+    # a dead parity row last, so that DEC_FAIL is set only at the end
+    desc = row_descriptor(2, 2, tag, [239, 255])
+    erased = np.zeros((256, 256), dtype=bool)
+    erased[255, 100:106] = True
+    add_frame(case, desc, None, rng, erased)
+    expected.append((1, False))
+    case.decode_stream()
+    check_row_results(case, expected)
+    for result, desc in zip(case.dec_results, case.dec_descs):
+        beats = model.decoded_output_beats(result)
+        if result.row_only and all(row >= user_shape(desc)[0] for row in line_rows(desc)):
+            assert shortening_off or (len(beats) == model.STATUS_BEATS and beats[0]["tuser"] == 3), hex(result.tag)
+        else:
+            assert beats[0]["tuser"] == 1 and len(beats) > model.STATUS_BEATS, hex(result.tag)
+    no_data = sum(1 for result, desc in zip(case.dec_results, case.dec_descs) if block_flags(result, desc) & FLAG_NO_DATA)
+    assert shortening_off or no_data == len(settings) + 1, no_data
+    case.irq_enable = 0x7
+    case.watchdog = 200000
+    return case
+
+
+def case_row_r15():
+    """R15: one to six fully erased listed rows of a (256,239) frame fail, and no overload is declared."""
+    rng = np.random.default_rng(3004)
+    case = Case("top_row_r15")
+    tag = 0x30C0
+    _, codeword = random_codeword(2, 2, rng)
+    erased_sets = []
+    for count in range(1, 7):
+        erased_rows = spread_rows(rng, 256, count)
+        clean_rows = [row for row in (2, 99, 180, 251) if row not in erased_rows]
+        erased = np.zeros((256, 256), dtype=bool)
+        erased[erased_rows] = True
+        desc = row_descriptor(2, 2, tag, sorted(erased_rows + clean_rows), early_term_en=1)
+        case.add_block(clean_soft(codeword, rng), erased, desc)
+        erased_sets.append(erased_rows)
+        tag += 1
+
+    # the six erased rows alone, with one half-iteration and with none
+    for limit in (1, 0):
+        case.add_block(clean_soft(codeword, rng), erased, row_descriptor(2, 2, tag, erased_rows, max_half_iters=limit))
+        erased_sets.append(erased_rows)
+        tag += 1
+
+    # six rows erased by a hint list, the first of them flagged in part as well
+    rows = [10, 20, 30, 40, 50, 60, 100, 200]
+    flagged = np.zeros((256, 256), dtype=bool)
+    flagged[10, :40] = True
+    case.add_hint_list(tag, [(1, 0, 6 * 256 - 1)])
+    case.add_block(clean_soft(codeword, rng), flagged, row_descriptor(2, 2, tag, rows, hint_en=1, stride=2))
+    erased_sets.append(rows[:6])
+    case.decode_stream()
+
+    check_row_results(case, [(1, False)] * 7 + [(0, False), (1, False)])
+    for index, (result, desc, erased_rows) in enumerate(zip(case.dec_results, case.dec_descs, erased_sets)):
+        assert result.fail_row_map == sum(1 << row for row in erased_rows), hex(result.tag)
+        assert result.erasure_count == 256 * len(erased_rows), hex(result.tag)
+
+        # the released rule would count the erased rows against the columns, an overload at six
+        erased = np.zeros((256, 256), dtype=bool)
+        erased[erased_rows] = True
+        assert model.erasure_state(erased, 2, 2)[2] == (len(erased_rows) == 6), hex(result.tag)
+    assert case.dec_results[-1].hinted_count == 6 * 256 - 40
+    case.hint_percent = 90
+    case.irq_enable = 0x7
+    case.watchdog = 200000
+    return case
+
+
+def case_row_r18():
+    """R18: rows valid set and clear in different frames, a row-only block never a success."""
+    rng = np.random.default_rng(3005)
+    case = Case("top_row_r18")
+    tag = 0x3100
+    expected = []
+
+    # blocks that set no DEC_FAIL come first
+    add_frame_where(case, row_descriptor(2, 2, tag, spread_rows(rng, 256, 6)), 4.5, rng, True)
+    expected.append((1, True))
+    add_frame(case, row_descriptor(1, 1, tag + 1, [5, 6, 7, 120]), None, rng)
+    expected.append((0, True))
+    add_succeeding(case, dec_descriptor(0, 0, tag + 2, stride=5), 4.5, rng)
+    expected.append((None, None))
+    add_frame_where(case, row_descriptor(0, 0, tag + 3, list(range(0, 64, 3))), 4.0, rng, True)
+    expected.append((1, True))
+
+    # then frames whose rows do not all decode, beside ones that do
+    add_frame_where(case, row_descriptor(2, 2, tag + 4, spread_rows(rng, 256, 10), p=3), 2.5, rng, False)
+    expected.append((1, False))
+    add_frame_where(case, row_descriptor(1, 2, tag + 5, [0, 17, 100, 255]), 5.0, rng, True)
+    expected.append((1, True))
+    add_failing(case, dec_descriptor(0, 0, tag + 6, max_half_iters=2, early_term_en=0, stride=7), 2.0, rng)
+    expected.append((2, None))
+    add_frame_where(case, row_descriptor(0, 1, tag + 7, [1, 2, 3, 4], max_half_iters=0), 2.0, rng, False)
+    expected.append((0, False))
+    add_frame_where(case, row_descriptor(2, 0, tag + 8, [0, 63]), 5.0, rng, True)
+    expected.append((1, True))
+    case.decode_stream()
+    check_row_results(case, expected)
+    results = case.dec_results
+    assert half_iteration_limit is not None or [model.counts_failed(result) for result in results] == [
+        False, False, False, False, True, False, True, True, False]
+    assert all(block_flags(result, desc) & FLAG_ROW_ONLY for result, desc in zip(results, case.dec_descs)
+               if result.row_only)
+    case.irq_enable = 0x7
+    case.watchdog = 200000
+    return case
+
+
+def case_row_zero_exit():
+    """The zero-iteration exit of clean listed rows, and the frames that do not take it."""
+    rng = np.random.default_rng(3006)
+    case = Case("top_row_zero_exit")
+    tag = 0x3140
+    expected = []
+    for row_code, col_code, row_short, col_short, rows in [
+        (0, 0, 0, 0, [3, 17, 40, 63]),
+        (2, 2, 0, 0, group_rows(256, 9)),
+        (1, 2, 0, 0, list(range(256))),
+        (2, 1, 1, 3, [0, 50, 96, 97, 100, 103]),
+    ]:
+        add_frame(case, short_rows(rng, row_code, col_code, row_short, col_short, tag, rows), None, rng)
+        expected.append((0, True))
+        tag += 1
+
+    # early termination off, then a limit of 0 on a noisy channel
+    add_frame(case, row_descriptor(2, 2, tag, [1, 2, 200], early_term_en=0), None, rng)
+    expected.append((1, True))
+    add_frame_where(case, row_descriptor(0, 0, tag + 1, [8, 9, 10], max_half_iters=0, early_term_en=0), 2.5, rng, False)
+    expected.append((0, False))
+
+    # a dead listed row keeps a clean frame from the exit, five erasures of zero bits do not
+    desc = row_descriptor(1, 1, tag + 2, [4, 64, 65])
+    erased = np.zeros((128, 128), dtype=bool)
+    erased[64, 20:24] = True
+    add_frame(case, desc, None, rng, erased)
+    expected.append((1, False))
+    desc = row_descriptor(2, 2, tag + 3, [30, 31])
+    _, codeword = desc_codeword(desc, rng)
+    erased = np.zeros((256, 256), dtype=bool)
+    erased[31, np.flatnonzero(codeword[31] == 0)[:5]] = True
+    case.add_block(clean_soft(codeword, rng), erased, desc)
+    expected.append((0, True))
+    case.decode_stream()
+    check_row_results(case, expected)
+    for result in case.dec_results:
+        if result.half_iters == 0:
+            assert result.enable_cycles == result.corrected_bits == 0, hex(result.tag)
+    assert case.dec_results[-1].erasure_count == 5
+    case.irq_enable = 0x7
+    case.watchdog = 200000
+    return case
+
+
+def case_row_skipping():
+    """Line skipping in row-only frames, then the same frames with skipping off."""
+    rng = np.random.default_rng(3007)
+    case = Case("top_row_skipping")
+    frames = []
+    maps = [(0, list(range(0, 64, 2))), (1, spread_rows(rng, 128, 8)), (2, group_rows(256, 3) + [200, 201]), (2, list(range(256)))]
+    for index, (code, rows) in enumerate(maps):
+        # clean rows, whose values are at least 5, are skipped and the noisy ones not
+        desc = row_descriptor(code, code, 0x3180 + index, rows, early_term_en=0, skip_threshold=5, p=3 + index % 3)
+        _, codeword = desc_codeword(desc, rng)
+        soft = clean_soft(codeword, rng)
+        noisy = noisy_soft(codeword, desc_sigma(desc, 4.0), rng)
+        half = rows[::2]
+        soft[half] = noisy[half]
+        frames.append((soft, desc))
+    for soft, desc in frames:
+        case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
+    for soft, desc in frames:
+        case.add_block(soft, np.zeros(soft.shape, dtype=bool), dict(desc, skip_en=0, tag=desc["tag"] | 0x40))
+    case.decode_stream()
+    count = len(frames)
+    check_row_results(case, [(1, None)] * 2 * count)
+    for skipping, full in zip(case.dec_results[:count], case.dec_results[count:]):
+        assert np.array_equal(skipping.decisions, full.decisions), hex(skipping.tag)
+        if half_iteration_limit is None:
+            assert skipping.halves[0].skipped.any() and not full.halves[0].skipped.any(), hex(skipping.tag)
+            assert skipping.enable_cycles < full.enable_cycles, hex(skipping.tag)
+    case.power_blocks = count
+    case.irq_enable = 0x7
+    case.watchdog = 200000
+    return case
+
+
+def case_row_mixed():
+    """Row-only frames between blocks of other modes, back to back, with hints, return frames and backpressure."""
+    rng = np.random.default_rng(3008)
+    case = hint_case("top_row_mixed", percents=(90, 40, 80, 60), hint_percent=80, watchdog=600000)
+    case.ret_ready = 60
+    tag = 0x3200
+    expected = []
+
+    def rows_frame(desc, ebn0_db, records=None, erased=None):
+        nonlocal tag
+        if records is not None:
+            case.add_hint_list(desc["tag"], records)
+        add_frame(case, desc, ebn0_db, rng, erased)
+        expected.append((None, None))
+        tag += 1
+
+    def block(desc, failing=False, records=None):
+        nonlocal tag
+        if records is not None:
+            case.add_hint_list(desc["tag"], records)
+        if failing:
+            add_failing(case, desc, 2.5, rng)
+        else:
+            add_noisy(case, desc, 4.5, rng)
+        expected.append((None, None))
+        tag += 1
+
+    block(hint_descriptor(2, 2, tag, 4, stride=7, offset=3), records=[(0b101, 300, 700)])
+    rows_frame(row_descriptor(2, 2, tag, spread_rows(rng, 256, 5), hint_en=1, tracks_minus_one=2), 4.5,
+               records=[(0b010, 0, 200), (1, 256 + 10, 256 + 30)])
+    block(return_descriptor(rng, 0, 0, tag, 1, 1, max_half_iters=2, early_term_en=0), failing=True)
+    rows_frame(row_descriptor(0, 0, tag, [60, 61, 63]), 4.5)
+    block(dec_descriptor(1, 0, tag, stride=9, offset=40))
+    rows_frame(row_descriptor(1, 1, tag, list(range(128)), hint_en=1, tracks_minus_one=7), 4.5,
+               records=[(0xFF, 5, 7), (1 << 3, 1000, 1010)])
+    block(return_descriptor(rng, 0, 1, tag, max_half_iters=1), failing=True)
+    desc = short_rows(rng, 2, 1, 1, 1, tag, [0, 33, 119])
+    erased = np.zeros(block_shape(desc), dtype=bool)
+    erased[119, 3:10] = True
+    rows_frame(desc, 4.5, erased=erased)
+    block(dec_descriptor(2, 2, tag, stride=255, offset=9, max_half_iters=4))
+    rows_frame(row_descriptor(0, 2, tag, [128]), 4.5)
+    block(hint_descriptor(1, 1, tag, 2, stride=5), records=[(3, 64, 90)])
+    rows_frame(row_descriptor(2, 2, tag, group_rows(256, 15), early_term_en=1), None)
+    block(short_descriptor(rng, 0, 1, 3, 1, tag))
+    for index, (row_code, col_code) in enumerate([(0, 0), (1, 2), (0, 1)]):
+        user, _ = random_codeword(row_code, col_code, rng)
+        case.add_encoder_block(user, enc_descriptor(row_code, col_code, 0x3280 + index, 2 * index + 1, index))
+    case.decode_stream()
+    check_row_results(case, expected)
+    results = case.dec_results
+    assert sum(result.row_only for result in results) == 6 and sum(result.return_frame for result in results) == 2 or (
+        half_iteration_limit is not None)
+    assert results[1].hinted_count and results[5].hinted_count and results[7].dead_rows.any()
+    for block, records in ((1, [(0b010, 0, 200), (1, 256 + 10, 256 + 30)]), (5, [(0xFF, 5, 7), (1 << 3, 1000, 1010)])):
+        expected_hints(case, block, records)
+    return case
+
+
+def case_row_reset():
+    """Resets in the middle of a row-only frame and in the status of a frame without data beats."""
+    rng = np.random.default_rng(3009)
+    case = hint_case("top_row_reset", percents=(85, 70, 70, 70), hint_percent=90, watchdog=300000)
+    tag = 0x3300
+    add_noisy(case, dec_descriptor(0, 0, tag, stride=3), 4.5, rng)
+    add_frame(case, row_descriptor(2, 2, tag + 1, spread_rows(rng, 256, 10)), 4.5, rng)
+    case.add_hint_list(tag + 2, [(1, 70, 90)])
+    add_frame(case, row_descriptor(1, 1, tag + 2, list(range(20, 60)), hint_en=1), 4.5, rng)
+    add_noisy(case, dec_descriptor(0, 1, tag + 3, stride=5), 4.5, rng)
+    for index, (row_code, col_code) in enumerate([(0, 0), (1, 0)]):
+        user, _ = random_codeword(row_code, col_code, rng)
+        case.add_encoder_block(user, enc_descriptor(row_code, col_code, 0x3380 + index, 3, index))
+
+    # the rest of the cut frame is offered through the reset, so an llr beat comes in the first cycle after it
+    case.mark_reset((STREAM_LLR, 2, int(rng.integers(20, 300))), tail=1)
+    case.add_hint_list(tag + 4, [(1, 10, 20)])
+    add_frame(case, row_descriptor(1, 1, tag + 4, [0, 1, 2], hint_en=1), 4.5, rng)
+    add_noisy(case, dec_descriptor(1, 1, tag + 5, stride=7), 4.5, rng)
+    add_frame(case, row_descriptor(2, 2, tag + 6, [240, 250]), 4.5, rng)
+    add_frame(case, row_descriptor(0, 0, tag + 7, list(range(64))), 4.5, rng)
+    user, _ = random_codeword(0, 1, rng)
+    case.add_encoder_block(user, enc_descriptor(0, 1, 0x3390, 5, 1))
+
+    # a reset in the status beats of the frame of parity rows
+    case.mark_reset((STREAM_DEC_OUT, 6, 4), tail=0)
+    add_frame(case, row_descriptor(2, 2, tag + 8, [9, 10]), 4.5, rng)
+    add_noisy(case, dec_descriptor(0, 0, tag + 9, stride=9), 4.5, rng)
+    add_frame(case, row_descriptor(0, 2, tag + 10, [1, 255]), 4.5, rng)
+    user, _ = random_codeword(1, 1, rng)
+    case.add_encoder_block(user, enc_descriptor(1, 1, 0x3391, 3, 2))
+    case.decode_stream()
+    check_row_results(case, [(None, None)] * len(case.dec_descs))
+    assert not user_beats(case.dec_descs[6]) and case.dec_results[4].hinted_count
+    return case
+
+
+def case_row_rewrite():
+    """The failing rows of a (256,239)-squared block are written again and read as a row-only frame,
+    from the same codeword with fresh noise, and the rows of that frame that fail are read once more."""
+    rng = np.random.default_rng(3010)
+    case = Case("top_row_rewrite")
+    ebn0_db = 4.4
+    chain = None
+    zeros = np.zeros((256, 256), dtype=bool)
+    for _ in range(40):
+        desc = dec_descriptor(2, 2, 0x3400, max_half_iters=4, stride=5, offset=11)
+        _, codeword = desc_codeword(desc, rng)
+        soft = noisy_soft(codeword, desc_sigma(desc, ebn0_db), rng)
+        first = model.decode_block(model.formatter_llr(soft, zeros), zeros, desc)
+        limited = half_iteration_limit is not None
+        if not limited and (first.success or first.erasure_overload or not 0 < first.fail_row_count <= 48):
+            continue
+        chain = [(soft, desc, first)]
+        for step, p in ((1, 3), (2, 4)):
+            # a cap on the half-iterations can leave no failing row, and row 0 then stands in
+            rewrite = dec_descriptor(2, 2, 0x3400 + step, row_only=1, row_map=chain[-1][2].fail_row_map or 1,
+                                     max_half_iters=1, p=p)
+            fresh = noisy_soft(codeword, desc_sigma(desc, ebn0_db), rng)
+            chain.append((fresh, rewrite, model.decode_block(model.formatter_llr(fresh, zeros), zeros, rewrite)))
+            if chain[-1][2].rows_valid:
+                break
+        if len(chain) == 3 or limited:
+            break
+    else:
+        raise SystemExit("no (256,239)-squared block whose first rewrite leaves failing rows")
+    for soft, desc, _ in chain:
+        case.add_block(soft, zeros, desc)
+    add_noisy(case, dec_descriptor(0, 0, 0x3410, stride=3), 4.5, rng)
+    case.decode_stream()
+
+    # each frame lists exactly the rows that the block before it reported failing
+    results = case.dec_results
+    if half_iteration_limit is None:
+        for before, after, desc in zip(results, results[1:3], case.dec_descs[1:3]):
+            assert desc["row_map"] == before.fail_row_map and after.row_only, hex(after.tag)
+        assert results[1].fail_row_count and not results[0].success
+    case.irq_enable = 0x7
+    case.watchdog = 200000
+    return case
+
+
+def case_row_refused():
+    """Every refused push of a row-only descriptor, then row-only blocks at the limits of the rules."""
+    rng = np.random.default_rng(3011)
+    case = Case("top_row_refused")
+    base = row_descriptor(1, 1, 0x3500, [0, 5])
+    refused = [dict(base, return_en=1), dict(base, row_code=2, col_code=2, return_en=1, row_map=1 << 255)]
+    refused += [dict(base, max_half_iters=limit) for limit in (2, 5, 8, 9, 15)]
+    refused += [dict(base, row_map=0), dict(base, row_map=0, return_en=1, max_half_iters=2)]
+    for col_code, col_short, row in [(0, 0, 64), (1, 0, 128), (1, 0, 255), (2, 1, 248), (0, 3, 40), (2, 7, 200), (1, 5, 88)]:
+        refused.append(dict(base, col_code=col_code, col_short=col_short, row_map=(1 << row) | 1))
+    refused.append(dict(base, row_map=(1 << 256) - 1))
+    refused += [dict(base, p=6, return_en=1), dict(base, col_short=9, max_half_iters=3), dict(base, row_code=3)]
+    for index, desc in enumerate(refused):
+        desc = dict(desc, tag=0x3500 + index)
+        reasons = refusal(desc)
+        assert reasons and model.push_refusals(desc), desc
+        assert bool(reasons & REASON_ROW_ONLY) == bool(ROW_ONLY_REFUSALS & set(model.push_refusals(desc))), desc
+        case.refused.append((REFUSED_DECODER, desc, reasons))
+
+    # accepted: strides that a block with an interleave could not use, the last row, no half-iteration
+    accepted = [
+        dict(stride=2, offset=255),
+        dict(stride=0, offset=0, col_short=1, row_map=(1 << 119) | (1 << 3)),
+        dict(stride=3, col_short=1, row_map=(1 << 119) | 1, max_half_iters=0),
+        dict(stride=128, row_map=(1 << 128) - 1),
+        dict(row_code=2, col_code=0, col_short=4, stride=5, row_map=1 << 31),
+    ]
+    for index, fields in enumerate(accepted):
+        desc = dict(base, tag=0x3540 + index, **fields)
+        if shortening_off:
+            desc.update(row_short=0, col_short=0)
+        assert refusal(desc) == 0 and not model.push_refusals(desc), desc
+        add_frame(case, desc, 4.5, rng)
+    add_noisy(case, dec_descriptor(0, 0, 0x3550, stride=3), 4.5, rng)
+    case.decode_stream()
+    case.irq_enable = 0xF
+    case.watchdog = 200000
+    return case
+
+
+def case_row_framing():
+    """Framing errors of row-only frames, whose length is the number of listed rows."""
+    rng = np.random.default_rng(3012)
+    case = Case("top_row_framing")
+    tag = 0x3600
+
+    def frame_beats(desc):
+        _, codeword = desc_codeword(desc, rng)
+        soft = noisy_soft(codeword, desc_sigma(desc, 4.5), rng)
+        case.block_llr_start.append(len(case.llr))
+        case.dec_descs.append(desc)
+        return llr_beats(soft, np.zeros(soft.shape, dtype=bool), desc, case.garbage)
+
+    # early tlast in the third of five lines
+    beats = frame_beats(row_descriptor(0, 0, tag, [1, 2, 30, 31, 60]))[: 2 * 4 + 2]
+    beats[-1]["tlast"] = 1
+    case.add_llr_beats(beats)
+
+    # a start marker after two of six lines of a shortened frame with odd word counts
+    case.add_llr_beats(frame_beats(short_rows(rng, 2, 1, 1, 1, tag + 1, [0, 8, 16, 24, 100, 119]))[: 2 * 16])
+
+    # a frame as long as its whole block, then one without tlast
+    beats = frame_beats(row_descriptor(1, 1, tag + 2, list(range(16))))
+    beats[-1]["tlast"] = 0
+    surplus = [{"tdata": int(rng.integers(0, 1 << 62)), "tuser": 0, "tlast": 0} for _ in range(128 * 8 - len(beats))]
+    surplus[-1]["tlast"] = 1
+    case.add_llr_beats(beats + surplus)
+    beats = frame_beats(row_descriptor(2, 2, tag + 3, [7, 77, 177]))
+    beats[-1]["tlast"] = 0
+    case.add_llr_beats(beats)
+
+    add_frame(case, row_descriptor(0, 0, tag + 4, [10, 11]), 4.5, rng)
+    add_noisy(case, dec_descriptor(1, 0, tag + 5, stride=3), 4.5, rng)
+    case.decode_stream()
+    results = case.dec_results
+    assert [result.framing_error for result in results] == [True, True, True, True, False, False]
+
+    # the rest of a short frame is erased in its listed rows, which are then dead
+    cut = (1 << 30) | (1 << 31) | (1 << 60)
+    assert results[0].erasure_count == 32 + 2 * 64 and results[0].fail_row_map & cut == cut
+    assert results[1].erasure_count == 4 * block_shape(case.dec_descs[1])[1]
+    case.irq_enable = 0x7
+    case.watchdog = 200000
+    return case
+
+
 CASES = {
     "top_smoke": case_smoke,
     "top_modes": case_modes,
@@ -2919,6 +3551,18 @@ CASES = {
     "top_hint_servo_hold": case_hint_servo_hold,
     "top_hint_reset_first_cycle": case_hint_reset_first_cycle,
     "top_hint_throughput": case_hint_throughput,
+    "top_row_maps": case_row_maps,
+    "top_row_short": case_row_short,
+    "top_row_parity": case_row_parity,
+    "top_row_r15": case_row_r15,
+    "top_row_r18": case_row_r18,
+    "top_row_zero_exit": case_row_zero_exit,
+    "top_row_skipping": case_row_skipping,
+    "top_row_mixed": case_row_mixed,
+    "top_row_reset": case_row_reset,
+    "top_row_rewrite": case_row_rewrite,
+    "top_row_refused": case_row_refused,
+    "top_row_framing": case_row_framing,
 }
 
 
