@@ -224,6 +224,15 @@ package vx_pkg;
     short_t col_short;
   } decode_shape_t;
 
+  // one port's access to the stores, as the array decodes it from a request
+  typedef struct packed {
+    logic valid;
+    buffer_t buffer;
+    ext_copies_t ext_copies;
+    logic [NUM_BANKS-1:0] enable;
+    bank_addr_t [NUM_BANKS-1:0] addr;
+  } bank_req_t;
+
   // what the input unit hands over with a loaded buffer
   typedef struct packed {
     dec_desc_t desc;
