@@ -1,26 +1,25 @@
 module vx_array_lane_select (
-    input  logic                                                               clk,
-    input  logic                                                               rst_n,
-    input  logic                                                               read_valid,
-    input  logic                                                               read_column,
-    input  logic                                                               read_swap,
-    input  logic                                                               read_ext_enable,
-    input  logic                                                               read_ext_copy,
-    input  logic               [                       1:0]                    decode_buffer,
-    input  logic                                                               unload_valid,
-    input  logic               [                       1:0]                    unload_buffer,
-    input  logic               [                       3:0]                    unload_bank,
-    input  logic                                                               unload_single,
-    input  logic                                                               return_valid,
-    input  logic               [                       1:0]                    return_buffer,
-    input  logic               [                       3:0]                    return_bank,
-    input  logic                                                               return_single,
-    input  vx_pkg::soft_rsp_t  [   vx_pkg::NUM_BUFFERS-1:0]                    llr_response,
-    input  vx_pkg::bit_rsp_t   [   vx_pkg::NUM_BUFFERS-1:0]                    decision_response,
-    input  vx_pkg::soft_rsp_t  [vx_pkg::NUM_EXT_COPIES-1:0]                    ext_response,
-    output vx_pkg::engine_in_t [                      15:0]                    read_data,
-    output logic               [                      15:0]                    unload_data,
-    output logic               [     vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] return_data
+    input  logic                                                                clk,
+    input  logic                                                                rst_n,
+    input  logic                                                                read_valid,
+    input  logic                                                                read_column,
+    input  logic                                                                read_swap,
+    input  vx_pkg::ext_copies_t                                                 read_ext_copies,
+    input  logic                [                       1:0]                    decode_buffer,
+    input  logic                                                                unload_valid,
+    input  logic                [                       1:0]                    unload_buffer,
+    input  logic                [                       3:0]                    unload_bank,
+    input  logic                                                                unload_single,
+    input  logic                                                                return_valid,
+    input  logic                [                       1:0]                    return_buffer,
+    input  logic                [                       3:0]                    return_bank,
+    input  logic                                                                return_single,
+    input  vx_pkg::soft_rsp_t   [   vx_pkg::NUM_BUFFERS-1:0]                    llr_response,
+    input  vx_pkg::bit_rsp_t    [   vx_pkg::NUM_BUFFERS-1:0]                    decision_response,
+    input  vx_pkg::soft_rsp_t   [vx_pkg::NUM_EXT_COPIES-1:0]                    ext_response,
+    output vx_pkg::engine_in_t  [   vx_pkg::NUM_ENGINES-1:0]                    read_data,
+    output logic                [     vx_pkg::NUM_BANKS-1:0]                    unload_data,
+    output logic                [     vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] return_data
 );
 
   import vx_pkg::*;
@@ -33,11 +32,10 @@ module vx_array_lane_select (
 
   // read return selects, one stage per bank register and RAM
   typedef struct packed {
-    logic       column;
-    logic       swap;
-    logic       ext_enable;
-    logic       ext_copy;
-    logic [1:0] buffer;
+    logic        column;
+    logic        swap;
+    ext_copies_t ext_copies;
+    logic [1:0]  buffer;
   } read_select_t;
 
   typedef struct packed {
@@ -65,8 +63,7 @@ module vx_array_lane_select (
   assign read_select = '{
           column: read_column,
           swap: read_swap,
-          ext_enable: read_ext_enable,
-          ext_copy: read_ext_copy,
+          ext_copies: read_ext_copies,
           buffer: decode_buffer
       };
   assign unload_select = '{buffer: unload_buffer, bank: unload_bank, single: unload_single};
@@ -138,9 +135,15 @@ module vx_array_lane_select (
     end
   end
 
-  // half-iteration 0 has no extrinsic, so the read returns zero
-  assign read_ext_words = read_return_select.ext_enable ?
-      ext_response[read_return_select.ext_copy].rdata : '0;
+  // half-iteration 0 reads no copy, so the read returns zero
+  always_comb begin
+    read_ext_words = '0;
+    for (int c = 0; c < NUM_EXT_COPIES; c++) begin
+      if (read_return_select.ext_copies[c]) begin
+        read_ext_words = ext_response[c].rdata;
+      end
+    end
+  end
 
   vx_array_gather #(
       .LANE_W(LLR_W)

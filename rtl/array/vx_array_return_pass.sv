@@ -1,23 +1,12 @@
 module vx_array_return_pass (
     input logic clk,
     input logic rst_n,
-    input logic valid,
-    input vx_pkg::region_t region,
-    input logic [1:0] read_copy,
-    input logic [1:0] buffer,
-    input vx_pkg::code_e row_code,
-    input vx_pkg::short_t row_short,
+    input vx_pkg::region_req_t request,
+    input vx_pkg::decode_shape_t shape,
     input logic [4:0] row_half_group,
-    input vx_pkg::code_e col_code,
-    input vx_pkg::short_t col_short,
     input vx_pkg::soft_rsp_t [vx_pkg::NUM_EXT_COPIES-1:0] ext_response,
-    output logic [vx_pkg::NUM_EXT_COPIES-1:0] read_hit,
-    output logic [vx_pkg::NUM_BANKS-1:0] read_enable,
-    output vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] read_addr,
-    output logic write_valid,
-    output logic [1:0] write_buffer,
-    output logic [vx_pkg::NUM_BANKS-1:0] write_enable,
-    output vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] write_addr,
+    output vx_pkg::bank_req_t read_req,
+    output vx_pkg::bank_req_t write_req,
     output logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LANES*vx_pkg::LLR_W-1:0] write_words
 );
 
@@ -51,13 +40,13 @@ module vx_array_return_pass (
       stage_q <= '0;
     end else begin
       stage_q[0] <= '{
-          valid: valid,
-          group: region.group,
-          step: region.step,
-          read_copy: read_copy,
-          buffer: buffer,
-          row_code: row_code,
-          row_short: row_short,
+          valid: request.valid,
+          group: request.region.group,
+          step: request.region.step,
+          read_copy: request.ext_copies,
+          buffer: shape.buffer,
+          row_code: shape.row_code,
+          row_short: shape.row_short,
           row_half_group: row_half_group
       };
       for (int s = 1; s <= WRITE_STAGE; s++) begin
@@ -68,6 +57,8 @@ module vx_array_return_pass (
 
   // read of the selected copies
   region_t read_region;
+  logic [NUM_BANKS-1:0] read_enable;
+  bank_addr_t [NUM_BANKS-1:0] read_addr;
 
   assign read_region = '{
           column: 1'b0,
@@ -85,9 +76,13 @@ module vx_array_return_pass (
       .bank_addr(read_addr)
   );
 
-  for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_read_hit
-    assign read_hit[c] = stage_q[READ_STAGE].valid && stage_q[READ_STAGE].read_copy[c];
-  end
+  assign read_req = '{
+          valid: stage_q[READ_STAGE].valid,
+          buffer: stage_q[READ_STAGE].buffer,
+          ext_copies: stage_q[READ_STAGE].read_copy,
+          enable: read_enable,
+          addr: read_addr
+      };
 
   // a copy that is not read counts as zero
   soft_words_t [NUM_EXT_COPIES-1:0] copy_words;
@@ -123,6 +118,8 @@ module vx_array_return_pass (
 
   // write of the sum at the region of the read
   region_t write_region;
+  logic [NUM_BANKS-1:0] write_enable;
+  bank_addr_t [NUM_BANKS-1:0] write_addr;
 
   assign write_region = '{
           column: 1'b0,
@@ -140,9 +137,14 @@ module vx_array_return_pass (
       .bank_addr(write_addr)
   );
 
-  assign write_valid  = stage_q[WRITE_STAGE].valid;
-  assign write_buffer = stage_q[WRITE_STAGE].buffer;
-  assign write_words  = sum_q;
+  assign write_req = '{
+          valid: stage_q[WRITE_STAGE].valid,
+          buffer: stage_q[WRITE_STAGE].buffer,
+          ext_copies: '0,
+          enable: write_enable,
+          addr: write_addr
+      };
+  assign write_words = sum_q;
 
   // the request register, the bank registers and the RAM come before the data
   if (NUM_EXT_COPIES != 2 || ARRAY_PASS_LATENCY != WRITE_STAGE + 3) begin : g_latency_check
@@ -151,7 +153,7 @@ module vx_array_return_pass (
 
 `ifndef SYNTHESIS
   a_row_region :
-  assert property (@(posedge clk) disable iff (!rst_n) valid |-> !region.column);
+  assert property (@(posedge clk) disable iff (!rst_n) request.valid |-> !request.region.column);
 
   a_stage_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -166,8 +168,8 @@ module vx_array_return_pass (
       .region(read_region),
       .row_code(stage_q[READ_STAGE].row_code),
       .row_short(stage_q[READ_STAGE].row_short),
-      .col_code(col_code),
-      .col_short(col_short),
+      .col_code(shape.col_code),
+      .col_short(shape.col_short),
       .bank_enable(read_enable),
       .bank_addr(read_addr)
   );
@@ -175,12 +177,12 @@ module vx_array_return_pass (
   vx_array_region_check write_check (
       .clk(clk),
       .rst_n(rst_n),
-      .valid(write_valid),
+      .valid(write_req.valid),
       .region(write_region),
       .row_code(stage_q[WRITE_STAGE].row_code),
       .row_short(stage_q[WRITE_STAGE].row_short),
-      .col_code(col_code),
-      .col_short(col_short),
+      .col_code(shape.col_code),
+      .col_short(shape.col_short),
       .bank_enable(write_enable),
       .bank_addr(write_addr)
   );

@@ -3,41 +3,26 @@ module vx_array_stores #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic load_valid,
-    input logic [1:0] load_buffer,
-    input logic [vx_pkg::NUM_BANKS-1:0] load_enable,
-    input vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] load_addr,
+    // the load, unload, return and pass write ports reach no extrinsic copy,
+    // and the pass read reaches no buffer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input vx_pkg::bank_req_t load_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LANES*vx_pkg::LLR_W-1:0] load_llr_words,
     input logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LANES-1:0] load_hard_words,
-    input logic [1:0] decode_buffer,
-    input logic read_valid,
-    input logic read_ext_enable,
-    input logic read_ext_copy,
-    input logic [vx_pkg::NUM_BANKS-1:0] read_enable,
-    input vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] read_addr,
-    input logic write_valid,
-    input logic write_ext_enable,
-    input logic write_ext_copy,
-    input logic [vx_pkg::NUM_BANKS-1:0] write_enable,
-    input vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] write_addr,
+    input vx_pkg::bank_req_t read_req,
+    input vx_pkg::bank_req_t write_req,
     input logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LANES*vx_pkg::LLR_W-1:0] write_ext_words,
     input logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LANES-1:0] write_decision_words,
-    input logic [vx_pkg::NUM_EXT_COPIES-1:0] pass_read_hit,
-    input logic [vx_pkg::NUM_BANKS-1:0] pass_read_enable,
-    input vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] pass_read_addr,
-    input logic pass_write_valid,
-    input logic [1:0] pass_write_buffer,
-    input logic [vx_pkg::NUM_BANKS-1:0] pass_write_enable,
-    input vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] pass_write_addr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input vx_pkg::bank_req_t pass_read_req,
+    input vx_pkg::bank_req_t pass_write_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LANES*vx_pkg::LLR_W-1:0] pass_write_words,
-    input logic unload_valid,
-    input logic [1:0] unload_buffer,
-    input logic [vx_pkg::NUM_BANKS-1:0] unload_enable,
-    input vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] unload_addr,
-    input logic return_valid,
-    input logic [1:0] return_buffer,
-    input logic [vx_pkg::NUM_BANKS-1:0] return_enable,
-    input vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] return_addr,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input vx_pkg::bank_req_t unload_req,
+    input vx_pkg::bank_req_t return_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     output vx_pkg::soft_rsp_t [vx_pkg::NUM_BUFFERS-1:0] llr_response,
     output vx_pkg::bit_rsp_t [vx_pkg::NUM_BUFFERS-1:0] decision_response,
     output vx_pkg::soft_rsp_t [vx_pkg::NUM_EXT_COPIES-1:0] ext_response
@@ -54,19 +39,21 @@ module vx_array_stores #(
   logic [NUM_BUFFERS-1:0] return_hit;
   logic [NUM_EXT_COPIES-1:0] ext_read_hit;
   logic [NUM_EXT_COPIES-1:0] ext_write_hit;
+  logic [NUM_EXT_COPIES-1:0] pass_read_hit;
 
   for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer_hit
-    assign load_hit[k] = load_valid && (load_buffer == 2'(k));
-    assign read_hit[k] = read_valid && (decode_buffer == 2'(k));
-    assign write_hit[k] = write_valid && (decode_buffer == 2'(k));
-    assign unload_hit[k] = unload_valid && (unload_buffer == 2'(k));
-    assign pass_write_hit[k] = pass_write_valid && (pass_write_buffer == 2'(k));
-    assign return_hit[k] = return_valid && (return_buffer == 2'(k));
+    assign load_hit[k] = load_req.valid && (load_req.buffer == 2'(k));
+    assign read_hit[k] = read_req.valid && (read_req.buffer == 2'(k));
+    assign write_hit[k] = write_req.valid && (write_req.buffer == 2'(k));
+    assign unload_hit[k] = unload_req.valid && (unload_req.buffer == 2'(k));
+    assign pass_write_hit[k] = pass_write_req.valid && (pass_write_req.buffer == 2'(k));
+    assign return_hit[k] = return_req.valid && (return_req.buffer == 2'(k));
   end
 
   for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_copy_hit
-    assign ext_read_hit[c]  = read_valid && read_ext_enable && (read_ext_copy == 1'(c));
-    assign ext_write_hit[c] = write_valid && write_ext_enable && (write_ext_copy == 1'(c));
+    assign ext_read_hit[c]  = read_req.valid && read_req.ext_copies[c];
+    assign ext_write_hit[c] = write_req.valid && write_req.ext_copies[c];
+    assign pass_read_hit[c] = pass_read_req.valid && pass_read_req.ext_copies[c];
   end
 
   // stores
@@ -76,31 +63,32 @@ module vx_array_stores #(
 
   for (genvar k = 0; k < NUM_BUFFERS; k++) begin : g_buffer
     always_comb begin
-      llr_request[k].enable = (load_hit[k] ? load_enable : '0) | (read_hit[k] ? read_enable : '0) |
-          (pass_write_hit[k] ? pass_write_enable : '0) | (return_hit[k] ? return_enable : '0);
+      llr_request[k].enable = (load_hit[k] ? load_req.enable : '0) |
+          (read_hit[k] ? read_req.enable : '0) | (pass_write_hit[k] ? pass_write_req.enable : '0) |
+          (return_hit[k] ? return_req.enable : '0);
       llr_request[k].write = load_hit[k] || pass_write_hit[k];
       if (load_hit[k]) begin
-        llr_request[k].addr = load_addr;
+        llr_request[k].addr = load_req.addr;
       end else if (pass_write_hit[k]) begin
-        llr_request[k].addr = pass_write_addr;
+        llr_request[k].addr = pass_write_req.addr;
       end else if (return_hit[k]) begin
-        llr_request[k].addr = return_addr;
+        llr_request[k].addr = return_req.addr;
       end else begin
-        llr_request[k].addr = read_addr;
+        llr_request[k].addr = read_req.addr;
       end
       llr_request[k].wdata = load_hit[k] ? load_llr_words : pass_write_words;
     end
 
     always_comb begin
-      decision_request[k].enable = (load_hit[k] ? load_enable : '0) |
-          (write_hit[k] ? write_enable : '0) | (unload_hit[k] ? unload_enable : '0);
+      decision_request[k].enable = (load_hit[k] ? load_req.enable : '0) |
+          (write_hit[k] ? write_req.enable : '0) | (unload_hit[k] ? unload_req.enable : '0);
       decision_request[k].write = load_hit[k] || write_hit[k];
       if (load_hit[k]) begin
-        decision_request[k].addr = load_addr;
+        decision_request[k].addr = load_req.addr;
       end else if (write_hit[k]) begin
-        decision_request[k].addr = write_addr;
+        decision_request[k].addr = write_req.addr;
       end else begin
-        decision_request[k].addr = unload_addr;
+        decision_request[k].addr = unload_req.addr;
       end
       decision_request[k].wdata = load_hit[k] ? load_hard_words : write_decision_words;
     end
@@ -130,15 +118,16 @@ module vx_array_stores #(
 
   for (genvar c = 0; c < NUM_EXT_COPIES; c++) begin : g_copy
     always_comb begin
-      ext_request[c].enable = (ext_read_hit[c] ? read_enable : '0) |
-          (ext_write_hit[c] ? write_enable : '0) | (pass_read_hit[c] ? pass_read_enable : '0);
+      ext_request[c].enable = (ext_read_hit[c] ? read_req.enable : '0) |
+          (ext_write_hit[c] ? write_req.enable : '0) |
+          (pass_read_hit[c] ? pass_read_req.enable : '0);
       ext_request[c].write = ext_write_hit[c];
       if (ext_write_hit[c]) begin
-        ext_request[c].addr = write_addr;
+        ext_request[c].addr = write_req.addr;
       end else if (pass_read_hit[c]) begin
-        ext_request[c].addr = pass_read_addr;
+        ext_request[c].addr = pass_read_req.addr;
       end else begin
-        ext_request[c].addr = read_addr;
+        ext_request[c].addr = read_req.addr;
       end
       ext_request[c].wdata = write_ext_words;
     end
@@ -188,17 +177,17 @@ module vx_array_stores #(
     side_masks_t decision_reads;
     side_masks_t decision_writes;
 
-    assign load_here = load_valid && load_buffer == 2'(k);
-    assign read_here = read_valid && decode_buffer == 2'(k);
-    assign write_here = write_valid && decode_buffer == 2'(k);
-    assign unload_here = unload_valid && unload_buffer == 2'(k);
-    assign pass_here = pass_write_valid && pass_write_buffer == 2'(k);
-    assign return_here = return_valid && return_buffer == 2'(k);
+    assign load_here = load_req.valid && load_req.buffer == 2'(k);
+    assign read_here = read_req.valid && read_req.buffer == 2'(k);
+    assign write_here = write_req.valid && write_req.buffer == 2'(k);
+    assign unload_here = unload_req.valid && unload_req.buffer == 2'(k);
+    assign pass_here = pass_write_req.valid && pass_write_req.buffer == 2'(k);
+    assign return_here = return_req.valid && return_req.buffer == 2'(k);
 
-    assign llr_reads = {read_here ? read_enable : '0, return_here ? return_enable : '0};
-    assign llr_writes = {load_here ? load_enable : '0, pass_here ? pass_write_enable : '0};
-    assign decision_reads = {bank_mask_t'(0), unload_here ? unload_enable : '0};
-    assign decision_writes = {load_here ? load_enable : '0, write_here ? write_enable : '0};
+    assign llr_reads = {read_here ? read_req.enable : '0, return_here ? return_req.enable : '0};
+    assign llr_writes = {load_here ? load_req.enable : '0, pass_here ? pass_write_req.enable : '0};
+    assign decision_reads = {bank_mask_t'(0), unload_here ? unload_req.enable : '0};
+    assign decision_writes = {load_here ? load_req.enable : '0, write_here ? write_req.enable : '0};
 
     a_llr_one_access :
     assert property (@(posedge clk) disable iff (!rst_n) !bank_shared({llr_reads, llr_writes}))
@@ -252,10 +241,12 @@ module vx_array_stores #(
     side_masks_t ext_reads;
     side_masks_t ext_writes;
 
-    assign read_here  = read_valid && read_ext_enable && read_ext_copy == 1'(c);
-    assign write_here = write_valid && write_ext_enable && write_ext_copy == 1'(c);
-    assign ext_reads  = {read_here ? read_enable : '0, pass_read_hit[c] ? pass_read_enable : '0};
-    assign ext_writes = {bank_mask_t'(0), write_here ? write_enable : '0};
+    assign read_here = read_req.valid && read_req.ext_copies[c];
+    assign write_here = write_req.valid && write_req.ext_copies[c];
+    assign ext_reads = {
+      read_here ? read_req.enable : '0, pass_read_hit[c] ? pass_read_req.enable : '0
+    };
+    assign ext_writes = {bank_mask_t'(0), write_here ? write_req.enable : '0};
 
     a_ext_one_access :
     assert property (@(posedge clk) disable iff (!rst_n) !bank_shared({ext_reads, ext_writes}))

@@ -1,48 +1,21 @@
 module vx_soft_array #(
     parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG
 ) (
-    input  logic                                                           clk,
-    input  logic                                                           rst_n,
-    input  logic                                                           load_valid,
-    input  logic                [                  1:0]                    load_buffer,
-    input  vx_pkg::code_e                                                  load_row_code,
-    input  vx_pkg::short_t                                                 load_row_short,
-    input  vx_pkg::pos_t                                                   load_row,
-    input  logic                [                  3:0]                    load_beat,
-    input  logic                [                 15:0][              5:0] load_llr,
-    input  logic                [                 15:0]                    load_hard,
-    input  logic                [                  1:0]                    decode_buffer,
-    input  vx_pkg::code_e                                                  decode_row_code,
-    input  vx_pkg::short_t                                                 decode_row_short,
-    input  vx_pkg::code_e                                                  decode_col_code,
-    input  vx_pkg::short_t                                                 decode_col_short,
-    input  logic                                                           read_valid,
-    input  vx_pkg::region_t                                                read_region,
-    input  logic                                                           read_ext_enable,
-    input  logic                                                           read_ext_copy,
-    output vx_pkg::engine_in_t  [                 15:0]                    read_data,
-    input  logic                                                           write_valid,
-    input  vx_pkg::region_t                                                write_region,
-    input  logic                                                           write_ext_enable,
-    input  logic                                                           write_ext_copy,
-    input  vx_pkg::engine_out_t [                 15:0]                    write_data,
-    input  logic                                                           pass_valid,
-    input  vx_pkg::region_t                                                pass_region,
-    input  logic                [                  1:0]                    pass_read_copy,
-    input  logic                                                           unload_valid,
-    input  logic                [                  1:0]                    unload_buffer,
-    input  vx_pkg::code_e                                                  unload_row_code,
-    input  vx_pkg::short_t                                                 unload_row_short,
-    input  vx_pkg::pos_t                                                   unload_row,
-    input  logic                [                  3:0]                    unload_beat,
-    output logic                [                 15:0]                    unload_data,
-    input  logic                                                           return_valid,
-    input  logic                [                  1:0]                    return_buffer,
-    input  vx_pkg::code_e                                                  return_row_code,
-    input  vx_pkg::short_t                                                 return_row_short,
-    input  vx_pkg::pos_t                                                   return_row,
-    input  logic                [                  3:0]                    return_beat,
-    output logic                [vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] return_data
+    input  logic                                                               clk,
+    input  logic                                                               rst_n,
+    input  vx_pkg::line_req_t                                                  load_req,
+    input  logic                  [  vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] load_llr,
+    input  logic                  [  vx_pkg::NUM_BANKS-1:0]                    load_hard,
+    input  vx_pkg::decode_shape_t                                              decode_shape,
+    input  vx_pkg::region_req_t                                                read_req,
+    output vx_pkg::engine_in_t    [vx_pkg::NUM_ENGINES-1:0]                    read_data,
+    input  vx_pkg::region_req_t                                                write_req,
+    input  vx_pkg::engine_out_t   [vx_pkg::NUM_ENGINES-1:0]                    write_data,
+    input  vx_pkg::region_req_t                                                pass_req,
+    input  vx_pkg::line_req_t                                                  unload_req,
+    output logic                  [  vx_pkg::NUM_BANKS-1:0]                    unload_data,
+    input  vx_pkg::line_req_t                                                  return_req,
+    output logic                  [  vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] return_data
 );
 
   import vx_pkg::*;
@@ -58,121 +31,40 @@ module vx_soft_array #(
   typedef bank_addr_t [NUM_BANKS-1:0] bank_addrs_t;
 
   // port registers
-  logic                    load_valid_q;
-  logic        [ 1:0]      load_buffer_q;
-  code_e                   load_row_code_q;
-  short_t                  load_row_short_q;
-  pos_t                    load_row_q;
-  logic        [ 3:0]      load_beat_q;
-  logic        [15:0][5:0] load_llr_q;
-  logic        [15:0]      load_hard_q;
-  logic        [ 1:0]      decode_buffer_q;
-  code_e                   decode_row_code_q;
-  short_t                  decode_row_short_q;
-  code_e                   decode_col_code_q;
-  short_t                  decode_col_short_q;
-  logic                    read_valid_q;
-  region_t                 read_region_q;
-  logic                    read_ext_enable_q;
-  logic                    read_ext_copy_q;
-  logic                    write_valid_q;
-  region_t                 write_region_q;
-  logic                    write_ext_enable_q;
-  logic                    write_ext_copy_q;
-  engine_out_t [15:0]      write_data_q;
-  logic                    pass_valid_q;
-  region_t                 pass_region_q;
-  logic        [ 1:0]      pass_read_copy_q;
-  logic                    unload_valid_q;
-  logic        [ 1:0]      unload_buffer_q;
-  code_e                   unload_row_code_q;
-  short_t                  unload_row_short_q;
-  pos_t                    unload_row_q;
-  logic        [ 3:0]      unload_beat_q;
-  logic                    return_valid_q;
-  logic        [ 1:0]      return_buffer_q;
-  code_e                   return_row_code_q;
-  short_t                  return_row_short_q;
-  pos_t                    return_row_q;
-  logic        [ 3:0]      return_beat_q;
+  line_req_t                                  load_req_q;
+  logic          [  NUM_BANKS-1:0][LLR_W-1:0] load_llr_q;
+  logic          [  NUM_BANKS-1:0]            load_hard_q;
+  decode_shape_t                              decode_shape_q;
+  region_req_t                                read_req_q;
+  region_req_t                                write_req_q;
+  engine_out_t   [NUM_ENGINES-1:0]            write_data_q;
+  region_req_t                                pass_req_q;
+  line_req_t                                  unload_req_q;
+  line_req_t                                  return_req_q;
 
   vx_array_port_regs port_regs (
       .clk(clk),
       .rst_n(rst_n),
-      .load_valid(load_valid),
-      .load_buffer(load_buffer),
-      .load_row_code(load_row_code),
-      .load_row_short(load_row_short),
-      .load_row(load_row),
-      .load_beat(load_beat),
+      .load_req(load_req),
       .load_llr(load_llr),
       .load_hard(load_hard),
-      .decode_buffer(decode_buffer),
-      .decode_row_code(decode_row_code),
-      .decode_row_short(decode_row_short),
-      .decode_col_code(decode_col_code),
-      .decode_col_short(decode_col_short),
-      .read_valid(read_valid),
-      .read_region(read_region),
-      .read_ext_enable(read_ext_enable),
-      .read_ext_copy(read_ext_copy),
-      .write_valid(write_valid),
-      .write_region(write_region),
-      .write_ext_enable(write_ext_enable),
-      .write_ext_copy(write_ext_copy),
+      .decode_shape(decode_shape),
+      .read_req(read_req),
+      .write_req(write_req),
       .write_data(write_data),
-      .pass_valid(pass_valid),
-      .pass_region(pass_region),
-      .pass_read_copy(pass_read_copy),
-      .unload_valid(unload_valid),
-      .unload_buffer(unload_buffer),
-      .unload_row_code(unload_row_code),
-      .unload_row_short(unload_row_short),
-      .unload_row(unload_row),
-      .unload_beat(unload_beat),
-      .return_valid(return_valid),
-      .return_buffer(return_buffer),
-      .return_row_code(return_row_code),
-      .return_row_short(return_row_short),
-      .return_row(return_row),
-      .return_beat(return_beat),
-      .load_valid_q(load_valid_q),
-      .load_buffer_q(load_buffer_q),
-      .load_row_code_q(load_row_code_q),
-      .load_row_short_q(load_row_short_q),
-      .load_row_q(load_row_q),
-      .load_beat_q(load_beat_q),
+      .pass_req(pass_req),
+      .unload_req(unload_req),
+      .return_req(return_req),
+      .load_req_q(load_req_q),
       .load_llr_q(load_llr_q),
       .load_hard_q(load_hard_q),
-      .decode_buffer_q(decode_buffer_q),
-      .decode_row_code_q(decode_row_code_q),
-      .decode_row_short_q(decode_row_short_q),
-      .decode_col_code_q(decode_col_code_q),
-      .decode_col_short_q(decode_col_short_q),
-      .read_valid_q(read_valid_q),
-      .read_region_q(read_region_q),
-      .read_ext_enable_q(read_ext_enable_q),
-      .read_ext_copy_q(read_ext_copy_q),
-      .write_valid_q(write_valid_q),
-      .write_region_q(write_region_q),
-      .write_ext_enable_q(write_ext_enable_q),
-      .write_ext_copy_q(write_ext_copy_q),
+      .decode_shape_q(decode_shape_q),
+      .read_req_q(read_req_q),
+      .write_req_q(write_req_q),
       .write_data_q(write_data_q),
-      .pass_valid_q(pass_valid_q),
-      .pass_region_q(pass_region_q),
-      .pass_read_copy_q(pass_read_copy_q),
-      .unload_valid_q(unload_valid_q),
-      .unload_buffer_q(unload_buffer_q),
-      .unload_row_code_q(unload_row_code_q),
-      .unload_row_short_q(unload_row_short_q),
-      .unload_row_q(unload_row_q),
-      .unload_beat_q(unload_beat_q),
-      .return_valid_q(return_valid_q),
-      .return_buffer_q(return_buffer_q),
-      .return_row_code_q(return_row_code_q),
-      .return_row_short_q(return_row_short_q),
-      .return_row_q(return_row_q),
-      .return_beat_q(return_beat_q)
+      .pass_req_q(pass_req_q),
+      .unload_req_q(unload_req_q),
+      .return_req_q(return_req_q)
   );
 
   // Half-empty groups of the decode port, from the block shape. The extra
@@ -185,14 +77,14 @@ module vx_soft_array #(
   logic [4:0] column_half_group_q;
 
   vx_array_half_group row_half (
-      .code(decode_col_code_q),
-      .shortening(decode_col_short_q),
+      .code(decode_shape_q.col_code),
+      .shortening(decode_shape_q.col_short),
       .group(row_half_group)
   );
 
   vx_array_half_group column_half (
-      .code(decode_row_code_q),
-      .shortening(decode_row_short_q),
+      .code(decode_shape_q.row_code),
+      .shortening(decode_shape_q.row_short),
       .group(column_half_group)
   );
 
@@ -223,42 +115,42 @@ module vx_soft_array #(
   bank_addrs_t write_addr;
 
   vx_array_beat_map load_map (
-      .valid(load_valid_q),
-      .row(load_row_q),
-      .beat(load_beat_q),
-      .row_code(load_row_code_q),
-      .row_short(load_row_short_q),
+      .valid(load_req_q.valid),
+      .row(load_req_q.row),
+      .beat(load_req_q.beat),
+      .row_code(load_req_q.row_code),
+      .row_short(load_req_q.row_short),
       .bank_enable(load_enable),
       .bank_addr(load_addr),
       .single_word(load_single)
   );
 
   vx_array_beat_map unload_map (
-      .valid(unload_valid_q),
-      .row(unload_row_q),
-      .beat(unload_beat_q),
-      .row_code(unload_row_code_q),
-      .row_short(unload_row_short_q),
+      .valid(unload_req_q.valid),
+      .row(unload_req_q.row),
+      .beat(unload_req_q.beat),
+      .row_code(unload_req_q.row_code),
+      .row_short(unload_req_q.row_short),
       .bank_enable(unload_enable),
       .bank_addr(unload_addr),
       .single_word(unload_single)
   );
 
   vx_array_beat_map return_map (
-      .valid(return_valid_q),
-      .row(return_row_q),
-      .beat(return_beat_q),
-      .row_code(return_row_code_q),
-      .row_short(return_row_short_q),
+      .valid(return_req_q.valid),
+      .row(return_req_q.row),
+      .beat(return_req_q.beat),
+      .row_code(return_req_q.row_code),
+      .row_short(return_req_q.row_short),
       .bank_enable(return_enable),
       .bank_addr(return_addr),
       .single_word(return_single)
   );
 
   vx_array_region_map read_map (
-      .region(read_region_q),
-      .row_code(decode_row_code_q),
-      .row_short(decode_row_short_q),
+      .region(read_req_q.region),
+      .row_code(decode_shape_q.row_code),
+      .row_short(decode_shape_q.row_short),
       .row_half_group(row_half_group_q),
       .column_half_group(column_half_group_q),
       .bank_enable(read_enable),
@@ -266,9 +158,9 @@ module vx_soft_array #(
   );
 
   vx_array_region_map write_map (
-      .region(write_region_q),
-      .row_code(decode_row_code_q),
-      .row_short(decode_row_short_q),
+      .region(write_req_q.region),
+      .row_code(decode_shape_q.row_code),
+      .row_short(decode_shape_q.row_short),
       .row_half_group(row_half_group_q),
       .column_half_group(column_half_group_q),
       .bank_enable(write_enable),
@@ -284,7 +176,7 @@ module vx_soft_array #(
   bit_words_t   write_decision_words;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_load_word
-    assign load_odd[b] = (b >= HALF) ^ load_row_q[3];
+    assign load_odd[b] = (b >= HALF) ^ load_req_q.row[3];
     assign load_llr_words[b] = load_odd[b] ? load_llr_q[LANES+:LANES] : load_llr_q[0+:LANES];
     assign load_hard_words[b] = load_odd[b] ? load_hard_q[LANES+:LANES] : load_hard_q[0+:LANES];
   end
@@ -297,8 +189,8 @@ module vx_soft_array #(
   vx_array_scatter #(
       .LANE_W(LLR_W)
   ) ext_scatter (
-      .column(write_region_q.column),
-      .swap(write_region_q.step[0]),
+      .column(write_req_q.region.column),
+      .swap(write_req_q.region.step[0]),
       .engine_word(write_ext_lanes),
       .bank_word(write_ext_words)
   );
@@ -306,8 +198,8 @@ module vx_soft_array #(
   vx_array_scatter #(
       .LANE_W(1)
   ) decision_scatter (
-      .column(write_region_q.column),
-      .swap(write_region_q.step[0]),
+      .column(write_req_q.region.column),
+      .swap(write_req_q.region.step[0]),
       .engine_word(write_decision_lanes),
       .bank_word(write_decision_words)
   );
@@ -317,36 +209,63 @@ module vx_soft_array #(
   bit_rsp_t [NUM_BUFFERS-1:0] decision_response;
   soft_rsp_t [NUM_EXT_COPIES-1:0] ext_response;
 
+  // bank requests of the ports
+  bank_req_t load_banks;
+  bank_req_t read_banks;
+  bank_req_t write_banks;
+  bank_req_t unload_banks;
+  bank_req_t return_banks;
+
+  assign load_banks = '{
+          valid: load_req_q.valid,
+          buffer: load_req_q.buffer,
+          ext_copies: '0,
+          enable: load_enable,
+          addr: load_addr
+      };
+  assign read_banks = '{
+          valid: read_req_q.valid,
+          buffer: decode_shape_q.buffer,
+          ext_copies: read_req_q.ext_copies,
+          enable: read_enable,
+          addr: read_addr
+      };
+  assign write_banks = '{
+          valid: write_req_q.valid,
+          buffer: decode_shape_q.buffer,
+          ext_copies: write_req_q.ext_copies,
+          enable: write_enable,
+          addr: write_addr
+      };
+  assign unload_banks = '{
+          valid: unload_req_q.valid,
+          buffer: unload_req_q.buffer,
+          ext_copies: '0,
+          enable: unload_enable,
+          addr: unload_addr
+      };
+  assign return_banks = '{
+          valid: return_req_q.valid,
+          buffer: return_req_q.buffer,
+          ext_copies: '0,
+          enable: return_enable,
+          addr: return_addr
+      };
+
   // return pass
-  logic [NUM_EXT_COPIES-1:0] pass_read_hit;
-  bank_mask_t pass_read_enable;
-  bank_addrs_t pass_read_addr;
-  logic pass_write_valid;
-  logic [1:0] pass_write_buffer;
-  bank_mask_t pass_write_enable;
-  bank_addrs_t pass_write_addr;
+  bank_req_t   pass_read_banks;
+  bank_req_t   pass_write_banks;
   soft_words_t pass_write_words;
 
   vx_array_return_pass return_pass (
       .clk(clk),
       .rst_n(rst_n),
-      .valid(pass_valid_q),
-      .region(pass_region_q),
-      .read_copy(pass_read_copy_q),
-      .buffer(decode_buffer_q),
-      .row_code(decode_row_code_q),
-      .row_short(decode_row_short_q),
+      .request(pass_req_q),
+      .shape(decode_shape_q),
       .row_half_group(row_half_group_q),
-      .col_code(decode_col_code_q),
-      .col_short(decode_col_short_q),
       .ext_response(ext_response),
-      .read_hit(pass_read_hit),
-      .read_enable(pass_read_enable),
-      .read_addr(pass_read_addr),
-      .write_valid(pass_write_valid),
-      .write_buffer(pass_write_buffer),
-      .write_enable(pass_write_enable),
-      .write_addr(pass_write_addr),
+      .read_req(pass_read_banks),
+      .write_req(pass_write_banks),
       .write_words(pass_write_words)
   );
 
@@ -355,41 +274,18 @@ module vx_soft_array #(
   ) stores (
       .clk(clk),
       .rst_n(rst_n),
-      .load_valid(load_valid_q),
-      .load_buffer(load_buffer_q),
-      .load_enable(load_enable),
-      .load_addr(load_addr),
+      .load_req(load_banks),
       .load_llr_words(load_llr_words),
       .load_hard_words(load_hard_words),
-      .decode_buffer(decode_buffer_q),
-      .read_valid(read_valid_q),
-      .read_ext_enable(read_ext_enable_q),
-      .read_ext_copy(read_ext_copy_q),
-      .read_enable(read_enable),
-      .read_addr(read_addr),
-      .write_valid(write_valid_q),
-      .write_ext_enable(write_ext_enable_q),
-      .write_ext_copy(write_ext_copy_q),
-      .write_enable(write_enable),
-      .write_addr(write_addr),
+      .read_req(read_banks),
+      .write_req(write_banks),
       .write_ext_words(write_ext_words),
       .write_decision_words(write_decision_words),
-      .pass_read_hit(pass_read_hit),
-      .pass_read_enable(pass_read_enable),
-      .pass_read_addr(pass_read_addr),
-      .pass_write_valid(pass_write_valid),
-      .pass_write_buffer(pass_write_buffer),
-      .pass_write_enable(pass_write_enable),
-      .pass_write_addr(pass_write_addr),
+      .pass_read_req(pass_read_banks),
+      .pass_write_req(pass_write_banks),
       .pass_write_words(pass_write_words),
-      .unload_valid(unload_valid_q),
-      .unload_buffer(unload_buffer_q),
-      .unload_enable(unload_enable),
-      .unload_addr(unload_addr),
-      .return_valid(return_valid_q),
-      .return_buffer(return_buffer_q),
-      .return_enable(return_enable),
-      .return_addr(return_addr),
+      .unload_req(unload_banks),
+      .return_req(return_banks),
       .llr_response(llr_response),
       .decision_response(decision_response),
       .ext_response(ext_response)
@@ -399,19 +295,18 @@ module vx_soft_array #(
   vx_array_lane_select lane_select (
       .clk(clk),
       .rst_n(rst_n),
-      .read_valid(read_valid_q),
-      .read_column(read_region_q.column),
-      .read_swap(read_region_q.step[0]),
-      .read_ext_enable(read_ext_enable_q),
-      .read_ext_copy(read_ext_copy_q),
-      .decode_buffer(decode_buffer_q),
-      .unload_valid(unload_valid_q),
-      .unload_buffer(unload_buffer_q),
-      .unload_bank(unload_row_q[3:0]),
+      .read_valid(read_req_q.valid),
+      .read_column(read_req_q.region.column),
+      .read_swap(read_req_q.region.step[0]),
+      .read_ext_copies(read_req_q.ext_copies),
+      .decode_buffer(decode_shape_q.buffer),
+      .unload_valid(unload_req_q.valid),
+      .unload_buffer(unload_req_q.buffer),
+      .unload_bank(unload_req_q.row[3:0]),
       .unload_single(unload_single),
-      .return_valid(return_valid_q),
-      .return_buffer(return_buffer_q),
-      .return_bank(return_row_q[3:0]),
+      .return_valid(return_req_q.valid),
+      .return_buffer(return_req_q.buffer),
+      .return_bank(return_req_q.row[3:0]),
       .return_single(return_single),
       .llr_response(llr_response),
       .decision_response(decision_response),
@@ -431,37 +326,47 @@ module vx_soft_array #(
   // buffer roles
   logic decode_valid;
 
-  assign decode_valid = read_valid || write_valid || pass_valid;
+  assign decode_valid = read_req.valid || write_req.valid || pass_req.valid;
 
   a_load_decode_buffers_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_valid && decode_valid |-> load_buffer != decode_buffer);
+      load_req.valid && decode_valid |-> load_req.buffer != decode_shape.buffer);
 
   a_load_unload_buffers_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_valid && unload_valid |-> load_buffer != unload_buffer);
+      load_req.valid && unload_req.valid |-> load_req.buffer != unload_req.buffer);
 
   a_load_return_buffers_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_valid && return_valid |-> load_buffer != return_buffer);
+      load_req.valid && return_req.valid |-> load_req.buffer != return_req.buffer);
 
   a_decode_unload_buffers_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decode_valid && unload_valid |-> decode_buffer != unload_buffer);
+      decode_valid && unload_req.valid |-> decode_shape.buffer != unload_req.buffer);
 
   a_decode_return_buffers_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decode_valid && return_valid |-> decode_buffer != return_buffer);
+      decode_valid && return_req.valid |-> decode_shape.buffer != return_req.buffer);
 
   // the output unit and the return unit both work on the buffer in the UNLOAD role
   a_unload_return_same_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      unload_valid && return_valid |-> unload_buffer == return_buffer);
+      unload_req.valid && return_req.valid |-> unload_req.buffer == return_req.buffer);
+
+  // a region read or write takes at most one extrinsic copy, and never the same one
+  a_read_one_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) read_req.valid |-> $onehot0(
+      read_req.ext_copies
+  ));
+
+  a_write_one_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) write_req.valid |-> $onehot0(
+      write_req.ext_copies
+  ));
 
   a_ext_copies_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid && read_ext_enable && write_valid && write_ext_enable
-      |-> read_ext_copy != write_ext_copy);
+      read_req.valid && write_req.valid |-> (read_req.ext_copies & write_req.ext_copies) == '0);
 
   // Requests in flight, by buffer. A pass request is in flight until its
   // write has reached the RAM, and a region read or write until its data
@@ -480,12 +385,12 @@ module vx_soft_array #(
       region_history_valid <= '0;
       region_history_buffer <= '0;
     end else begin
-      pass_history_valid <= {pass_history_valid[ARRAY_PASS_LATENCY-2:0], pass_valid};
-      pass_history_buffer <= {pass_history_buffer[ARRAY_PASS_LATENCY-2:0], decode_buffer};
+      pass_history_valid <= {pass_history_valid[ARRAY_PASS_LATENCY-2:0], pass_req.valid};
+      pass_history_buffer <= {pass_history_buffer[ARRAY_PASS_LATENCY-2:0], decode_shape.buffer};
       region_history_valid <= {
-        region_history_valid[ARRAY_READ_LATENCY-2:0], read_valid || write_valid
+        region_history_valid[ARRAY_READ_LATENCY-2:0], read_req.valid || write_req.valid
       };
-      region_history_buffer <= {region_history_buffer[ARRAY_READ_LATENCY-2:0], decode_buffer};
+      region_history_buffer <= {region_history_buffer[ARRAY_READ_LATENCY-2:0], decode_shape.buffer};
     end
   end
 
@@ -504,64 +409,81 @@ module vx_soft_array #(
 
   a_pass_apart_from_regions :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_valid |-> !read_valid && !write_valid && !region_in_flight[decode_buffer])
-  else $error("vx_soft_array: return pass of buffer %0d meets a region in flight", decode_buffer);
+      pass_req.valid
+      |-> !read_req.valid && !write_req.valid && !region_in_flight[decode_shape.buffer])
+  else
+    $error(
+        "vx_soft_array: return pass of buffer %0d meets a region in flight", decode_shape.buffer
+    );
 
   a_regions_apart_from_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid || write_valid |-> !pass_in_flight[decode_buffer])
-  else $error("vx_soft_array: region of buffer %0d meets a return pass in flight", decode_buffer);
+      read_req.valid || write_req.valid |-> !pass_in_flight[decode_shape.buffer])
+  else
+    $error(
+        "vx_soft_array: region of buffer %0d meets a return pass in flight", decode_shape.buffer
+    );
 
   a_return_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      return_valid |-> !pass_in_flight[return_buffer])
-  else $error("vx_soft_array: return beat of buffer %0d before its pass has landed", return_buffer);
+      return_req.valid |-> !pass_in_flight[return_req.buffer])
+  else
+    $error(
+        "vx_soft_array: return beat of buffer %0d before its pass has landed", return_req.buffer
+    );
 
   // port arguments
   a_valids_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {load_valid, read_valid, write_valid, pass_valid, unload_valid, return_valid}
+      {
+        load_req.valid,
+        read_req.valid,
+        write_req.valid,
+        pass_req.valid,
+        unload_req.valid,
+        return_req.valid
+      }
   ));
 
   a_load_args :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_valid |-> load_buffer < 2'(NUM_BUFFERS) && load_row_code != CODE_RESERVED
-      && 32'(load_row_short) <= short_max(
-      load_row_code
-  ) && 2 * 32'(load_beat) < line_words(
-      load_row_code, load_row_short
+      load_req.valid |-> load_req.buffer < 2'(NUM_BUFFERS) && load_req.row_code != CODE_RESERVED
+      && 32'(load_req.row_short) <= short_max(
+      load_req.row_code
+  ) && 2 * 32'(load_req.beat) < line_words(
+      load_req.row_code, load_req.row_short
   ));
 
   a_unload_args :
   assert property (@(posedge clk) disable iff (!rst_n)
-      unload_valid |-> unload_buffer < 2'(NUM_BUFFERS) && unload_row_code != CODE_RESERVED
-      && 32'(unload_row_short) <= short_max(
-      unload_row_code
-  ) && 2 * 32'(unload_beat) < line_words(
-      unload_row_code, unload_row_short
+      unload_req.valid |-> unload_req.buffer < 2'(NUM_BUFFERS)
+      && unload_req.row_code != CODE_RESERVED && 32'(unload_req.row_short) <= short_max(
+      unload_req.row_code
+  ) && 2 * 32'(unload_req.beat) < line_words(
+      unload_req.row_code, unload_req.row_short
   ));
 
   a_return_args :
   assert property (@(posedge clk) disable iff (!rst_n)
-      return_valid |-> return_buffer < 2'(NUM_BUFFERS) && return_row_code != CODE_RESERVED
-      && 32'(return_row_short) <= short_max(
-      return_row_code
-  ) && 2 * 32'(return_beat) < line_words(
-      return_row_code, return_row_short
+      return_req.valid |-> return_req.buffer < 2'(NUM_BUFFERS)
+      && return_req.row_code != CODE_RESERVED && 32'(return_req.row_short) <= short_max(
+      return_req.row_code
+  ) && 2 * 32'(return_req.beat) < line_words(
+      return_req.row_code, return_req.row_short
   ));
 
   a_pass_args :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_valid |-> !pass_region.column && pass_read_copy != 2'b10);
+      pass_req.valid |-> !pass_req.region.column && pass_req.ext_copies != 2'b10);
 
   a_decode_args :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decode_valid |-> decode_buffer < 2'(NUM_BUFFERS)
-      && decode_row_code != CODE_RESERVED && decode_col_code != CODE_RESERVED
-      && 32'(decode_row_short) <= short_max(
-      decode_row_code
-  ) && 32'(decode_col_short) <= short_max(
-      decode_col_code
+      decode_valid |-> decode_shape.buffer < 2'(NUM_BUFFERS)
+      && decode_shape.row_code != CODE_RESERVED && decode_shape.col_code != CODE_RESERVED
+      && 32'(decode_shape.row_short) <= short_max(
+      decode_shape.row_code
+  ) && 32'(decode_shape.col_short) <= short_max(
+      decode_shape.col_code
   ));
 
   a_config :
@@ -569,20 +491,20 @@ module vx_soft_array #(
 
   a_half_groups_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid_q || write_valid_q || pass_valid_q |-> row_half_group_q == row_half_group
-      && column_half_group_q == column_half_group)
+      read_req_q.valid || write_req_q.valid || pass_req_q.valid
+      |-> row_half_group_q == row_half_group && column_half_group_q == column_half_group)
   else $error("vx_soft_array: region before the block shape reached the half-group registers");
 
   // region maps
   vx_array_region_check read_check (
       .clk(clk),
       .rst_n(rst_n),
-      .valid(read_valid_q),
-      .region(read_region_q),
-      .row_code(decode_row_code_q),
-      .row_short(decode_row_short_q),
-      .col_code(decode_col_code_q),
-      .col_short(decode_col_short_q),
+      .valid(read_req_q.valid),
+      .region(read_req_q.region),
+      .row_code(decode_shape_q.row_code),
+      .row_short(decode_shape_q.row_short),
+      .col_code(decode_shape_q.col_code),
+      .col_short(decode_shape_q.col_short),
       .bank_enable(read_enable),
       .bank_addr(read_addr)
   );
@@ -590,12 +512,12 @@ module vx_soft_array #(
   vx_array_region_check write_check (
       .clk(clk),
       .rst_n(rst_n),
-      .valid(write_valid_q),
-      .region(write_region_q),
-      .row_code(decode_row_code_q),
-      .row_short(decode_row_short_q),
-      .col_code(decode_col_code_q),
-      .col_short(decode_col_short_q),
+      .valid(write_req_q.valid),
+      .region(write_req_q.region),
+      .row_code(decode_shape_q.row_code),
+      .row_short(decode_shape_q.row_short),
+      .col_code(decode_shape_q.col_code),
+      .col_short(decode_shape_q.col_short),
       .bank_enable(write_enable),
       .bank_addr(write_addr)
   );
@@ -604,11 +526,11 @@ module vx_soft_array #(
   vx_array_beat_check load_check (
       .clk(clk),
       .rst_n(rst_n),
-      .valid(load_valid_q),
-      .row(load_row_q),
-      .beat(load_beat_q),
-      .row_code(load_row_code_q),
-      .row_short(load_row_short_q),
+      .valid(load_req_q.valid),
+      .row(load_req_q.row),
+      .beat(load_req_q.beat),
+      .row_code(load_req_q.row_code),
+      .row_short(load_req_q.row_short),
       .bank_enable(load_enable),
       .bank_addr(load_addr),
       .single_word(load_single)
@@ -617,11 +539,11 @@ module vx_soft_array #(
   vx_array_beat_check unload_check (
       .clk(clk),
       .rst_n(rst_n),
-      .valid(unload_valid_q),
-      .row(unload_row_q),
-      .beat(unload_beat_q),
-      .row_code(unload_row_code_q),
-      .row_short(unload_row_short_q),
+      .valid(unload_req_q.valid),
+      .row(unload_req_q.row),
+      .beat(unload_req_q.beat),
+      .row_code(unload_req_q.row_code),
+      .row_short(unload_req_q.row_short),
       .bank_enable(unload_enable),
       .bank_addr(unload_addr),
       .single_word(unload_single)
@@ -630,11 +552,11 @@ module vx_soft_array #(
   vx_array_beat_check return_check (
       .clk(clk),
       .rst_n(rst_n),
-      .valid(return_valid_q),
-      .row(return_row_q),
-      .beat(return_beat_q),
-      .row_code(return_row_code_q),
-      .row_short(return_row_short_q),
+      .valid(return_req_q.valid),
+      .row(return_req_q.row),
+      .beat(return_req_q.beat),
+      .row_code(return_req_q.row_code),
+      .row_short(return_req_q.row_short),
       .bank_enable(return_enable),
       .bank_addr(return_addr),
       .single_word(return_single)
