@@ -1,30 +1,25 @@
 module vx_output_unit #(
     parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     unload_ready,
-    input  logic              [ 1:0] unload_buffer,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      unload_ready,
+    input  logic              [                  1:0] unload_buffer,
     // only the codes and shortenings of the descriptor shape the unload
     /* verilator lint_off UNUSEDSIGNAL */
-    input  vx_pkg::dec_desc_t        unload_desc,
+    input  vx_pkg::dec_desc_t                         unload_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  vx_pkg::status_t          unload_status,
-    output logic                     unload_done,
-    output logic                     array_unload_valid,
-    output logic              [ 1:0] array_unload_buffer,
-    output vx_pkg::code_e            array_unload_row_code,
-    output vx_pkg::short_t           array_unload_row_short,
-    output vx_pkg::pos_t             array_unload_row,
-    output logic              [ 3:0] array_unload_beat,
-    input  logic              [15:0] array_unload_data,
-    output logic                     m_dec_tvalid,
-    input  logic                     m_dec_tready,
-    output logic              [63:0] m_dec_tdata,
-    output logic              [ 1:0] m_dec_tuser,
-    output logic                     m_dec_tlast,
-    output logic                     status_sent,
-    output vx_pkg::status_t          sent_status
+    input  vx_pkg::status_t                           unload_status,
+    output logic                                      unload_done,
+    output vx_pkg::line_req_t                         array_unload_req,
+    input  logic              [vx_pkg::NUM_BANKS-1:0] array_unload_data,
+    output logic                                      m_dec_tvalid,
+    input  logic                                      m_dec_tready,
+    output logic              [                 63:0] m_dec_tdata,
+    output logic              [                  1:0] m_dec_tuser,
+    output logic                                      m_dec_tlast,
+    output logic                                      status_sent,
+    output vx_pkg::status_t                           sent_status
 );
 
   import vx_pkg::*;
@@ -193,49 +188,47 @@ module vx_output_unit #(
   end
 
   // read pipeline
+  line_req_t issue_req;
+  line_req_t pipe_req;
   logic [PIPE_STAGES-1:0] pipe_valid_q;
   token_t [PIPE_STAGES-1:0] pipe_token_q;
-  pos_t request_row_q;
-  logic [BEAT_W-1:0] request_beat_q;
   logic pack_valid_q;
   token_t pack_token_q;
   logic [READ_W-1:0] pack_data_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid_q <= '0;
-      pack_valid_q <= 1'b0;
-    end else begin
-      pipe_valid_q <= {pipe_valid_q[PIPE_STAGES-2:0], issue};
-      pack_valid_q <= pipe_valid_q[PIPE_STAGES-1];
-    end
-  end
+  assign issue_req = '{
+          valid: issue,
+          buffer: buffer_q,
+          row_code: row_code_q,
+          row_short: row_short_q,
+          row: row_q,
+          beat: beat_q
+      };
 
-  always_ff @(posedge clk) begin
-    pipe_token_q <= {pipe_token_q[PIPE_STAGES-2:0], issue_token};
-    if (issue) begin
-      request_row_q  <= row_q;
-      request_beat_q <= beat_q;
-    end
-    if (pipe_valid_q[PIPE_STAGES-1]) begin
-      pack_token_q <= pipe_token_q[PIPE_STAGES-1];
-      pack_data_q  <= array_unload_data;
-    end
-  end
+  vx_read_pipeline #(
+      .token_t(token_t),
+      .data_t (logic [READ_W-1:0]),
+      .LATENCY(ARRAY_UNLOAD_LATENCY)
+  ) u_read_pipeline (
+      .clk(clk),
+      .rst_n(rst_n),
+      .issue_req(issue_req),
+      .issue_token(issue_token),
+      .array_req(pipe_req),
+      .array_data(array_unload_data),
+      .stage_valid(pipe_valid_q),
+      .stage_token(pipe_token_q),
+      .capture_valid(pack_valid_q),
+      .capture_token(pack_token_q),
+      .capture_data(pack_data_q),
+      .inflight(inflight)
+  );
 
+  // flush and status tokens pass the pipeline without a read
   always_comb begin
-    inflight = INFLIGHT_W'(pack_valid_q);
-    for (int s = 0; s < PIPE_STAGES; s++) begin
-      inflight = inflight + INFLIGHT_W'(pipe_valid_q[s]);
-    end
+    array_unload_req = pipe_req;
+    array_unload_req.valid = pipe_valid_q[0] && pipe_token_q[0].kind == TOKEN_READ;
   end
-
-  assign array_unload_valid = pipe_valid_q[0] && pipe_token_q[0].kind == TOKEN_READ;
-  assign array_unload_buffer = buffer_q;
-  assign array_unload_row_code = row_code_q;
-  assign array_unload_row_short = row_short_q;
-  assign array_unload_row = request_row_q;
-  assign array_unload_beat = request_beat_q;
 
   // status beats, padded to a power of two for the select
   logic [(1<<STATUS_INDEX_W)-1:0][AXIS_OUT_W-1:0] status_beat;
@@ -475,27 +468,28 @@ module vx_output_unit #(
 
   a_read_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_unload_valid |-> array_unload_row <= last_row && array_unload_beat <= last_beat);
+      array_unload_req.valid
+      |-> array_unload_req.row <= last_row && array_unload_req.beat <= last_beat);
 
   a_read_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_unload_valid |-> 32'(array_unload_row) < line_k(
+      array_unload_req.valid |-> 32'(array_unload_req.row) < line_k(
       col_code_seen, col_short_seen
-  ) && 2 * 32'(array_unload_beat) < row_words && array_unload_row_code == row_code_seen &&
-      array_unload_row_short == row_short_seen)
+  ) && 2 * 32'(array_unload_req.beat) < row_words && array_unload_req.row_code == row_code_seen &&
+      array_unload_req.row_short == row_short_seen)
   else
     $error(
         "vx_output_unit: read of row %0d beat %0d outside the block",
-        array_unload_row,
-        array_unload_beat
+        array_unload_req.row,
+        array_unload_req.beat
     );
 
   // the second word of a beat past the line is not read, and its lanes must stay out of the data
   a_read_within_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_unload_valid && 2 * 32'(array_unload_beat) + 1 == row_words
+      array_unload_req.valid && 2 * 32'(array_unload_req.beat) + 1 == row_words
       |-> 32'(pipe_token_q[0].bits) <= LANES)
-  else $error("vx_output_unit: bits taken past the line in beat %0d", array_unload_beat);
+  else $error("vx_output_unit: bits taken past the line in beat %0d", array_unload_req.beat);
 
   a_shortening_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,12 +10,7 @@ module vx_return_unit #(
     input  vx_pkg::dec_desc_t                                             unload_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                                          return_done,
-    output logic                                                          array_return_valid,
-    output logic              [                   1:0]                    array_return_buffer,
-    output vx_pkg::code_e                                                 array_return_row_code,
-    output vx_pkg::short_t                                                array_return_row_short,
-    output vx_pkg::pos_t                                                  array_return_row,
-    output logic              [                   3:0]                    array_return_beat,
+    output vx_pkg::line_req_t                                             array_return_req,
     input  logic              [ vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] array_return_data,
     output logic                                                          m_ret_tvalid,
     input  logic                                                          m_ret_tready,
@@ -179,51 +174,46 @@ module vx_return_unit #(
   end
 
   // read pipeline
+  line_req_t issue_req;
   logic [PIPE_STAGES-1:0] pipe_valid_q;
+  // the tokens are read from the capture register alone
+  /* verilator lint_off UNUSEDSIGNAL */
   token_t [PIPE_STAGES-1:0] pipe_token_q;
-  pos_t request_row_q;
-  logic [BEAT_W-1:0] request_beat_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic capture_valid_q;
+  token_t capture_token;
+  logic [NUM_BANKS-1:0][LLR_W-1:0] capture_llr;
   ret_beat_t capture_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid_q <= '0;
-      capture_valid_q <= 1'b0;
-    end else begin
-      pipe_valid_q <= {pipe_valid_q[PIPE_STAGES-2:0], issue};
-      capture_valid_q <= pipe_valid_q[PIPE_STAGES-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pipe_token_q <= {pipe_token_q[PIPE_STAGES-2:0], issue_token};
-    if (issue) begin
-      request_row_q  <= row_q;
-      request_beat_q <= beat_q;
-    end
-    if (pipe_valid_q[PIPE_STAGES-1]) begin
-      capture_q <= '{
-          llr: array_return_data,
-          first: pipe_token_q[PIPE_STAGES-1].first,
-          last: pipe_token_q[PIPE_STAGES-1].last
+  assign issue_req = '{
+          valid: issue,
+          buffer: buffer_q,
+          row_code: row_code_q,
+          row_short: row_short_q,
+          row: row_q,
+          beat: beat_q
       };
-    end
-  end
 
-  always_comb begin
-    inflight = INFLIGHT_W'(capture_valid_q);
-    for (int s = 0; s < PIPE_STAGES; s++) begin
-      inflight = inflight + INFLIGHT_W'(pipe_valid_q[s]);
-    end
-  end
+  vx_read_pipeline #(
+      .token_t(token_t),
+      .data_t (logic [NUM_BANKS-1:0][LLR_W-1:0]),
+      .LATENCY(ARRAY_RETURN_LATENCY)
+  ) u_read_pipeline (
+      .clk(clk),
+      .rst_n(rst_n),
+      .issue_req(issue_req),
+      .issue_token(issue_token),
+      .array_req(array_return_req),
+      .array_data(array_return_data),
+      .stage_valid(pipe_valid_q),
+      .stage_token(pipe_token_q),
+      .capture_valid(capture_valid_q),
+      .capture_token(capture_token),
+      .capture_data(capture_llr),
+      .inflight(inflight)
+  );
 
-  assign array_return_valid = pipe_valid_q[0];
-  assign array_return_buffer = buffer_q;
-  assign array_return_row_code = row_code_q;
-  assign array_return_row_short = row_short_q;
-  assign array_return_row = request_row_q;
-  assign array_return_beat = request_beat_q;
+  assign capture_q = '{llr: capture_llr, first: capture_token.first, last: capture_token.last};
 
   // output fifo
   // The fifo keeps the 6-bit values and the lanes are widened on the way
@@ -285,8 +275,8 @@ module vx_return_unit #(
         if (capture_valid_q) begin
           pushed_beats_q <= pushed_beats_q + 1;
         end
-        if (array_return_valid && array_return_beat == '0) begin
-          rows_seen_q[array_return_row] <= 1'b1;
+        if (array_return_req.valid && array_return_req.beat == '0) begin
+          rows_seen_q[array_return_req.row] <= 1'b1;
         end
       end
     end
@@ -298,7 +288,7 @@ module vx_return_unit #(
 
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {m_ret_tvalid, m_ret_tuser, m_ret_tlast, return_done, array_return_valid}
+      {m_ret_tvalid, m_ret_tuser, m_ret_tlast, return_done, array_return_req.valid}
   ));
 
   a_output_held :
@@ -355,19 +345,19 @@ module vx_return_unit #(
 
   a_row_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_return_valid |-> ROWS_W'(array_return_row) < rows_q &&
-      array_return_beat <= last_beat_q && 2 * 32'(array_return_beat) < row_words)
+      array_return_req.valid |-> ROWS_W'(array_return_req.row) < rows_q &&
+      array_return_req.beat <= last_beat_q && 2 * 32'(array_return_req.beat) < row_words)
   else
     $error(
         "vx_return_unit: read of row %0d beat %0d outside the block",
-        array_return_row,
-        array_return_beat
+        array_return_req.row,
+        array_return_req.beat
     );
 
   a_row_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_return_valid && array_return_beat == '0 |-> !rows_seen_q[array_return_row])
-  else $error("vx_return_unit: row %0d read twice in one frame", array_return_row);
+      array_return_req.valid && array_return_req.beat == '0 |-> !rows_seen_q[array_return_req.row])
+  else $error("vx_return_unit: row %0d read twice in one frame", array_return_req.row);
 
   a_every_row_read :
   assert property (@(posedge clk) disable iff (!rst_n) return_done |-> $countones(
@@ -391,7 +381,7 @@ module vx_return_unit #(
   a_half_beat_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       pipe_valid_q[PIPE_STAGES-1] && row_words % 2 == 1 && $past(
-      array_return_beat, ARRAY_RETURN_LATENCY
+      array_return_req.beat, ARRAY_RETURN_LATENCY
   ) == last_beat_q |-> array_return_data[NUM_BANKS-1:NUM_BANKS/2] == '0)
   else $error("vx_return_unit: lanes past the line are not zero");
 
