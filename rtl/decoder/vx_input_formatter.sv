@@ -1,34 +1,29 @@
 module vx_input_formatter #(
     parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            s_llr_tvalid,
-    output logic                            s_llr_tready,
-    input  logic               [127:0]      s_llr_tdata,
-    input  logic                            s_llr_tuser,
-    input  logic                            s_llr_tlast,
-    input  logic                            s_hint_tvalid,
-    output logic                            s_hint_tready,
-    input  logic               [ 63:0]      s_hint_tdata,
-    input  logic                            s_hint_tuser,
-    input  logic                            s_hint_tlast,
-    input  logic                            desc_valid,
-    input  vx_pkg::dec_desc_t               desc,
-    output logic                            desc_pop,
-    input  logic                            load_ready,
-    input  logic               [  1:0]      load_buffer,
-    output logic                            load_start,
-    output logic                            load_done,
-    output vx_pkg::load_info_t              load_info,
-    output logic                            array_load_valid,
-    output logic               [  1:0]      array_load_buffer,
-    output vx_pkg::code_e                   array_load_row_code,
-    output vx_pkg::short_t                  array_load_row_short,
-    output vx_pkg::pos_t                    array_load_row,
-    output logic               [  3:0]      array_load_beat,
-    output logic               [ 15:0][5:0] array_load_llr,
-    output logic               [ 15:0]      array_load_hard
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  logic                                                          s_llr_tvalid,
+    output logic                                                          s_llr_tready,
+    input  logic               [                127:0]                    s_llr_tdata,
+    input  logic                                                          s_llr_tuser,
+    input  logic                                                          s_llr_tlast,
+    input  logic                                                          s_hint_tvalid,
+    output logic                                                          s_hint_tready,
+    input  logic               [                 63:0]                    s_hint_tdata,
+    input  logic                                                          s_hint_tuser,
+    input  logic                                                          s_hint_tlast,
+    input  logic                                                          desc_valid,
+    input  vx_pkg::dec_desc_t                                             desc,
+    output logic                                                          desc_pop,
+    input  logic                                                          load_ready,
+    input  logic               [                  1:0]                    load_buffer,
+    output logic                                                          load_start,
+    output logic                                                          load_done,
+    output vx_pkg::load_info_t                                            load_info,
+    output vx_pkg::line_req_t                                             array_load_req,
+    output logic               [vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] array_load_llr,
+    output logic               [vx_pkg::NUM_BANKS-1:0]                    array_load_hard
 );
 
   import vx_pkg::*;
@@ -338,12 +333,14 @@ module vx_input_formatter #(
     end
   end
 
-  assign array_load_valid = write_valid_q;
-  assign array_load_buffer = buffer_q;
-  assign array_load_row_code = block_desc_q.row_code;
-  assign array_load_row_short = block_desc_q.row_short;
-  assign array_load_row = array_row_q;
-  assign array_load_beat = write_beat_q;
+  assign array_load_req = '{
+          valid: write_valid_q,
+          buffer: buffer_q,
+          row_code: block_desc_q.row_code,
+          row_short: block_desc_q.row_short,
+          row: array_row_q,
+          beat: write_beat_q
+      };
   assign array_load_llr = write_llr_q;
   assign array_load_hard = array_hard_q;
 
@@ -525,7 +522,7 @@ module vx_input_formatter #(
 
   a_geometry_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_load_valid |-> 32'(row_count_q) == line_n(
+      array_load_req.valid |-> 32'(row_count_q) == line_n(
       block_desc_q.col_code, block_desc_q.col_short
   ) && 32'(last_row_q) + 1 == line_n(
       block_desc_q.col_code, block_desc_q.col_short
@@ -537,22 +534,23 @@ module vx_input_formatter #(
 
   a_start_with_first_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load_start == (array_load_valid && write_block_first_q));
+      load_start == (array_load_req.valid && write_block_first_q));
 
   a_write_only_when_loading :
-  assert property (@(posedge clk) disable iff (!rst_n) array_load_valid |-> loading_q || load_start);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_load_req.valid |-> loading_q || load_start);
 
   a_row_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_load_valid |-> 32'(array_load_row) < line_n(
+      array_load_req.valid |-> 32'(array_load_req.row) < line_n(
       block_desc_q.col_code, block_desc_q.col_short
   ));
 
   // word 2b of every beat lies inside the line
   a_beat_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_load_valid |-> 2 * 32'(array_load_beat) < line_words(
-      array_load_row_code, array_load_row_short
+      array_load_req.valid |-> 2 * 32'(array_load_req.beat) < line_words(
+      array_load_req.row_code, array_load_req.row_short
   ));
 
   a_hint_mask_inside_line :
@@ -578,7 +576,7 @@ module vx_input_formatter #(
 
   a_ignored_lanes_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_load_valid && write_line_last_q && array_load_row_short[0]
+      array_load_req.valid && write_line_last_q && array_load_req.row_short[0]
       |-> write_hard_q[LANES_IN-1:LANES_IN/2] == '0
       && write_erased_q[LANES_IN-1:LANES_IN/2] == '0);
 
@@ -588,16 +586,17 @@ module vx_input_formatter #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_loaded_q <= '0;
-    end else if (array_load_valid && write_line_first_q) begin
-      rows_loaded_q <= (write_block_first_q ? '0 : rows_loaded_q) | (MAX_N'(1) << array_load_row);
+    end else if (array_load_req.valid && write_line_first_q) begin
+      rows_loaded_q <= (write_block_first_q ? '0 : rows_loaded_q) |
+          (MAX_N'(1) << array_load_req.row);
     end
   end
 
   a_row_loaded_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_load_valid && write_line_first_q && !write_block_first_q
-      |-> !rows_loaded_q[array_load_row])
-  else $error("vx_input_formatter: row %0d loaded twice", array_load_row);
+      array_load_req.valid && write_line_first_q && !write_block_first_q
+      |-> !rows_loaded_q[array_load_req.row])
+  else $error("vx_input_formatter: row %0d loaded twice", array_load_req.row);
 
   a_block_fully_written :
   assert property (@(posedge clk) disable iff (!rst_n)
