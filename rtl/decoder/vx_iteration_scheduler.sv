@@ -3,54 +3,54 @@ module vx_iteration_scheduler
 #(
     parameter vx_cfg_t CFG = VX_CFG
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    output logic                         load_ready,
-    output logic       [            1:0] load_buffer,
-    input  logic                         load_start,
-    input  logic                         load_done,
-    input  load_info_t                   load_info,
-    output logic                         unload_ready,
-    output logic       [            1:0] unload_buffer,
-    output dec_desc_t                    unload_desc,
-    output status_t                      unload_status,
-    input  logic                         unload_done,
-    output logic       [            1:0] decode_buffer,
-    output code_e                        decode_row_code,
-    output short_t                       decode_row_short,
-    output code_e                        decode_col_code,
-    output short_t                       decode_col_short,
-    output logic                         read_valid,
-    output region_t                      read_region,
-    output logic                         read_ext_enable,
-    output logic                         read_ext_copy,
-    output logic                         write_valid,
-    output region_t                      write_region,
-    output logic                         write_ext_enable,
-    output logic                         write_ext_copy,
-    output logic       [NUM_ENGINES-1:0] line_start,
-    output half_cfg_t                    line_cfg,
-    output logic       [NUM_ENGINES-1:0] engine_in_valid,
-    input  logic                         engine_out_valid,
-    input  logic       [NUM_ENGINES-1:0] report_valid,
-    output logic                         block_start,
-    output load_info_t                   block_info,
-    output logic                         half_start,
-    output logic       [HALF_ITER_W-1:0] half_index,
-    output logic                         half_end,
-    input  logic                         decision_valid,
-    input  logic                         decision_stop,
-    input  logic                         decision_reduced,
-    input  logic                         block_done,
-    input  status_t                      block_status,
-    output logic                         pass_valid,
-    output region_t                      pass_region,
-    output logic       [            1:0] pass_read_copy,
-    output logic                         return_ready,
-    input  logic                         return_done
+    input  logic                            clk,
+    input  logic                            rst_n,
+    output logic                            load_ready,
+    output logic          [            1:0] load_buffer,
+    input  logic                            load_start,
+    input  logic                            load_done,
+    input  load_info_t                      load_info,
+    output logic                            unload_ready,
+    output logic          [            1:0] unload_buffer,
+    output dec_desc_t                       unload_desc,
+    output status_t                         unload_status,
+    input  logic                            unload_done,
+    output decode_shape_t                   decode_shape,
+    output region_req_t                     read_req,
+    output region_req_t                     write_req,
+    output logic          [NUM_ENGINES-1:0] line_start,
+    output half_cfg_t                       line_cfg,
+    output logic          [NUM_ENGINES-1:0] engine_in_valid,
+    input  logic                            engine_out_valid,
+    input  logic          [NUM_ENGINES-1:0] report_valid,
+    output logic                            block_start,
+    output load_info_t                      block_info,
+    output logic                            half_start,
+    output logic          [HALF_ITER_W-1:0] half_index,
+    output logic                            half_end,
+    input  logic                            decision_valid,
+    input  logic                            decision_stop,
+    input  logic                            decision_reduced,
+    input  logic                            block_done,
+    input  status_t                         block_status,
+    output region_req_t                     pass_req,
+    output logic                            return_ready,
+    input  logic                            return_done
 );
 
   localparam int unsigned LATENCY_W = 8;
+
+  // array ports
+  logic        [1:0] decode_buffer;
+  logic              read_ext_enable;
+  logic              read_ext_copy;
+  logic              write_ext_enable;
+  logic              write_ext_copy;
+  ext_copies_t       read_ext_copies;
+  ext_copies_t       write_ext_copies;
+  logic              pass_valid;
+  region_t           pass_region;
+  logic        [1:0] pass_read_copy;
 
   typedef enum logic [2:0] {
     DECODE_IDLE,
@@ -101,10 +101,17 @@ module vx_iteration_scheduler
     block_info <= decode_info;
   end
 
-  assign decode_row_code = block_info.desc.row_code;
-  assign decode_row_short = block_info.desc.row_short;
-  assign decode_col_code = block_info.desc.col_code;
-  assign decode_col_short = block_info.desc.col_short;
+  assign decode_shape = '{
+          buffer: decode_buffer,
+          row_code: block_info.desc.row_code,
+          row_short: block_info.desc.row_short,
+          col_code: block_info.desc.col_code,
+          col_short: block_info.desc.col_short
+      };
+
+  // a half-iteration reads and writes at most one extrinsic copy
+  assign read_ext_copies = read_ext_enable ? ext_copies_t'(1) << read_ext_copy : '0;
+  assign write_ext_copies = write_ext_enable ? ext_copies_t'(1) << write_ext_copy : '0;
 
   assign block_begin = decode_state == DECODE_IDLE && decode_loaded;
   assign block_complete = block_done
@@ -330,6 +337,8 @@ module vx_iteration_scheduler
 
   assign pass_finished = pass_landing[ARRAY_PASS_LATENCY-1];
 
+  assign pass_req = '{valid: pass_valid, region: pass_region, ext_copies: pass_read_copy};
+
   // region reads and writes of the half-iteration
   logic lines_done;
   logic lines_busy;
@@ -347,14 +356,14 @@ module vx_iteration_scheduler
       .last_group_half (last_group_half),
       .line_latency    (line_latency),
       .region_column   (region_column),
-      .read_valid      (read_valid),
-      .read_region     (read_region),
+      .read_ext_copies (read_ext_copies),
+      .write_ext_copies(write_ext_copies),
+      .read_req        (read_req),
       .line_start      (line_start),
       .engine_in_valid (engine_in_valid),
       .engine_out_valid(engine_out_valid),
       .report_valid    (report_valid),
-      .write_valid     (write_valid),
-      .write_region    (write_region),
+      .write_req       (write_req),
       .lines_done      (lines_done),
       .busy            (lines_busy)
   );
@@ -452,8 +461,8 @@ module vx_iteration_scheduler
 
   a_no_lines_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decode_state == DECODE_PASS |-> line_start == '0 && engine_in_valid == '0 && !read_valid
-      && !write_valid && !lines_busy)
+      decode_state == DECODE_PASS |-> line_start == '0 && engine_in_valid == '0 && !read_req.valid
+      && !write_req.valid && !lines_busy)
   else $error("vx_iteration_scheduler: engine line during the return pass");
 
   a_pass_in_state :

@@ -3,26 +3,26 @@ module vx_scheduler_regions
 #(
     parameter int unsigned LATENCY_W = 8
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      read_start,
-    input  logic                      half_go,
-    input  logic    [            4:0] last_cycle,
-    input  logic    [            4:0] last_step,
-    input  logic    [            3:0] last_group,
-    input  logic                      last_group_half,
-    input  logic    [  LATENCY_W-1:0] line_latency,
-    input  logic                      region_column,
-    output logic                      read_valid,
-    output region_t                   read_region,
-    output logic    [NUM_ENGINES-1:0] line_start,
-    output logic    [NUM_ENGINES-1:0] engine_in_valid,
-    input  logic                      engine_out_valid,
-    input  logic    [NUM_ENGINES-1:0] report_valid,
-    output logic                      write_valid,
-    output region_t                   write_region,
-    output logic                      lines_done,
-    output logic                      busy
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          read_start,
+    input  logic                          half_go,
+    input  logic        [            4:0] last_cycle,
+    input  logic        [            4:0] last_step,
+    input  logic        [            3:0] last_group,
+    input  logic                          last_group_half,
+    input  logic        [  LATENCY_W-1:0] line_latency,
+    input  logic                          region_column,
+    input  ext_copies_t                   read_ext_copies,
+    input  ext_copies_t                   write_ext_copies,
+    output region_req_t                   read_req,
+    output logic        [NUM_ENGINES-1:0] line_start,
+    output logic        [NUM_ENGINES-1:0] engine_in_valid,
+    input  logic                          engine_out_valid,
+    input  logic        [NUM_ENGINES-1:0] report_valid,
+    output region_req_t                   write_req,
+    output logic                          lines_done,
+    output logic                          busy
 );
 
   localparam int unsigned GROUP_COUNT_W = 5;
@@ -54,12 +54,13 @@ module vx_scheduler_regions
       .last_beat (read_last)
   );
 
-  assign read_valid = read_beat;
+  assign read_req.valid = read_beat;
   assign read_first = read_active && read_step == '0;
   assign read_half = last_group_half && read_group == last_group;
-  assign read_region.column = region_column;
-  assign read_region.group = read_group;
-  assign read_region.step = read_step;
+  assign read_req.region.column = region_column;
+  assign read_req.region.group = read_group;
+  assign read_req.region.step = read_step;
+  assign read_req.ext_copies = read_ext_copies;
 
   // Engines 8 to 15 have their own delay line, which leaves them without a
   // line in the half-empty last group. Both halves stay driven by flops.
@@ -128,10 +129,11 @@ module vx_scheduler_regions
       .last_beat (write_last)
   );
 
-  assign write_valid = write_beat;
-  assign write_region.column = region_column;
-  assign write_region.group = write_group;
-  assign write_region.step = write_step;
+  assign write_req.valid = write_beat;
+  assign write_req.region.column = region_column;
+  assign write_req.region.group = write_group;
+  assign write_req.region.step = write_step;
+  assign write_req.ext_copies = write_ext_copies;
 
   // lines done after the last write and the last group's reports
   always_ff @(posedge clk or negedge rst_n) begin
@@ -157,7 +159,7 @@ module vx_scheduler_regions
 `ifndef SYNTHESIS
   // engine timing
   a_write_matches_engine :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid == engine_out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) write_req.valid == engine_out_valid)
   else $error("vx_scheduler_regions: region write not aligned with the engine output");
 
   // only the engines that were given a line report, and they report together
@@ -173,7 +175,7 @@ module vx_scheduler_regions
 
   a_idle_engines :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid && read_half |-> ##ARRAY_READ_LATENCY
+      read_req.valid && read_half |-> ##ARRAY_READ_LATENCY
       engine_in_valid == {{(NUM_ENGINES / 2) {1'b0}}, {(NUM_ENGINES / 2) {1'b1}}})
   else $error("vx_scheduler_regions: engine without a line in the last group given a beat");
 
