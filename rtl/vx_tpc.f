@@ -38,6 +38,7 @@ rtl/decoder/vx_formatter_checks.sv
 rtl/decoder/vx_formatter_hint_intake.sv
 rtl/decoder/vx_formatter_hint_masks.sv
 rtl/decoder/vx_input_formatter.sv
+rtl/decoder/vx_read_pipeline.sv
 rtl/decoder/vx_output_unit.sv
 rtl/decoder/vx_return_unit.sv
 rtl/decoder/vx_scheduler_slot_counter.sv

@@ -53,8 +53,6 @@ module vx_tpc
     output logic                  m_enc_tlast
 );
 
-  localparam int unsigned BUFFER_W = 2;
-
   // reset release
   logic core_rst_n;
 
@@ -158,12 +156,7 @@ module vx_tpc
   logic                              load_start;
   logic                              load_done;
   load_info_t                        load_info;
-  logic                              array_load_valid;
-  logic       [        BUFFER_W-1:0] array_load_buffer;
-  code_e                             array_load_row_code;
-  short_t                            array_load_row_short;
-  pos_t                              array_load_row;
-  logic       [                 3:0] array_load_beat;
+  line_req_t                         array_load_req;
   logic       [   NUM_BANKS-1:0][LLR_W-1:0] array_load_llr;
   logic       [       NUM_BANKS-1:0] array_load_hard;
 
@@ -190,12 +183,7 @@ module vx_tpc
       .load_start          (load_start),
       .load_done           (load_done),
       .load_info           (load_info),
-      .array_load_valid    (array_load_valid),
-      .array_load_buffer   (array_load_buffer),
-      .array_load_row_code (array_load_row_code),
-      .array_load_row_short(array_load_row_short),
-      .array_load_row      (array_load_row),
-      .array_load_beat     (array_load_beat),
+      .array_load_req      (array_load_req),
       .array_load_llr      (array_load_llr),
       .array_load_hard     (array_load_hard)
   );
@@ -206,19 +194,9 @@ module vx_tpc
   dec_desc_t                             unload_desc;
   status_t                               unload_status;
   logic                                  unload_done;
-  logic         [          BUFFER_W-1:0] decode_buffer;
-  code_e                                 decode_row_code;
-  short_t                                decode_row_short;
-  code_e                                 decode_col_code;
-  short_t                                decode_col_short;
-  logic                                  read_valid;
-  region_t                               read_region;
-  logic                                  read_ext_enable;
-  logic                                  read_ext_copy;
-  logic                                  write_valid;
-  region_t                               write_region;
-  logic                                  write_ext_enable;
-  logic                                  write_ext_copy;
+  decode_shape_t                         decode_shape;
+  region_req_t                           read_req;
+  region_req_t                           write_req;
   logic         [       NUM_ENGINES-1:0] line_start;
   half_cfg_t                             line_cfg;
   logic         [       NUM_ENGINES-1:0] engine_in_valid;
@@ -238,9 +216,7 @@ module vx_tpc
   logic                                  decision_reduced;
   logic                                  block_done;
   status_t                               block_status;
-  logic                                  pass_valid;
-  region_t                               pass_region;
-  logic         [                   1:0] pass_read_copy;
+  region_req_t                           pass_req;
   logic                                  return_ready;
 
   vx_iteration_scheduler #(
@@ -258,19 +234,9 @@ module vx_tpc
       .unload_desc     (unload_desc),
       .unload_status   (unload_status),
       .unload_done     (unload_done),
-      .decode_buffer   (decode_buffer),
-      .decode_row_code (decode_row_code),
-      .decode_row_short(decode_row_short),
-      .decode_col_code (decode_col_code),
-      .decode_col_short(decode_col_short),
-      .read_valid      (read_valid),
-      .read_region     (read_region),
-      .read_ext_enable (read_ext_enable),
-      .read_ext_copy   (read_ext_copy),
-      .write_valid     (write_valid),
-      .write_region    (write_region),
-      .write_ext_enable(write_ext_enable),
-      .write_ext_copy  (write_ext_copy),
+      .decode_shape    (decode_shape),
+      .read_req        (read_req),
+      .write_req       (write_req),
       .line_start      (line_start),
       .line_cfg        (line_cfg),
       .engine_in_valid (engine_in_valid),
@@ -286,9 +252,7 @@ module vx_tpc
       .decision_reduced(decision_reduced),
       .block_done      (block_done),
       .block_status    (block_status),
-      .pass_valid      (pass_valid),
-      .pass_region     (pass_region),
-      .pass_read_copy  (pass_read_copy),
+      .pass_req        (pass_req),
       .return_ready    (return_ready),
       .return_done     (return_done)
   );
@@ -310,8 +274,8 @@ module vx_tpc
       .block_status    (block_status),
       .report_valid    (report_valid),
       .report          (report),
-      .write_valid     (write_valid),
-      .write_region    (write_region),
+      .write_valid     (write_req.valid),
+      .write_region    (write_req.region),
       .write_data      (engine_out),
       .stage_enable    (stage_enable),
       .enable_count    (enable_count)
@@ -337,19 +301,9 @@ module vx_tpc
   end
 
   // soft array
-  logic                      array_unload_valid;
-  logic       [BUFFER_W-1:0] array_unload_buffer;
-  code_e                     array_unload_row_code;
-  short_t                    array_unload_row_short;
-  pos_t                      array_unload_row;
-  logic       [         3:0] array_unload_beat;
+  line_req_t                 array_unload_req;
   logic       [NUM_BANKS-1:0] array_unload_data;
-  logic                      array_return_valid;
-  logic       [BUFFER_W-1:0] array_return_buffer;
-  code_e                     array_return_row_code;
-  short_t                    array_return_row_short;
-  pos_t                      array_return_row;
-  logic       [         3:0] array_return_beat;
+  line_req_t                 array_return_req;
   logic       [NUM_BANKS-1:0][LLR_W-1:0] array_return_data;
 
   vx_soft_array #(
@@ -357,45 +311,18 @@ module vx_tpc
   ) u_array (
       .clk             (clk),
       .rst_n           (core_rst_n),
-      .load_valid      (array_load_valid),
-      .load_buffer     (array_load_buffer),
-      .load_row_code   (array_load_row_code),
-      .load_row_short  (array_load_row_short),
-      .load_row        (array_load_row),
-      .load_beat       (array_load_beat),
+      .load_req        (array_load_req),
       .load_llr        (array_load_llr),
       .load_hard       (array_load_hard),
-      .decode_buffer   (decode_buffer),
-      .decode_row_code (decode_row_code),
-      .decode_row_short(decode_row_short),
-      .decode_col_code (decode_col_code),
-      .decode_col_short(decode_col_short),
-      .read_valid      (read_valid),
-      .read_region     (read_region),
-      .read_ext_enable (read_ext_enable),
-      .read_ext_copy   (read_ext_copy),
+      .decode_shape    (decode_shape),
+      .read_req        (read_req),
       .read_data       (engine_in),
-      .write_valid     (write_valid),
-      .write_region    (write_region),
-      .write_ext_enable(write_ext_enable),
-      .write_ext_copy  (write_ext_copy),
+      .write_req       (write_req),
       .write_data      (engine_out),
-      .unload_valid    (array_unload_valid),
-      .unload_buffer   (array_unload_buffer),
-      .unload_row_code (array_unload_row_code),
-      .unload_row_short(array_unload_row_short),
-      .unload_row      (array_unload_row),
-      .unload_beat     (array_unload_beat),
+      .pass_req        (pass_req),
+      .unload_req      (array_unload_req),
       .unload_data     (array_unload_data),
-      .pass_valid      (pass_valid),
-      .pass_region     (pass_region),
-      .pass_read_copy  (pass_read_copy),
-      .return_valid    (array_return_valid),
-      .return_buffer   (array_return_buffer),
-      .return_row_code (array_return_row_code),
-      .return_row_short(array_return_row_short),
-      .return_row      (array_return_row),
-      .return_beat     (array_return_beat),
+      .return_req      (array_return_req),
       .return_data     (array_return_data)
   );
 
@@ -410,12 +337,7 @@ module vx_tpc
       .unload_desc          (unload_desc),
       .unload_status        (unload_status),
       .unload_done          (unload_done),
-      .array_unload_valid   (array_unload_valid),
-      .array_unload_buffer  (array_unload_buffer),
-      .array_unload_row_code(array_unload_row_code),
-      .array_unload_row_short(array_unload_row_short),
-      .array_unload_row     (array_unload_row),
-      .array_unload_beat    (array_unload_beat),
+      .array_unload_req     (array_unload_req),
       .array_unload_data    (array_unload_data),
       .m_dec_tvalid         (m_dec_tvalid),
       .m_dec_tready         (m_dec_tready),
@@ -436,12 +358,7 @@ module vx_tpc
       .unload_buffer         (unload_buffer),
       .unload_desc           (unload_desc),
       .return_done           (return_done),
-      .array_return_valid    (array_return_valid),
-      .array_return_buffer   (array_return_buffer),
-      .array_return_row_code (array_return_row_code),
-      .array_return_row_short(array_return_row_short),
-      .array_return_row      (array_return_row),
-      .array_return_beat     (array_return_beat),
+      .array_return_req      (array_return_req),
       .array_return_data     (array_return_data),
       .m_ret_tvalid          (m_ret_tvalid),
       .m_ret_tready          (m_ret_tready),
