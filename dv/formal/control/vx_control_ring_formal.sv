@@ -53,19 +53,12 @@ module vx_control_ring_formal (
   dec_desc_t                     unload_desc;
   status_t                       unload_status;
   logic                          unload_done;
-  logic       [             1:0] decode_buffer;
-  code_e                         decode_row_code;
-  short_t                        decode_row_short;
-  code_e                         decode_col_code;
-  short_t                        decode_col_short;
+  decode_shape_t                 decode_shape;
+  region_req_t                   read_req;
+  region_req_t                   write_req;
   logic                          read_valid;
-  region_t                       read_region;
-  logic                          read_ext_enable;
-  logic                          read_ext_copy;
   logic                          write_valid;
   region_t                       write_region;
-  logic                          write_ext_enable;
-  logic                          write_ext_copy;
   logic       [ NUM_ENGINES-1:0] line_start;
   half_cfg_t                     line_cfg;
   logic       [ NUM_ENGINES-1:0] engine_in_valid;
@@ -77,6 +70,7 @@ module vx_control_ring_formal (
   logic                          decision_valid;
   logic                          block_done;
   status_t                       block_status;
+  region_req_t                   pass_req;
   logic                          pass_valid;
   region_t                       pass_region;
   logic       [             1:0] pass_read_copy;
@@ -234,19 +228,9 @@ module vx_control_ring_formal (
       .unload_desc     (unload_desc),
       .unload_status   (unload_status),
       .unload_done     (unload_done),
-      .decode_buffer   (decode_buffer),
-      .decode_row_code (decode_row_code),
-      .decode_row_short(decode_row_short),
-      .decode_col_code (decode_col_code),
-      .decode_col_short(decode_col_short),
-      .read_valid      (read_valid),
-      .read_region     (read_region),
-      .read_ext_enable (read_ext_enable),
-      .read_ext_copy   (read_ext_copy),
-      .write_valid     (write_valid),
-      .write_region    (write_region),
-      .write_ext_enable(write_ext_enable),
-      .write_ext_copy  (write_ext_copy),
+      .decode_shape    (decode_shape),
+      .read_req        (read_req),
+      .write_req       (write_req),
       .line_start      (line_start),
       .line_cfg        (line_cfg),
       .engine_in_valid (engine_in_valid),
@@ -262,12 +246,17 @@ module vx_control_ring_formal (
       .decision_reduced(1'b0),
       .block_done      (block_done),
       .block_status    (block_status),
-      .pass_valid      (pass_valid),
-      .pass_region     (pass_region),
-      .pass_read_copy  (pass_read_copy),
+      .pass_req        (pass_req),
       .return_ready    (return_ready),
       .return_done     (return_done)
   );
+
+  assign read_valid = read_req.valid;
+  assign write_valid = write_req.valid;
+  assign write_region = write_req.region;
+  assign pass_valid = pass_req.valid;
+  assign pass_region = pass_req.region;
+  assign pass_read_copy = pass_req.ext_copies;
 
   // blocks enter decoding and leave in load order on both outputs, each
   // exactly once
