@@ -1203,57 +1203,25 @@ module that drives or takes it.
      output logic load_start,
      output logic load_done,
      output vx_pkg::load_info_t load_info,
-     output logic array_load_valid,
-     output logic [1:0] array_load_buffer,
-     output vx_pkg::code_e array_load_row_code,
-     output vx_pkg::short_t array_load_row_short,
-     output vx_pkg::pos_t array_load_row,
-     output logic [3:0] array_load_beat,
-     output logic [15:0][5:0] array_load_llr,
-     output logic [15:0] array_load_hard);
+     output vx_pkg::line_req_t array_load_req,
+     output logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] array_load_llr,
+     output logic [vx_pkg::NUM_BANKS-1:0] array_load_hard);
 
    module vx_soft_array #(parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG) (
      input  logic clk,
      input  logic rst_n,
-     input  logic load_valid,
-     input  logic [1:0] load_buffer,
-     input  vx_pkg::code_e load_row_code,
-     input  vx_pkg::short_t load_row_short,
-     input  vx_pkg::pos_t load_row,
-     input  logic [3:0] load_beat,
-     input  logic [15:0][5:0] load_llr,
-     input  logic [15:0] load_hard,
-     input  logic [1:0] decode_buffer,
-     input  vx_pkg::code_e decode_row_code,
-     input  vx_pkg::short_t decode_row_short,
-     input  vx_pkg::code_e decode_col_code,
-     input  vx_pkg::short_t decode_col_short,
-     input  logic read_valid,
-     input  vx_pkg::region_t read_region,
-     input  logic read_ext_enable,
-     input  logic read_ext_copy,
-     output vx_pkg::engine_in_t [15:0] read_data,
-     input  logic write_valid,
-     input  vx_pkg::region_t write_region,
-     input  logic write_ext_enable,
-     input  logic write_ext_copy,
-     input  vx_pkg::engine_out_t [15:0] write_data,
-     input  logic pass_valid,
-     input  vx_pkg::region_t pass_region,
-     input  logic [1:0] pass_read_copy,
-     input  logic unload_valid,
-     input  logic [1:0] unload_buffer,
-     input  vx_pkg::code_e unload_row_code,
-     input  vx_pkg::short_t unload_row_short,
-     input  vx_pkg::pos_t unload_row,
-     input  logic [3:0] unload_beat,
-     output logic [15:0] unload_data,
-     input  logic return_valid,
-     input  logic [1:0] return_buffer,
-     input  vx_pkg::code_e return_row_code,
-     input  vx_pkg::short_t return_row_short,
-     input  vx_pkg::pos_t return_row,
-     input  logic [3:0] return_beat,
+     input  vx_pkg::line_req_t load_req,
+     input  logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] load_llr,
+     input  logic [vx_pkg::NUM_BANKS-1:0] load_hard,
+     input  vx_pkg::decode_shape_t decode_shape,
+     input  vx_pkg::region_req_t read_req,
+     output vx_pkg::engine_in_t [vx_pkg::NUM_ENGINES-1:0] read_data,
+     input  vx_pkg::region_req_t write_req,
+     input  vx_pkg::engine_out_t [vx_pkg::NUM_ENGINES-1:0] write_data,
+     input  vx_pkg::region_req_t pass_req,
+     input  vx_pkg::line_req_t unload_req,
+     output logic [vx_pkg::NUM_BANKS-1:0] unload_data,
+     input  vx_pkg::line_req_t return_req,
      output logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] return_data);
 
    module vx_iteration_scheduler #(parameter vx_pkg::vx_cfg_t CFG = vx_pkg::VX_CFG) (
@@ -1269,19 +1237,9 @@ module that drives or takes it.
      output vx_pkg::dec_desc_t unload_desc,
      output vx_pkg::status_t unload_status,
      input  logic unload_done,
-     output logic [1:0] decode_buffer,
-     output vx_pkg::code_e decode_row_code,
-     output vx_pkg::short_t decode_row_short,
-     output vx_pkg::code_e decode_col_code,
-     output vx_pkg::short_t decode_col_short,
-     output logic read_valid,
-     output vx_pkg::region_t read_region,
-     output logic read_ext_enable,
-     output logic read_ext_copy,
-     output logic write_valid,
-     output vx_pkg::region_t write_region,
-     output logic write_ext_enable,
-     output logic write_ext_copy,
+     output vx_pkg::decode_shape_t decode_shape,
+     output vx_pkg::region_req_t read_req,
+     output vx_pkg::region_req_t write_req,
      output logic [15:0] line_start,
      output vx_pkg::half_cfg_t line_cfg,
      output logic [15:0] engine_in_valid,
@@ -1297,9 +1255,7 @@ module that drives or takes it.
      input  logic decision_reduced,
      input  logic block_done,
      input  vx_pkg::status_t block_status,
-     output logic pass_valid,
-     output vx_pkg::region_t pass_region,
-     output logic [1:0] pass_read_copy,
+     output vx_pkg::region_req_t pass_req,
      output logic return_ready,
      input  logic return_done);
 
@@ -1332,13 +1288,8 @@ module that drives or takes it.
      input  vx_pkg::dec_desc_t unload_desc,
      input  vx_pkg::status_t unload_status,
      output logic unload_done,
-     output logic array_unload_valid,
-     output logic [1:0] array_unload_buffer,
-     output vx_pkg::code_e array_unload_row_code,
-     output vx_pkg::short_t array_unload_row_short,
-     output vx_pkg::pos_t array_unload_row,
-     output logic [3:0] array_unload_beat,
-     input  logic [15:0] array_unload_data,
+     output vx_pkg::line_req_t array_unload_req,
+     input  logic [vx_pkg::NUM_BANKS-1:0] array_unload_data,
      output logic m_dec_tvalid,
      input  logic m_dec_tready,
      output logic [63:0] m_dec_tdata,
@@ -1354,13 +1305,8 @@ module that drives or takes it.
      input  logic [1:0] unload_buffer,
      input  vx_pkg::dec_desc_t unload_desc,
      output logic return_done,
-     output logic array_return_valid,
-     output logic [1:0] array_return_buffer,
-     output vx_pkg::code_e array_return_row_code,
-     output vx_pkg::short_t array_return_row_short,
-     output vx_pkg::pos_t array_return_row,
-     output logic [3:0] array_return_beat,
-     input  logic [15:0][5:0] array_return_data,
+     output vx_pkg::line_req_t array_return_req,
+     input  logic [vx_pkg::NUM_BANKS-1:0][vx_pkg::LLR_W-1:0] array_return_data,
      output logic m_ret_tvalid,
      input  logic m_ret_tready,
      output logic [127:0] m_ret_tdata,
@@ -1429,6 +1375,82 @@ module that drives or takes it.
      output logic block_sent,
      output logic framing_error,
      output vx_pkg::tag_t framing_tag);
+
+Array requests
+~~~~~~~~~~~~~~
+
+Every access of the soft array is carried as one request struct of vx_pkg,
+from the unit that issues it through vx_tpc to the port registers of the
+array. A beat of one row on the load, unload or return port is a
+line_req_t, and a region of the buffer in the DECODE role on the read,
+write or pass port is a region_req_t. The decode_shape port gives the shape
+of that buffer as a decode_shape_t. The data of each port has a port of its
+own beside the request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line_req_t field
+     - meaning
+   * - valid
+     - one beat is requested
+   * - buffer
+     - buffer in the LOAD role on the load port, in the UNLOAD role on the
+       unload and return ports
+   * - row_code, row_short
+     - row code and row shortening of the block
+   * - row
+     - row of the beat, below n_c'
+   * - beat
+     - beat b of the row, which holds words 2b and 2b+1
+
+.. list-table::
+   :header-rows: 1
+
+   * - region_req_t field
+     - meaning
+   * - valid
+     - one region is requested
+   * - region
+     - the region (vx_pkg::region_t), with column = 0 on the pass port
+   * - ext_copies
+     - bit c set: extrinsic copy c is read (read and pass ports) or written
+       (write port)
+
+.. list-table::
+   :header-rows: 1
+
+   * - decode_shape_t field
+     - meaning
+   * - buffer
+     - buffer in the DECODE role
+   * - row_code, row_short
+     - row code and row shortening of the block being decoded
+   * - col_code, col_short
+     - column code and column shortening of the block being decoded
+
+The read and write ports set at most one bit of ext_copies, and never the
+same bit in one cycle. The read port sets none in half-iteration 0, and the
+write port none in the last half-iteration that the descriptor allows
+unless return_en is set. The scheduler forms both masks from its registered
+enable and copy select through one gate. The pass port carries the copies
+of the return pass, in which bit 1 is set only together with bit 0.
+
+The port registers of the array (vx_array_port_regs) take the request
+types as type parameters and hold every request whole. From them the array
+decodes one vx_pkg::bank_req_t for each access of the stores, with the
+valid flag, the buffer, the extrinsic copies and the enable and address of
+every bank, and vx_array_stores routes it to the banks of that buffer or
+copy.
+
+The output unit and the return unit issue their beats through
+vx_read_pipeline, which takes the request, token and data types as type
+parameters. It registers the row and beat of a read at its issue, carries a
+valid flag and a token beside the read for the array's latency, and takes
+the read data with the token into a capture register at the end of the
+cycle in which the data leave the array. The other fields of the request come from registers of the unit that
+hold through the block. The output unit clears valid for its flush and
+status tokens, which pass the pipeline without a read.
 
 The engine interface is given with the engine below. The top level vx_tpc
 holds the reset synchronizer, which releases every unit together, and
