@@ -40,9 +40,17 @@ module vx_output_unit #(
   localparam int unsigned PIPE_STAGES = ARRAY_UNLOAD_LATENCY + 1;
   localparam int unsigned INFLIGHT_W = $clog2(PIPE_STAGES + 2);
   localparam int unsigned CREDIT_W = LEVEL_W + 1;
+  localparam int unsigned GROUP_ROWS = 16;
+  localparam int unsigned ROW_GROUPS = MAX_N / GROUP_ROWS;
+  localparam int unsigned GROUP_W = $clog2(ROW_GROUPS);
+  localparam int unsigned GROUP_ROW_W = $clog2(GROUP_ROWS);
 
   if (CFG.max_n != MAX_N) begin : g_size_check
     $error("vx_output_unit: configured line length %0d differs from MAX_N", CFG.max_n);
+  end
+
+  if (GROUP_W + GROUP_ROW_W != POS_W) begin : g_group_check
+    $error("vx_output_unit: row groups do not split a row number");
   end
 
   if (DEPTH < PIPE_STAGES + 2) begin : g_depth_check
@@ -51,6 +59,7 @@ module vx_output_unit #(
 
   typedef enum logic [2:0] {
     UNLOAD_IDLE,
+    UNLOAD_SEEK,
     UNLOAD_READ,
     UNLOAD_FLUSH,
     UNLOAD_STATUS,
@@ -77,6 +86,7 @@ module vx_output_unit #(
   } out_beat_t;
 
   unload_state_e state_q;
+  logic row_only_q;
   logic [1:0] buffer_q;
   code_e row_code_q;
   short_t row_short_q;
@@ -84,6 +94,10 @@ module vx_output_unit #(
   pos_t row_q;
   logic [BEAT_W-1:0] beat_q;
   logic [STATUS_INDEX_W-1:0] status_index_q;
+  logic [MAX_N-1:0] pending_q;
+  pos_t next_row;
+  logic more_rows;
+  logic take_row;
 
   // block geometry
   // The last data bit of a row is k_r'-1, so the last read beat and its bit
@@ -129,6 +143,7 @@ module vx_output_unit #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= UNLOAD_IDLE;
+      row_only_q <= 1'b0;
       row_q <= '0;
       beat_q <= '0;
       status_index_q <= '0;
@@ -136,16 +151,27 @@ module vx_output_unit #(
       case (state_q)
         UNLOAD_IDLE: begin
           if (start) begin
-            state_q <= UNLOAD_READ;
+            state_q <= unload_desc.row_only ? UNLOAD_SEEK : UNLOAD_READ;
+            row_only_q <= unload_desc.row_only;
             row_q <= '0;
             beat_q <= '0;
             status_index_q <= '0;
           end
         end
+        UNLOAD_SEEK: begin
+          row_q   <= next_row;
+          state_q <= more_rows ? UNLOAD_READ : UNLOAD_FLUSH;
+        end
         UNLOAD_READ: begin
           if (issue) begin
             if (beat_q != last_beat) begin
               beat_q <= beat_q + 1'b1;
+            end else if (row_only_q) begin
+              beat_q <= '0;
+              row_q  <= next_row;
+              if (!more_rows) begin
+                state_q <= UNLOAD_FLUSH;
+              end
             end else begin
               beat_q <= '0;
               row_q  <= row_q + 1'b1;
@@ -289,7 +315,8 @@ module vx_output_unit #(
         default: begin
           push = 1'b1;
           push_beat.data = status_beat[pack_token_q.status_index];
-          push_beat.user = 2'b10;
+          // a block without data beats marks its first status beat
+          push_beat.user = {1'b1, first_data_q};
           push_beat.last = pack_token_q.status_index == STATUS_INDEX_W'(STATUS_BEATS - 1);
         end
       endcase
@@ -305,7 +332,7 @@ module vx_output_unit #(
       first_data_q <= 1'b1;
     end else begin
       fill_q <= fill_next;
-      if (push && !push_beat.user[1]) begin
+      if (push) begin
         first_data_q <= 1'b0;
       end
     end
@@ -398,15 +425,62 @@ module vx_output_unit #(
   assign status_sent = done_q;
   assign sent_status = status_q;
 
+  // next listed row
+  // The rows still to come are searched by their group of 16 first and then
+  // within that group, so that the search fits the cycle in which a row's
+  // last read is issued.
+  logic [ROW_GROUPS-1:0] group_pending;
+  logic [GROUP_W-1:0] next_group;
+  logic [GROUP_ROWS-1:0] group_rows;
+  logic [GROUP_ROW_W-1:0] next_group_row;
+
+  always_comb begin
+    for (int unsigned g = 0; g < ROW_GROUPS; g++) begin
+      group_pending[g] = |pending_q[GROUP_ROWS*g+:GROUP_ROWS];
+    end
+    next_group = '0;
+    for (int g = ROW_GROUPS - 1; g >= 0; g--) begin
+      if (group_pending[g]) next_group = GROUP_W'(g);
+    end
+    group_rows = pending_q[GROUP_ROWS*next_group+:GROUP_ROWS];
+    next_group_row = '0;
+    for (int r = GROUP_ROWS - 1; r >= 0; r--) begin
+      if (group_rows[r]) next_group_row = GROUP_ROW_W'(r);
+    end
+  end
+
+  assign next_row = {next_group, next_group_row};
+  assign more_rows = |group_pending && next_row <= last_row;
+  assign take_row = row_only_q
+      && (state_q == UNLOAD_SEEK || (state_q == UNLOAD_READ && issue && beat_q == last_beat));
+
+  // Load the map in every idle cycle, as the accumulator is cleared, to keep
+  // unload_ready off the enables of its flops.
+  always_ff @(posedge clk) begin
+    if (state_q == UNLOAD_IDLE) begin
+      pending_q <= unload_desc.row_map;
+    end else if (take_row) begin
+      pending_q[next_row] <= 1'b0;
+    end
+  end
+
 `ifndef SYNTHESIS
   logic busy;
   code_e row_code_seen;
   code_e col_code_seen;
   short_t row_short_seen;
   short_t col_short_seen;
+  logic row_only_seen;
+  logic [MAX_N-1:0] row_map_seen;
   int unsigned row_words;
+  int unsigned data_rows;
   logic [BLOCK_COUNT_W-1:0] data_beats_q;
   logic [BLOCK_COUNT_W-1:0] expected_data_beats;
+  logic [BLOCK_COUNT_W-1:0] beats_q;
+  logic [COUNT_W-1:0] rows_read_q;
+  logic read_seen_q;
+  pos_t read_row_q;
+  logic [BEAT_W-1:0] read_beat_q;
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -414,6 +488,16 @@ module vx_output_unit #(
       col_code_seen  <= unload_desc.col_code;
       row_short_seen <= unload_desc.row_short;
       col_short_seen <= unload_desc.col_short;
+      row_only_seen  <= unload_desc.row_only;
+      row_map_seen   <= unload_desc.row_map;
+    end
+  end
+
+  // a row-only block sends the listed rows below k_c', any other block rows 0 to k_c'-1
+  always_comb begin
+    data_rows = 0;
+    for (int unsigned r = 0; r < line_k(col_code_seen, col_short_seen); r++) begin
+      if (!row_only_seen || row_map_seen[r]) data_rows++;
     end
   end
 
@@ -421,17 +505,40 @@ module vx_output_unit #(
   assign row_words = line_words(row_code_seen, row_short_seen);
   assign expected_data_beats = BLOCK_COUNT_W'((line_k(
       row_code_seen, row_short_seen
-  ) * line_k(
-      col_code_seen, col_short_seen
-  ) + 63) / 64);
+  ) * data_rows + 63) / 64);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_beats_q <= '0;
+      beats_q <= '0;
     end else if (start) begin
       data_beats_q <= '0;
-    end else if (push && !push_beat.user[1]) begin
-      data_beats_q <= data_beats_q + 1'b1;
+      beats_q <= '0;
+    end else if (push) begin
+      beats_q <= beats_q + 1'b1;
+      if (!push_beat.user[1]) begin
+        data_beats_q <= data_beats_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_read_q <= '0;
+      read_seen_q <= 1'b0;
+    end else if (start) begin
+      rows_read_q <= '0;
+      read_seen_q <= 1'b0;
+    end else if (array_unload_valid) begin
+      rows_read_q <= rows_read_q + COUNT_W'(array_unload_beat == '0);
+      read_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (array_unload_valid) begin
+      read_row_q  <= array_unload_row;
+      read_beat_q <= array_unload_beat;
     end
   end
 
@@ -516,8 +623,37 @@ module vx_output_unit #(
   else $error("vx_output_unit: %0d data beats, %0d expected", data_beats_q, expected_data_beats);
 
   a_first_beat_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> push_beat.user[0] == (beats_q == '0))
+  else $error("vx_output_unit: first-beat marker on beat %0d of a block", $sampled(beats_q));
+
+  a_rows_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push && !push_beat.user[1] |-> push_beat.user[0] == (data_beats_q == '0));
+      push && push_beat.user[1] && pack_token_q.status_index == '0
+      |-> 32'(rows_read_q) == data_rows)
+  else $error("vx_output_unit: %0d rows read, %0d expected", $sampled(rows_read_q), data_rows);
+
+  a_read_listed_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_unload_valid && row_only_seen |-> row_map_seen[array_unload_row])
+  else $error("vx_output_unit: read of unlisted row %0d", $sampled(array_unload_row));
+
+  // rows in increasing order, and the beats of a row one after another
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_unload_valid |-> ((array_unload_beat == '0)
+      ? !read_seen_q || array_unload_row > read_row_q
+      : read_seen_q && array_unload_row == read_row_q && array_unload_beat == read_beat_q + 1'b1))
+  else $error("vx_output_unit: row %0d read out of order", $sampled(array_unload_row));
+
+  a_seek_only_row_only :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == UNLOAD_SEEK |-> row_only_q);
+
+  a_row_only_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> unload_status.row_only == unload_desc.row_only &&
+      !(unload_desc.row_only && unload_status.success) &&
+      (unload_desc.row_only || !unload_status.rows_valid))
+  else $error("vx_output_unit: row-only flags of the status disagree with the descriptor");
 
   a_last_on_status :
   assert property (@(posedge clk) disable iff (!rst_n) m_dec_tvalid && m_dec_tlast |-> m_dec_tuser == 2'b10);
