@@ -28,6 +28,7 @@ module tb_apb_regs;
   localparam logic [11:0] STAT_ENABLE_HI = 12'h07C;
   localparam logic [11:0] STAT_RETURNED = 12'h080;
   localparam logic [11:0] STAT_HINTED = 12'h084;
+  localparam logic [11:0] DEC_ROW_MAP0 = 12'h0C0;
   localparam logic [11:0] LAST_STATUS0 = 12'h100;
 
   localparam logic [31:0] ERR_DEC_FULL = 32'h01;
@@ -46,6 +47,9 @@ module tb_apb_regs;
   localparam logic [31:0] DEC2_STAGED = 32'hb70a_02f1;
   localparam logic [31:0] DEC3_STAGED = 32'hffdb_9753;
   localparam logic [31:0] DEC4_STAGED = 32'h4433_2211;
+
+  // row-only variant: codes 2 and 1 (128 rows), one half-iteration, p 4, reduced p 3
+  localparam logic [31:0] DEC0_ROW_ONLY = 32'h8003_3416;
 
   logic clk;
   logic rst_n;
@@ -330,7 +334,9 @@ module tb_apb_regs;
       beat = {
         15'd0,
         s.corrected_bits,
-        6'd0,
+        4'd0,
+        s.rows_valid,
+        s.row_only,
         s.hint_mismatch,
         s.hint_framing,
         s.return_frame,
@@ -352,7 +358,9 @@ module tb_apb_regs;
     vx_pkg::status_t s;
     s.tag = 16'($urandom);
     s.half_iters = 4'($urandom_range(8));
-    s.success = 1'($urandom);
+    s.row_only = 1'($urandom);
+    s.rows_valid = s.row_only && 1'($urandom);
+    s.success = !s.row_only && 1'($urandom);
     s.erasure_overload = 1'($urandom);
     s.framing_error = 1'($urandom);
     s.return_frame = 1'($urandom);
@@ -369,6 +377,32 @@ module tb_apb_regs;
       s.fail_col_map[32*i+:32] = $urandom;
     end
     return s;
+  endfunction
+
+  // STAT_DEC_FAILED and DEC_FAIL take a row-only block by its rows-valid flag
+  function automatic logic block_failed(vx_pkg::status_t s);
+    return s.row_only ? !s.rows_valid : !s.success;
+  endfunction
+
+  // the testbench's copy of DEC_ROW_MAP0..7
+  logic [vx_pkg::MAX_N-1:0] staged_row_map;
+
+  task automatic write_row_map(input logic [vx_pkg::MAX_N-1:0] map);
+    for (int unsigned w = 0; w < vx_pkg::MAX_N / 32; w++) begin
+      write_reg(DEC_ROW_MAP0 + 12'(4 * w), map[32*w+:32]);
+    end
+    staged_row_map = map;
+  endtask
+
+  // a map of at least one row, listing rows from first to last - 1 only
+  function automatic logic [vx_pkg::MAX_N-1:0] random_rows(int unsigned first, int unsigned last);
+    logic [vx_pkg::MAX_N-1:0] map;
+    int unsigned spacing;
+    map = '0;
+    spacing = $urandom_range(1, 8);
+    for (int unsigned r = first; r < last; r++) map[r] = $urandom_range(1, spacing) == 1;
+    map[$urandom_range(first, last-1)] = 1'b1;
+    return map;
   endfunction
 
   task automatic dec_push_expect(input logic [31:0] desc0, input logic [31:0] desc1,
@@ -414,18 +448,34 @@ module tb_apb_regs;
     return code_length(desc0[3:2]) - 8 * int'(desc0[29:25]);
   endfunction
 
-  function automatic logic layout_refused(logic [31:0] desc0, logic [31:0] desc1);
+  function automatic logic shape_refused(logic [31:0] desc0);
     if (desc0[1:0] == 2'd3 || desc0[3:2] == 2'd3) return 1'b1;
     if (desc0[24:20] > code_length(desc0[1:0]) / 16) return 1'b1;
-    if (desc0[29:25] > code_length(desc0[3:2]) / 16) return 1'b1;
+    return desc0[29:25] > code_length(desc0[3:2]) / 16;
+  endfunction
+
+  function automatic logic layout_refused(logic [31:0] desc0, logic [31:0] desc1);
+    if (shape_refused(desc0)) return 1'b1;
     return common_divisor(desc1[7:0], block_rows(desc0)) != 1;
+  endfunction
+
+  // A row-only block has no interleave, takes one row half-iteration at
+  // most and no return, and lists at least one of its n_c' rows.
+  function automatic logic row_only_refused(logic [31:0] desc0, logic [vx_pkg::MAX_N-1:0] map);
+    if (desc0[19] || desc0[7:4] > 1 || map == '0) return 1'b1;
+    for (int unsigned r = block_rows(desc0); r < vx_pkg::MAX_N; r++) begin
+      if (map[r]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic logic dec_refused(logic [31:0] desc0, logic [31:0] desc1);
     if (desc0[10:8] < 3 || desc0[10:8] > 5) return 1'b1;
     if (desc0[14:12] < 3 || desc0[14:12] > desc0[10:8]) return 1'b1;
     if (desc0[7:4] > 8) return 1'b1;
-    return layout_refused(desc0, desc1);
+    if (!desc0[31]) return layout_refused(desc0, desc1);
+    if (shape_refused(desc0)) return 1'b1;
+    return row_only_refused(desc0, staged_row_map);
   endfunction
 
   function automatic vx_pkg::dec_desc_t dec_expected(logic [31:0] desc0, logic [31:0] desc1);
@@ -443,7 +493,7 @@ module tb_apb_regs;
     desc.col_short = desc0[29:25];
     desc.hint_en = desc0[30];
     desc.row_only = desc0[31];
-    desc.row_map = '0;
+    desc.row_map = staged_row_map;
     desc.stride = 8'(desc1[7:0] % block_rows(desc0));
     desc.offset = 8'(desc1[15:8] % block_rows(desc0));
     desc.tag = desc1[31:16];
@@ -534,6 +584,81 @@ module tb_apb_regs;
     end
   endtask
 
+  // A refused row-only push between two accepted ones, with ERROR, the level
+  // and both queued descriptors in order.
+  task automatic row_only_between(input logic [31:0] desc0, input logic [vx_pkg::MAX_N-1:0] map,
+                                  input string what);
+    vx_pkg::dec_desc_t first_desc;
+    vx_pkg::dec_desc_t second_desc;
+    logic [31:0] desc1;
+    int unsigned pushes_before;
+    desc1 = {16'($urandom), 8'($urandom), 8'($urandom)};
+    write_row_map(random_rows(0, 128));
+    check($sformatf("refusal rules agree on %s", what), 32'(dec_refused(DEC0_ROW_ONLY, desc1)),
+          32'd0);
+    write_reg(DEC_DESC0, DEC0_ROW_ONLY);
+    write_reg(DEC_DESC1, desc1);
+    first_desc = dec_expected(DEC0_ROW_ONLY, desc1);
+    write_reg(DEC_PUSH, 32'h0);
+    read_check(QUEUE_LEVEL, 32'd1);
+
+    desc1 = {16'($urandom), 8'($urandom), 8'($urandom)};
+    write_row_map(map);
+    write_reg(DEC_DESC0, desc0);
+    write_reg(DEC_DESC1, desc1);
+    check($sformatf("refusal rules agree on %s", what), 32'(dec_refused(desc0, desc1)), 32'd1);
+    pushes_before = dec_pushes;
+    write_reg(DEC_PUSH, 32'h0);
+    check_push_edge(what, 1'b0, done_cycle, 3'd1, 3'd1);
+    check($sformatf("pushes after %s", what), dec_pushes - pushes_before, 32'd0);
+    read_check(ERROR, ERR_DEC_INVALID);
+    read_check(QUEUE_LEVEL, 32'd1);
+    write_reg(ERROR, ERR_DEC_INVALID);
+    for (int unsigned w = 0; w < 8; w++) begin
+      read_check(DEC_ROW_MAP0 + 12'(4 * w), map[32*w+:32]);
+    end
+
+    desc1 = {16'($urandom), 8'($urandom), 8'($urandom)};
+    write_row_map(random_rows(0, 128));
+    write_reg(DEC_DESC0, DEC0_ROW_ONLY);
+    write_reg(DEC_DESC1, desc1);
+    second_desc = dec_expected(DEC0_ROW_ONLY, desc1);
+    write_reg(DEC_PUSH, 32'h0);
+    read_check(ERROR, 32'h0);
+    read_check(QUEUE_LEVEL, 32'd2);
+    check($sformatf("descriptor queued before %s", what), 32'(dec_head == first_desc), 32'd1);
+    pop_dec_in_access = 1'b1;
+    read_check(QUEUE_LEVEL, 32'd2);
+    pop_dec_in_access = 1'b0;
+    check($sformatf("descriptor queued after %s", what), 32'(dec_head == second_desc), 32'd1);
+    drain_queues();
+    $display("checked row-only refusal between accepted pushes: %s", what);
+  endtask
+
+  // A push two cycles after the write that decides it, the closest that APB
+  // allows, into an empty queue.
+  task automatic push_right_after(input logic [11:0] address, input logic [31:0] data,
+                                  input logic [31:0] desc0, input logic [31:0] desc1,
+                                  input string what);
+    logic refused;
+    write_reg(address, data);
+    if (address >= DEC_ROW_MAP0 && address < DEC_ROW_MAP0 + 12'h20) begin
+      staged_row_map[32*((address-DEC_ROW_MAP0)/4)+:32] = data;
+    end
+    refused = dec_refused(desc0, desc1);
+    write_next(DEC_PUSH, 32'h0);
+    check_push_edge(what, 1'b0, done_cycle, 3'd0, 3'(!refused));
+    read_check(ERROR, refused ? ERR_DEC_INVALID : 32'h0);
+    if (refused) begin
+      write_reg(ERROR, ERR_DEC_INVALID);
+    end else begin
+      check($sformatf("queued decoder descriptor, %s", what), 32'(dec_head == dec_expected(
+            desc0, desc1)), 32'd1);
+    end
+    drain_queues();
+    $display("checked push right after a write: %s (%s)", what, refused ? "refused" : "accepted");
+  endtask
+
   task automatic drain_queues();
     @(negedge clk);
     drain = 1'b1;
@@ -554,6 +679,8 @@ module tb_apb_regs;
     vx_pkg::status_t hint_next;
     logic [31:0] blocks_expected;
     logic [31:0] hinted_expected;
+    logic [31:0] failed_expected;
+    vx_pkg::status_t fail_status;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "apb_regs";
     errors = 0;
@@ -578,6 +705,7 @@ module tb_apb_regs;
     enc_sent_pulse = 1'b0;
     framing_pulse = 1'b0;
     sent_status = '0;
+    staged_row_map = '0;
     enc_framing_tag = '0;
     enable_value = '0;
     enable_start = '0;
@@ -605,13 +733,27 @@ module tb_apb_regs;
     write_reg(ID, 32'hffff_ffff);
     read_check(ID, 32'h5658_0103);
 
-    // staging registers keep every bit
-    for (int unsigned i = 0; i < 7; i++) begin
+    // staging registers keep every bit, and the row map reads back from reset
+    for (int unsigned w = 0; w < 8; w++) read_check(DEC_ROW_MAP0 + 12'(4 * w), 32'h0);
+    for (int unsigned i = 0; i < 15; i++) begin
       logic [11:0] address;
-      address = (i < 5) ? DEC_DESC0 + 12'(4 * i) : ENC_DESC0 + 12'(4 * (i - 5));
+      address = (i < 5) ? DEC_DESC0 + 12'(4 * i) : (i < 7) ? ENC_DESC0 + 12'(4 * (i - 5)) :
+          DEC_ROW_MAP0 + 12'(4 * (i - 7));
       data = $urandom;
+      if (i >= 7) staged_row_map[32*(i-7)+:32] = data;
       write_reg(address, data);
       read_check(address, data);
+    end
+    for (int unsigned w = 0; w < 8; w++) begin
+      read_check(DEC_ROW_MAP0 + 12'(4 * w), staged_row_map[32*w+:32]);
+    end
+    for (int unsigned w = 0; w < 8; w++) begin
+      data = $urandom;
+      staged_row_map[32*(7-w)+:32] = data;
+      write_reg(DEC_ROW_MAP0 + 12'(4 * (7 - w)), data);
+    end
+    for (int unsigned w = 0; w < 8; w++) begin
+      read_check(DEC_ROW_MAP0 + 12'(4 * w), staged_row_map[32*w+:32]);
     end
     read_check(DEC_PUSH, 32'h0);
     read_check(ENC_PUSH, 32'h0);
@@ -622,7 +764,7 @@ module tb_apb_regs;
     write_reg(DEC_DESC4, 32'h1234_5678);
     dec_push_expect(DEC0_VALID, 32'hbeef_2a07, 32'h0, "valid");
     expected_desc = '{
-        row_map: '0,
+        row_map: staged_row_map,
         row_only: 1'b0,
         tracks_minus_one: 5'd0,
         hint_en: 1'b0,
@@ -826,7 +968,7 @@ module tb_apb_regs;
         3: tracks = 5'd31;
         default: tracks = 5'($urandom);
       endcase
-      desc0 = DEC0_VALID | {1'($urandom), 1'(i % 2), 30'd0};
+      desc0 = DEC0_VALID | {1'b0, 1'(i % 2), 30'd0};
       desc1 = {16'($urandom), 8'($urandom), 8'h07};
       desc2 = ($urandom & ~32'h1f00_0000) | {3'd0, tracks, 24'd0};
       expected_desc = dec_expected(desc0, desc1);
@@ -853,6 +995,176 @@ module tb_apb_regs;
     write_reg(DEC_DESC2, DEC2_STAGED);
     $display("checked hint enable and track count");
 
+    // row-only refusals, each alone between accepted pushes
+    row_only_between(DEC0_ROW_ONLY | 32'h0008_0000, random_rows(0, 128), "return enabled");
+    row_only_between((DEC0_ROW_ONLY & ~32'hf0) | 32'h20, random_rows(0, 128),
+                     "two half-iterations");
+    row_only_between((DEC0_ROW_ONLY & ~32'hf0) | 32'h80, random_rows(0, 128),
+                     "eight half-iterations");
+    row_only_between(DEC0_ROW_ONLY, '0, "empty map");
+    row_only_between(DEC0_ROW_ONLY, 256'(1) << 128, "row 128 of 128 rows");
+    row_only_between(DEC0_ROW_ONLY, random_rows(0, 128) | (256'(1) << 255),
+                     "rows below 128 and row 255");
+    row_only_between(with_layout(DEC0_ROW_ONLY, 2, 1, 0, 1), 256'(1) << 120, "row 120 of 120 rows");
+    row_only_between(DEC0_ROW_ONLY | 32'h0008_00f0, '0,
+                     "return, fifteen half-iterations and an empty map together");
+
+    // the other refusals still apply in row-only mode
+    row_only_between((DEC0_ROW_ONLY & ~32'h700) | 32'h200, random_rows(0, 128), "row-only, p of 2");
+    row_only_between(DEC0_ROW_ONLY | 32'h3, random_rows(0, 128), "row-only, reserved row code");
+    row_only_between(with_layout(DEC0_ROW_ONLY, 2, 1, 0, 9), random_rows(0, 56),
+                     "row-only, column shortening 9 of (128,120)");
+
+    // accepted row-only descriptors carry the staged map, and the staging keeps it
+    for (int unsigned i = 0; i < 7; i++) begin
+      logic [31:0] desc0;
+      logic [31:0] desc1;
+      logic [vx_pkg::MAX_N-1:0] map;
+      string what;
+      desc0 = DEC0_ROW_ONLY;
+      desc1 = {16'h0500 + 16'(i), 8'($urandom), 8'($urandom)};
+      case (i)
+        0: begin
+          desc0 = DEC0_ROW_ONLY & ~32'hf0;
+          map   = random_rows(0, 128);
+          what  = "row-only, zero half-iterations";
+        end
+        1: begin
+          desc1[7:0] = 8'h02;
+          map = random_rows(0, 128);
+          what = "row-only, even stride";
+        end
+        2: begin
+          desc0 = with_layout(DEC0_ROW_ONLY, 2, 1, 0, 1);
+          desc1[7:0] = 8'h03;
+          map = random_rows(0, 120);
+          what = "row-only, stride 3 with 120 rows";
+        end
+        3: begin
+          map  = (256'(1) << 128) - 1;
+          what = "row-only, every row listed";
+        end
+        4: begin
+          map  = 256'(1) << 127;
+          what = "row-only, row 127 of 128 rows";
+        end
+        5: begin
+          map  = 256'(1);
+          what = "row-only, row 0 alone";
+        end
+        default: begin
+          desc0 = DEC0_ROW_ONLY | 32'h0004_0000;
+          map   = random_rows(0, 128);
+          what  = "row-only, skipping and reduction enabled";
+        end
+      endcase
+      write_row_map(map);
+      push_case(1'b0, desc0, desc1, 1'b0, what);
+      for (int unsigned w = 0; w < 8; w++) begin
+        read_check(DEC_ROW_MAP0 + 12'(4 * w), map[32*w+:32]);
+      end
+    end
+
+    // without the row-only bit the map and the row-only limits are ignored
+    write_row_map('0);
+    push_case(1'b0, DEC0_VALID, 32'h0600_0007, 1'b0, "without row-only, empty map");
+    write_row_map(256'(1) << 255);
+    push_case(1'b0, DEC0_VALID | 32'h0008_0000, 32'h0601_0007, 1'b0,
+              "without row-only, return enabled and row 255 of 64 rows");
+    push_case(1'b0, DEC0_VALID, 32'h0602_0002, 1'b1, "without row-only, even stride");
+
+    // the map against n_c' for every column code and shortening
+    for (int unsigned code = 0; code < 3; code++) begin
+      for (
+          int unsigned shortening = 0; shortening <= code_length(2'(code)) / 16; shortening++
+      ) begin
+        int unsigned rows;
+        logic [31:0] desc0;
+        int unsigned row_code;
+        rows = code_length(2'(code)) - 8 * shortening;
+        row_code = $urandom_range(0, 2);
+        desc0 = with_layout(
+            DEC0_ROW_ONLY,
+            row_code,
+            code,
+            $urandom_range(
+                0, code_length(2'(row_code)) / 16
+            ),
+            shortening
+        );
+        for (int unsigned i = 0; i < 5; i++) begin
+          logic [vx_pkg::MAX_N-1:0] map;
+          logic refused;
+          string what;
+          refused = 1'b0;
+          case (i)
+            0: begin
+              map  = 256'(1) << (rows - 1);
+              what = "last row";
+            end
+            1: begin
+              map = 256'(1) << ((rows < vx_pkg::MAX_N) ? rows : rows - 1);
+              refused = rows < vx_pkg::MAX_N;
+              what = "row n_c'";
+            end
+            2: begin
+              map  = random_rows(0, rows);
+              what = "random rows below n_c'";
+            end
+            3: begin
+              map = random_rows(0, rows);
+              if (rows < vx_pkg::MAX_N) map[$urandom_range(rows, vx_pkg::MAX_N-1)] = 1'b1;
+              refused = rows < vx_pkg::MAX_N;
+              what = "random rows and one at or above n_c'";
+            end
+            default: begin
+              map = random_rows((rows < vx_pkg::MAX_N) ? rows : 0, vx_pkg::MAX_N);
+              refused = rows < vx_pkg::MAX_N;
+              what = "rows at or above n_c' only";
+            end
+          endcase
+          write_row_map(map);
+          push_case(1'b0, desc0, {16'($urandom), 8'($urandom), 8'($urandom)}, refused, $sformatf(
+                    "row-only, %0d rows, %s", rows, what));
+        end
+      end
+    end
+
+    // pushes two cycles after the write that decides them
+    write_row_map(random_rows(0, 128));
+    write_reg(DEC_DESC0, DEC0_ROW_ONLY);
+    write_reg(DEC_DESC1, 32'h0700_0001);
+    push_right_after(DEC_ROW_MAP0 + 12'h1c, 32'h8000_0000, DEC0_ROW_ONLY, 32'h0700_0001,
+                     "row 255 listed");
+    push_right_after(DEC_ROW_MAP0 + 12'h1c, 32'h0, DEC0_ROW_ONLY, 32'h0700_0001, "row 255 cleared");
+    write_row_map(256'(1) << 70);
+    push_right_after(DEC_ROW_MAP0 + 12'h8, 32'h0, DEC0_ROW_ONLY, 32'h0700_0001, "row 70 cleared");
+    push_right_after(DEC_ROW_MAP0 + 12'h8, 32'h40, DEC0_ROW_ONLY, 32'h0700_0001, "row 70 listed");
+    write_row_map(256'(1) << 127);
+    push_right_after(DEC_DESC0, with_layout(DEC0_ROW_ONLY, 2, 1, 0, 1), with_layout(
+                     DEC0_ROW_ONLY, 2, 1, 0, 1), 32'h0700_0001, "column shortened under row 127");
+    push_right_after(DEC_DESC0, DEC0_ROW_ONLY, DEC0_ROW_ONLY, 32'h0700_0001,
+                     "column restored under row 127");
+    write_row_map(256'(1) << 200);
+    push_right_after(DEC_DESC0, DEC0_ROW_ONLY & ~32'h8000_0000, DEC0_ROW_ONLY & ~32'h8000_0000,
+                     32'h0700_0001, "row-only cleared under row 200 of 128 rows");
+    push_right_after(DEC_DESC0, DEC0_ROW_ONLY, DEC0_ROW_ONLY, 32'h0700_0001,
+                     "row-only set under row 200 of 128 rows");
+
+    // a refused row-only push into a full queue sets both bits
+    write_row_map(random_rows(0, 128));
+    write_reg(DEC_DESC0, DEC0_ROW_ONLY);
+    for (int unsigned i = 0; i < vx_pkg::QUEUE_DEPTH; i++) write_reg(DEC_PUSH, 32'h0);
+    read_check(QUEUE_LEVEL, 32'd4);
+    read_check(ERROR, 32'h0);
+    dec_push_expect(DEC0_ROW_ONLY | 32'h0008_0000, 32'h0800_0001, ERR_DEC_FULL | ERR_DEC_INVALID,
+                    "row-only with the return enabled, full queue");
+    drain_queues();
+    read_check(QUEUE_LEVEL, 32'd0);
+    write_reg(DEC_DESC0, DEC0_VALID);
+    write_reg(DEC_DESC1, 32'h1);
+    $display("checked row-only descriptors");
+
     // every stride and a random offset for each column shortening
     drain = 1'b1;
     for (int unsigned encoder = 0; encoder < 2; encoder++) begin
@@ -874,6 +1186,11 @@ module tb_apb_regs;
           );
           desc0[31:30] = 2'($urandom);
           if (encoder == 0) desc0[19] = 1'($urandom);
+          if (encoder == 0 && desc0[31]) begin
+            desc0[19]  = 1'b0;
+            desc0[7:4] = 4'($urandom_range(0, 1));
+            write_row_map(random_rows(0, block_rows(desc0)));
+          end
           write_reg((encoder == 1) ? ENC_DESC0 : DEC_DESC0, desc0);
           for (int unsigned stride = 0; stride < 256; stride++) begin
             push_sweep(1'(encoder), desc0, {16'($urandom), 8'($urandom), 8'(stride)});
@@ -919,6 +1236,8 @@ module tb_apb_regs;
     read_check(IRQ_ENABLE, 32'h4);
     check("irq idle", 32'(irq), 32'd0);
     status_a = random_status();
+    status_a.row_only = 1'b0;
+    status_a.rows_valid = 1'b0;
     status_a.success = 1'b0;
     status_a.hinted_count = 17'h1_0000;
     pulse_status(status_a);
@@ -988,9 +1307,11 @@ module tb_apb_regs;
     end
 
     // unmapped addresses
-    for (int unsigned i = 0; i < 10; i++) begin
+    for (int unsigned i = 0; i < 12; i++) begin
       logic [11:0] address;
       case (i)
+        10: address = 12'h0BC;
+        11: address = 12'h0E0;
         0: address = 12'h008;
         1: address = 12'h00C;
         2: address = 12'h028;
@@ -1013,7 +1334,7 @@ module tb_apb_regs;
 
     // statistics, counted before the read and saturating
     read_check(STAT_DEC_BLOCKS, 32'd3);
-    read_check(STAT_DEC_FAILED, 32'd1 + 32'(!status_b.success) + 32'(!status_c.success));
+    read_check(STAT_DEC_FAILED, 32'd1 + 32'(block_failed(status_b)) + 32'(block_failed(status_c)));
     read_check(STAT_ENC_BLOCKS, 32'd2);
     read_check(STAT_HALF_ITERS,
                32'(status_a.half_iters) + 32'(status_b.half_iters) + 32'(status_c.half_iters));
@@ -1038,7 +1359,7 @@ module tb_apb_regs;
     status_pulse = 1'b0;
     read_check(STAT_CORRECTED, 32'hffff_ffff);
     read_check(STAT_DEC_BLOCKS, 32'd32773);
-    read_check(STAT_DEC_FAILED, 32'd1 + 32'(!status_b.success) + 32'(!status_c.success));
+    read_check(STAT_DEC_FAILED, 32'd1 + 32'(block_failed(status_b)) + 32'(block_failed(status_c)));
     read_check(STAT_DEC_FRAMING,
                32'd32770 + 32'(status_a.framing_error) +
                32'(status_b.framing_error) + 32'(status_c.framing_error));
@@ -1164,7 +1485,37 @@ module tb_apb_regs;
       read_check(LAST_STATUS0 + 12'h14, record_word(hint_next, 5));
     end
 
+    // STAT_DEC_FAILED and DEC_FAIL take a row-only block by its rows-valid flag
+    read_value(STAT_DEC_FAILED, failed_expected);
+    write_reg(IRQ_STATUS, 32'hf);
+    write_reg(IRQ_ENABLE, IRQ_DEC_FAIL);
+    for (int unsigned i = 0; i < 24; i++) begin
+      fail_status = random_status();
+      case (i)
+        0: {fail_status.row_only, fail_status.rows_valid, fail_status.success} = 3'b110;
+        1: {fail_status.row_only, fail_status.rows_valid, fail_status.success} = 3'b100;
+        2: {fail_status.row_only, fail_status.rows_valid, fail_status.success} = 3'b001;
+        3: {fail_status.row_only, fail_status.rows_valid, fail_status.success} = 3'b000;
+        default: ;
+      endcase
+      if (i < 4)
+        check($sformatf("failure rule agrees on case %0d", i), 32'(block_failed(fail_status)),
+              32'(i % 2));
+      pulse_status(fail_status);
+      blocks_expected++;
+      if (block_failed(fail_status)) failed_expected++;
+      read_check(STAT_DEC_FAILED, failed_expected);
+      read_check(STAT_DEC_BLOCKS, blocks_expected);
+      read_check(IRQ_STATUS, IRQ_DEC_DONE | (block_failed(fail_status) ? IRQ_DEC_FAIL : 32'h0));
+      check($sformatf("irq of block %0d", i), 32'(irq), 32'(block_failed(fail_status)));
+      read_check(LAST_STATUS0, record_word(fail_status, 0));
+      write_reg(IRQ_STATUS, 32'hf);
+    end
+    write_reg(IRQ_ENABLE, 32'h0);
+    $display("checked failed blocks by the row-only rule");
+
     // reset in the middle of a transfer clears everything
+    write_row_map(random_rows(0, vx_pkg::MAX_N));
     write_reg(DEC_DESC0, DEC0_VALID);
     write_reg(DEC_DESC1, 32'h1);
     write_reg(DEC_PUSH, 32'h0);
@@ -1205,7 +1556,18 @@ module tb_apb_regs;
     read_check(STAT_RETURNED, 32'h0);
     read_check(STAT_HINTED, 32'h0);
     for (int unsigned w = 0; w < 22; w++) read_check(LAST_STATUS0 + 12'(4 * w), 32'h0);
+    for (int unsigned w = 0; w < 8; w++) read_check(DEC_ROW_MAP0 + 12'(4 * w), 32'h0);
     check("irq after reset", 32'(irq), 32'd0);
+
+    // the map check after reset sees the cleared map
+    staged_row_map = '0;
+    write_reg(DEC_DESC1, 32'h1);
+    write_reg(DEC_DESC2, DEC2_STAGED);
+    write_reg(DEC_DESC3, DEC3_STAGED);
+    write_reg(DEC_DESC4, DEC4_STAGED);
+    push_right_after(DEC_DESC0, DEC0_ROW_ONLY, DEC0_ROW_ONLY, 32'h1, "row-only after reset");
+    push_right_after(DEC_ROW_MAP0 + 12'h4, 32'h1, DEC0_ROW_ONLY, 32'h1,
+                     "row 32 listed after reset");
 
     if (errors == 0 && checks != 0) begin
       $display("apb registers: %0d checks", checks);

@@ -19,6 +19,7 @@ module vx_apb_desc_checks (
 );
 
   localparam int unsigned WORDS_W = 6;
+  localparam int unsigned MAP_BYTES = vx_pkg::MAX_N / 8;
 
   // odd primes that can divide n_c'/8
   localparam int unsigned NUM_PRIMES = 10;
@@ -31,6 +32,8 @@ module vx_apb_desc_checks (
   logic enc_short_invalid;
   logic dec_stride_invalid;
   logic enc_stride_invalid;
+  logic dec_row_only_invalid;
+  logic dec_map_refused_q;
   logic [WORDS_W-1:0] dec_column_words;
   logic [WORDS_W-1:0] enc_column_words;
   logic [vx_pkg::POS_W-1:0] dec_stride_q;
@@ -95,6 +98,18 @@ module vx_apb_desc_checks (
     return !stride[0] || |(STRIDE_FACTORS[stride] & COLUMN_FACTORS[{code, shortening}]);
   endfunction
 
+  // n_c' is a multiple of 8, so the map is checked a byte at a time
+  function automatic logic map_refused(logic [vx_pkg::MAX_N-1:0] map, logic [WORDS_W-1:0] words);
+    logic [MAP_BYTES-1:0] byte_listed;
+    logic above;
+    above = 1'b0;
+    for (int unsigned b = 0; b < MAP_BYTES; b++) begin
+      byte_listed[b] = |map[8*b+:8];
+      if (b >= 32'(words)) above = above || byte_listed[b];
+    end
+    return byte_listed == '0 || above;
+  endfunction
+
   // Every value below 256 is under 8 n_c', so subtracting 4 n_c', 2 n_c'
   // and n_c' where they fit leaves the remainder.
   function automatic logic [vx_pkg::POS_W-1:0] reduce_row(logic [vx_pkg::POS_W-1:0] value,
@@ -154,8 +169,9 @@ module vx_apb_desc_checks (
   );
 
   // The stride is checked as staged, because the reduced copy is only
-  // registered at the end of the access phase.
-  assign dec_stride_invalid = stride_refused(
+  // registered at the end of the access phase. A row-only block has no
+  // interleave, so its stride is not checked.
+  assign dec_stride_invalid = !dec_push_desc.row_only && stride_refused(
       dec_staged_stride, dec_push_desc.col_code, dec_push_desc.col_short
   );
   assign enc_stride_invalid = stride_refused(
@@ -169,9 +185,24 @@ module vx_apb_desc_checks (
       (dec_push_desc.reduced_p < vx_pkg::P_W'(vx_pkg::MIN_P)) ||
       (dec_push_desc.reduced_p > dec_push_desc.p) ||
       (dec_push_desc.max_half_iters > vx_pkg::HALF_ITER_W'(vx_pkg::MAX_HALF_ITERS)) ||
-      dec_short_invalid || dec_stride_invalid;
+      dec_short_invalid || dec_stride_invalid || dec_row_only_invalid;
   assign enc_invalid = (enc_push_desc.row_code == vx_pkg::CODE_RESERVED) ||
       (enc_push_desc.col_code == vx_pkg::CODE_RESERVED) || enc_short_invalid || enc_stride_invalid;
+
+  // row-only refusals
+  // The map check is registered in every cycle, like the interleave, to keep
+  // its 256 bits out of the access cycle of a push. Its reset value is that
+  // of the cleared map.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_map_refused_q <= 1'b1;
+    end else begin
+      dec_map_refused_q <= map_refused(dec_push_desc.row_map, dec_column_words);
+    end
+  end
+
+  assign dec_row_only_invalid = dec_push_desc.row_only && (dec_push_desc.return_en ||
+      dec_push_desc.max_half_iters > vx_pkg::HALF_ITER_W'(1) || dec_map_refused_q);
 
 `ifndef SYNTHESIS
   int unsigned dec_column_length;
@@ -183,6 +214,14 @@ module vx_apb_desc_checks (
   assign enc_column_length = vx_pkg::line_n(enc_push_desc.col_code, enc_push_desc.col_short);
   assign dec_layout_accepted = !dec_short_invalid && dec_push_desc.col_code != vx_pkg::CODE_RESERVED;
   assign enc_layout_accepted = !enc_short_invalid && enc_push_desc.col_code != vx_pkg::CODE_RESERVED;
+
+  dec_map_check_current :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      {dec_push_desc.row_map, dec_push_desc.col_code, dec_push_desc.col_short}
+  ) |-> dec_map_refused_q == map_refused(
+      dec_push_desc.row_map, dec_column_words
+  ))
+  else $error("vx_apb_desc_checks: registered map check differs from the staged map");
 
   // the registers lag the staging by one cycle
   dec_reduced_below_rows :

@@ -153,6 +153,7 @@ module vx_apb_regs #(
   logic [vx_pkg::HALF_ITER_W-1:0] sent_half_iters_q;
   logic [vx_pkg::BLOCK_COUNT_W-1:0] sent_corrected_q;
   logic sent_hinted_q;
+  logic sent_failed_q;
   logic decode;
   logic [NUM_SELECTS-1:0] word_select;
   logic level_select;
@@ -365,7 +366,7 @@ module vx_apb_regs #(
     error_set[ERROR_ENC_FRAMING] = enc_framing_error;
     irq_set = '0;
     irq_set[IRQ_DEC_DONE] = status_sent;
-    irq_set[IRQ_DEC_FAIL] = status_sent && !sent_status.success;
+    irq_set[IRQ_DEC_FAIL] = status_sent && sent_failed_q;
     irq_set[IRQ_ENC_DONE] = enc_block_sent_q;
     irq_set[IRQ_ERROR] = |error_set;
   end
@@ -377,16 +378,19 @@ module vx_apb_regs #(
   // The event only enables the counter, and the adders take a copy of the
   // summed fields from the cycle before. The output unit holds sent_status
   // for at least that cycle, and the late input stays out of the adders.
-  // The hinted count is reduced in that copy too.
+  // The hinted count is reduced in that copy too, and the failure of a block
+  // is decided there. A row-only block never succeeds, so it counts as failed
+  // when its rows-valid flag is clear.
   always_ff @(posedge clk) begin
     sent_half_iters_q <= sent_status.half_iters;
     sent_corrected_q  <= sent_status.corrected_bits;
     sent_hinted_q     <= sent_status.hinted_count != '0;
+    sent_failed_q     <= sent_status.row_only ? !sent_status.rows_valid : !sent_status.success;
   end
 
   always_comb begin
     stat_event[STAT_DEC_BLOCKS] = status_sent;
-    stat_event[STAT_DEC_FAILED] = status_sent && !sent_status.success;
+    stat_event[STAT_DEC_FAILED] = status_sent && sent_failed_q;
     stat_event[STAT_ENC_BLOCKS] = enc_block_sent_q;
     stat_event[STAT_HALF_ITERS] = status_sent;
     stat_event[STAT_CORRECTED] = status_sent;
@@ -543,6 +547,13 @@ module vx_apb_regs #(
   assert property (@(posedge clk) disable iff (!rst_n)
     dec_push || enc_push |-> !dec_push_write && !enc_push_write)
   else $error("vx_apb_regs: push decided before the previous push reached its queue");
+
+  // the map check of vx_apb_desc_checks is registered from the staging a cycle ahead
+  dec_map_staged_before_push :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_push_write |-> $stable(
+      {dec_push_desc.row_map, dec_push_desc.col_code, dec_push_desc.col_short}
+  ))
+  else $error("vx_apb_regs: row map or column shape changed in the cycle before a push");
 
   dec_staging_held :
   assert property (@(posedge clk) disable iff (!rst_n) dec_push |-> $stable(dec_push_desc))
