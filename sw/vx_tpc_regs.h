@@ -28,6 +28,9 @@
 #define VX_TPC_STAT_ENABLE_HI     0x07Cu
 #define VX_TPC_STAT_RETURNED      0x080u
 #define VX_TPC_STAT_HINTED        0x084u
+#define VX_TPC_DEC_ROW_MAP0       0x0C0u
+#define VX_TPC_DEC_ROW_MAP(w)     (VX_TPC_DEC_ROW_MAP0 + 4u * (unsigned)(w))
+#define VX_TPC_DEC_ROW_MAP_WORDS  8u
 #define VX_TPC_LAST_STATUS0       0x100u
 #define VX_TPC_LAST_STATUS(w)     (VX_TPC_LAST_STATUS0 + 4u * (unsigned)(w))
 #define VX_TPC_LAST_STATUS_WORDS  22u
@@ -82,6 +85,8 @@
 #define VX_TPC_DEC_DESC0_COL_SHORT_MASK        0x3E000000u
 #define VX_TPC_DEC_DESC0_HINT_EN_SHIFT         30u
 #define VX_TPC_DEC_DESC0_HINT_EN_MASK          0x40000000u
+#define VX_TPC_DEC_DESC0_ROW_ONLY_SHIFT        31u
+#define VX_TPC_DEC_DESC0_ROW_ONLY_MASK         0x80000000u
 
 /* DEC_DESC1 and ENC_DESC1 */
 #define VX_TPC_DESC1_STRIDE_SHIFT              0u
@@ -102,6 +107,10 @@
 /* DEC_DESC3 (alpha) and DEC_DESC4 (beta), one 4-bit entry per half-iteration */
 #define VX_TPC_SCALE_SHIFT(h)     (4u * (unsigned)(h))
 #define VX_TPC_SCALE_MASK(h)      (0xFu << VX_TPC_SCALE_SHIFT(h))
+
+/* DEC_ROW_MAP0..7: shortened row r is listed by bit r mod 32 of word r div 32 */
+#define VX_TPC_DEC_ROW_MAP_WORD(r)             ((unsigned)(r) / 32u)
+#define VX_TPC_DEC_ROW_MAP_BIT(r)              (1u << ((unsigned)(r) % 32u))
 
 /* ENC_DESC0 */
 #define VX_TPC_ENC_DESC0_ROW_CODE_SHIFT        0u
@@ -153,6 +162,10 @@
 #define VX_TPC_STATUS0_HINT_FRAMING_MASK       0x01000000u
 #define VX_TPC_STATUS0_HINT_MISMATCH_SHIFT     25u
 #define VX_TPC_STATUS0_HINT_MISMATCH_MASK      0x02000000u
+#define VX_TPC_STATUS0_ROW_ONLY_SHIFT          26u
+#define VX_TPC_STATUS0_ROW_ONLY_MASK           0x04000000u
+#define VX_TPC_STATUS0_ROWS_VALID_SHIFT        27u
+#define VX_TPC_STATUS0_ROWS_VALID_MASK         0x08000000u
 #define VX_TPC_STATUS1_CORRECTED_SHIFT         0u
 #define VX_TPC_STATUS1_CORRECTED_MASK          0x0001FFFFu
 #define VX_TPC_STATUS2_ERASURE_COUNT_SHIFT     0u
