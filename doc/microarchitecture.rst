@@ -859,6 +859,72 @@ that every read lies below k_c' and n_r'/8 words, that a read of a half beat
 keeps at most eight bits, and that the status maps are zero at and above
 n'.
 
+Row-only blocks
+~~~~~~~~~~~~~~~
+
+A block whose descriptor sets row_only is unloaded as the rows of its row
+map that lie below k_c', in increasing row order. Each row gives its k_r'
+data bits, and the rows are packed row-major from bit 0 of the first data
+beat as in every other block, with the last data beat padded with zeros. A
+map that lists m rows below k_c' therefore gives ceil(k_r' m / 64) data
+beats, and the eleven status beats follow. For example, rows 3, 100, 238
+and 250 of a (256,239)-squared block give three data rows of 239 bits, 717
+bits in 12 data beats, and row 250 is never read. Only the words of the
+listed data rows are requested from the unload port, because every other
+row of the buffer still holds data of an earlier block. The interleave
+plays no part in the unload, as in every other block.
+
+The rows still to come are kept in a register of 256 bits. It loads
+unload_desc.row_map in every idle cycle rather than at the start, which
+keeps unload_ready off the enables of its flops. A row-only block passes
+through UNLOAD_SEEK for one cycle after the start, in which the lowest
+pending row is taken into row_q and cleared from the register. The next row
+is taken in the same way in the cycle that issues the last read of a row.
+When no pending row is left at or below last_row, the unit moves to
+UNLOAD_FLUSH instead, so a listed parity row is never read. Every other
+block goes from UNLOAD_IDLE to UNLOAD_READ and unloads cycle for cycle as
+before, and a row-only block issues its first read one cycle later than it
+would without the mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - value
+   * - row_only_q
+     - row_only of the descriptor, registered at the start
+   * - pending_q
+     - the listed rows not yet taken, one bit per shortened row
+   * - next_row
+     - the lowest row of pending_q
+   * - more_rows
+     - pending_q holds a row and next_row is at most last_row
+
+The search for next_row is split in two stages so that it fits the cycle of
+a row's last read. The group stage forms one bit for each group of 16 rows
+(the OR of the group's bits) and selects the lowest group that holds a row,
+and the row stage selects the lowest row within that group. The upper four
+bits of next_row come from the group stage and the lower four from the row
+stage.
+
+m_dec_tuser[0] marks the first beat of every block. The flag behind it is
+set at the start and cleared by the first beat pushed into the FIFO, data
+or status. A map that lists only parity rows, with no row below k_c', goes
+from UNLOAD_SEEK straight to UNLOAD_FLUSH, which pushes nothing from an
+empty accumulator, so the block has no data beat and its first status beat
+carries m_dec_tuser = 2'b11 (R16). The status record is sent as taken from
+the scheduler, with the row-only flag in bit 26 and the rows-valid flag in
+bit 27 of status beat 0.
+
+Further assertions check, for a row-only block, that every read lies on a
+listed row. For every block they check that rows are read in increasing
+order with the beats of a row one after another, that the number of rows
+read and of data beats agree with the descriptor and its map, and that the
+first-beat marker is on the first beat of the block. At the start they
+check that the row-only flag of the status equals that of the descriptor,
+that a row-only block has no success and that rows_valid is clear for every
+other block.
+
 Return path
 -----------
 
@@ -1172,6 +1238,64 @@ the registers already hold the reduced values of the push in its access
 cycle and keep them while the queue takes it. The staging registers read
 back as written. For example, stride 131 and offset 250 with n_c' = 120 are
 queued as 11 and 10.
+
+Row-only descriptors
+~~~~~~~~~~~~~~~~~~~~
+
+DEC_DESC0 bit 31 goes to row_only of the descriptor. DEC_ROW_MAP0 to
+DEC_ROW_MAP7 (0x0C0 to 0x0DC) are read-write staging registers whose 256
+bits go to row_map unchanged, bit k of DEC_ROW_MAPw being row 32w + k. They
+are cleared by reset, keep their values after a push and are pushed with
+every decoder descriptor, although only a row-only block uses the map. A
+row-only push is refused as invalid, and the queue is left unchanged, in
+the following cases. Each term enters dec_invalid of vx_apb_desc_checks
+beside the other checks, which apply to a row-only descriptor as to any
+other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - refusal
+     - fields
+     - formed
+   * - return enabled
+     - DEC_DESC0 bit 19
+     - in the access cycle of the push
+   * - more than one half-iteration
+     - DEC_DESC0 bits 7:4
+     - in the access cycle of the push
+   * - empty map, or a listed row at or above n_c'
+     - DEC_ROW_MAP0 to DEC_ROW_MAP7, column code and column shortening
+     - registered in every cycle, from the staging registers
+
+The stride check does not apply to a row-only descriptor, because the block
+has no interleave. Its stride and offset are still reduced modulo n_c' and
+queued as for any other block, and no unit reads them. A descriptor without
+the row-only bit is checked exactly as before, whatever its map.
+
+The map check would put 256 bits and the column shape in front of the
+access-cycle decision, so it is formed a cycle ahead and registered in
+dec_map_refused_q. n_c' is a multiple of 8, so the map is reduced to one bit
+per byte, and a byte at or above byte n_c'/8 (vx_pkg::line_words of the
+column code and shortening) that holds a row refuses the push, as does a map
+without any row. The register loads this result from the staging registers
+in every cycle, in the same way as the reduced stride and offset. A staging
+register changes only at the edge that ends an access phase, and APB access
+phases are at least two cycles apart, so the edge before the access cycle of
+a push already loads the result of the final staging, and the staging holds
+through that access cycle. Its reset value is that of the cleared map.
+Assertions check that the register equals the check formed from the staging
+whenever the staging held over the previous cycle, and that the map and the
+column shape of a push are stable in the cycle before its access phase.
+
+A row-only block never reports success, so STAT_DEC_FAILED and
+IRQ_STATUS.DEC_FAIL take it when its rows_valid flag is clear, and every
+other block when success is clear, as before. The choice is made in the copy
+of sent_status that is registered in every cycle for the statistics adders,
+so the failure bit enables the counter and sets the interrupt bit from a
+flop, beside status_sent. The row-only and rows-valid flags of the last
+status record appear in bits 26 and 27 of LAST_STATUS0 through
+vx_pkg::status_beats, with no decoding in the block.
 
 Unit interfaces
 ---------------
