@@ -5,7 +5,7 @@ module vx_output_unit #(
     input  logic                                      rst_n,
     input  logic                                      unload_ready,
     input  logic              [                  1:0] unload_buffer,
-    // only the codes and shortenings of the descriptor shape the unload
+    // the codes, shortenings and row map of the descriptor shape the unload
     /* verilator lint_off UNUSEDSIGNAL */
     input  vx_pkg::dec_desc_t                         unload_desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -522,16 +522,16 @@ module vx_output_unit #(
     end else if (start) begin
       rows_read_q <= '0;
       read_seen_q <= 1'b0;
-    end else if (array_unload_valid) begin
-      rows_read_q <= rows_read_q + COUNT_W'(array_unload_beat == '0);
+    end else if (array_unload_req.valid) begin
+      rows_read_q <= rows_read_q + COUNT_W'(array_unload_req.beat == '0);
       read_seen_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (array_unload_valid) begin
-      read_row_q  <= array_unload_row;
-      read_beat_q <= array_unload_beat;
+    if (array_unload_req.valid) begin
+      read_row_q  <= array_unload_req.row;
+      read_beat_q <= array_unload_req.beat;
     end
   end
 
@@ -628,16 +628,16 @@ module vx_output_unit #(
 
   a_read_listed_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_unload_valid && row_only_seen |-> row_map_seen[array_unload_row])
-  else $error("vx_output_unit: read of unlisted row %0d", $sampled(array_unload_row));
+      array_unload_req.valid && row_only_seen |-> row_map_seen[array_unload_req.row])
+  else $error("vx_output_unit: read of unlisted row %0d", $sampled(array_unload_req.row));
 
   // rows in increasing order, and the beats of a row one after another
   a_read_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_unload_valid |-> ((array_unload_beat == '0)
-      ? !read_seen_q || array_unload_row > read_row_q
-      : read_seen_q && array_unload_row == read_row_q && array_unload_beat == read_beat_q + 1'b1))
-  else $error("vx_output_unit: row %0d read out of order", $sampled(array_unload_row));
+      array_unload_req.valid |-> ((array_unload_req.beat == '0)
+      ? !read_seen_q || array_unload_req.row > read_row_q
+      : read_seen_q && array_unload_req.row == read_row_q && array_unload_req.beat == read_beat_q + 1'b1))
+  else $error("vx_output_unit: row %0d read out of order", $sampled(array_unload_req.row));
 
   a_seek_only_row_only :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == UNLOAD_SEEK |-> row_only_q);
