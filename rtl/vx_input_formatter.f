@@ -6,4 +6,5 @@ rtl/decoder/vx_formatter_erasures.sv
 rtl/decoder/vx_formatter_checks.sv
 rtl/decoder/vx_formatter_hint_intake.sv
 rtl/decoder/vx_formatter_hint_masks.sv
+rtl/decoder/vx_formatter_row_pick.sv
 rtl/decoder/vx_input_formatter.sv
