@@ -5,6 +5,8 @@ module vx_formatter_checks (
     input  vx_pkg::code_e                              col_code,
     input  vx_pkg::short_t                             row_short,
     input  vx_pkg::short_t                             col_short,
+    input  logic                                       row_only,
+    input  logic           [        vx_pkg::MAX_N-1:0] row_list,
     input  logic                                       beat_valid,
     input  logic           [                      3:0] beat_index,
     input  vx_pkg::pos_t                               beat_row,
@@ -122,13 +124,15 @@ module vx_formatter_checks (
     end
   end
 
+  // A row-only block checks its listed rows only, and every other row and
+  // every column counts as valid.
   logic [MAX_N-1:0] col_valid_q;
   logic [MAX_N-1:0] row_valid_out_q;
 
   always_ff @(posedge clk) begin
     if (final_q) begin
-      col_valid_q <= column_codeword & column_mask_q;
-      row_valid_out_q <= row_valid_q & row_mask_q;
+      col_valid_q <= row_only ? '1 : column_codeword & column_mask_q;
+      row_valid_out_q <= row_only ? row_valid_q | ~row_list : row_valid_q & row_mask_q;
     end
   end
 
@@ -138,6 +142,8 @@ module vx_formatter_checks (
       .rst_n(rst_n),
       .row_code(row_code),
       .col_code(col_code),
+      .row_only(row_only),
+      .row_list(row_list),
       .beat_valid(beat_valid),
       .beat_index(beat_index),
       .beat_line_first(beat_line_first),
@@ -191,6 +197,15 @@ module vx_formatter_checks (
 
   a_no_beat_while_finishing :
   assert property (@(posedge clk) disable iff (!rst_n) final_q |-> !beat_valid);
+
+  a_listed_rows_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      final_q && row_only |-> row_list != '0 && (row_list & ~row_mask_q) == '0);
+
+  a_row_only_results :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checks_done && row_only |-> col_valid == '1 && (row_valid | row_list) == '1
+      && dead_cols == '0 && !erasure_overload && (dead_rows & ~row_list) == '0);
 `endif
 
 endmodule

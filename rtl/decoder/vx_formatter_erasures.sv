@@ -3,6 +3,8 @@ module vx_formatter_erasures (
     input  logic                                      rst_n,
     input  vx_pkg::code_e                             row_code,
     input  vx_pkg::code_e                             col_code,
+    input  logic                                      row_only,
+    input  logic          [        vx_pkg::MAX_N-1:0] row_list,
     input  logic                                      beat_valid,
     input  logic          [                      3:0] beat_index,
     input  logic                                      beat_line_first,
@@ -164,7 +166,9 @@ module vx_formatter_erasures (
   assign group_count = count_groups(stuck_q);
   assign stuck_total = sum_groups(group_count_q);
 
-  assign pass_needed = stuck_total >= row_distance_q;
+  // A row-only block has no column code to resolve its erasures, so it never
+  // runs the pass and its dead rows are the heavy listed rows.
+  assign pass_needed = !row_only && stuck_total >= row_distance_q;
 
   always_ff @(posedge clk) begin
     if (count_q) begin
@@ -270,7 +274,7 @@ module vx_formatter_erasures (
     end
 
     if (block_final) begin
-      dead_q <= '0;
+      dead_q <= row_only ? heavy_rows_q & row_list : '0;
     end else if (sum_valid_q) begin
       dead_q[sum_row_q] <= row_dead;
     end
@@ -391,6 +395,14 @@ module vx_formatter_erasures (
   ) >= 32'(col_distance_q) && $countones(
       dead_cols_q
   ) >= 32'(row_distance_q));
+
+  a_row_only_without_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_read_q || column_sum_q |-> !row_only);
+
+  a_row_only_dead_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checks_done && row_only |-> dead_q == (heavy_out_q & row_list) && dead_cols_q == '0
+      && !erasure_overload);
 
   a_overload_from_dead_cols :
   assert property (@(posedge clk) disable iff (!rst_n)

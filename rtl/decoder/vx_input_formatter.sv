@@ -174,23 +174,46 @@ module vx_input_formatter #(
   logic [BEAT_W-1:0] current_beat;
   pos_t current_line;
   pos_t current_row;
+  pos_t start_row;
   logic [COUNT_W-1:0] row_step;
   pos_t next_row;
+  pos_t following_row;
   logic line_last;
   logic block_last;
   logic half_beat;
 
+  // listed rows of a row-only block
+  logic block_idle;
+  pos_t pick_first;
+  pos_t pick_row;
+  logic pick_found;
+
   always_comb begin
+    start_row = desc.row_only ? pick_first : desc.offset;
     current_beat = start_beat ? '0 : beat_q;
     current_line = start_beat ? '0 : line_q;
-    current_row = start_beat ? desc.offset : row_q;
+    current_row = start_beat ? start_row : row_q;
     line_last = !start_beat && beat_q == last_beat_q;
-    block_last = line_last && line_q == last_row_q;
+    block_last = line_last && (block_desc_q.row_only ? !pick_found : line_q == last_row_q);
     half_beat = line_last && odd_words_q;
 
     row_step = COUNT_W'(row_q) + COUNT_W'(stride_q);
     next_row = row_step >= row_count_q ? pos_t'(row_step - row_count_q) : pos_t'(row_step);
+    following_row = block_desc_q.row_only ? pick_row : next_row;
   end
+
+  assign block_idle = state_q != INTAKE_BLOCK && state_q != INTAKE_FILL;
+
+  vx_formatter_row_pick u_row_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .desc_map(desc.row_map),
+      .block_idle(block_idle),
+      .line_row(row_q),
+      .first_row(pick_first),
+      .next_row(pick_row),
+      .next_found(pick_found)
+  );
 
   // The geometry follows the head descriptor while the unit waits, so that it
   // holds the popped one after the start edge and adds no load to the start
@@ -214,7 +237,7 @@ module vx_input_formatter #(
       if (line_last) begin
         beat_q <= '0;
         line_q <= current_line + 1'b1;
-        row_q  <= next_row;
+        row_q  <= following_row;
       end else begin
         beat_q <= current_beat + 1'b1;
         line_q <= current_line;
@@ -348,7 +371,6 @@ module vx_input_formatter #(
   assign array_load_hard = array_hard_q;
 
   // hint list and lane masks
-  logic block_idle;
   logic block_waiting;
   logic block_armed;
   logic block_finishing;
@@ -359,7 +381,6 @@ module vx_input_formatter #(
   logic [HINT_RECORDS-1:0] hint_record_valid;
   logic [BLOCK_COUNT_W-1:0] hinted_count;
 
-  assign block_idle = state_q != INTAKE_BLOCK && state_q != INTAKE_FILL;
   assign block_waiting = state_q == INTAKE_WAIT_START;
   assign block_armed = port_start_q || held_start_q;
   assign block_finishing = state_q == INTAKE_FINISH;
@@ -414,6 +435,8 @@ module vx_input_formatter #(
       .col_code(block_desc_q.col_code),
       .row_short(block_desc_q.row_short),
       .col_short(block_desc_q.col_short),
+      .row_only(block_desc_q.row_only),
+      .row_list(block_desc_q.row_map),
       .beat_valid(write_valid_q),
       .beat_index(write_beat_q),
       .beat_row(write_row_q),
@@ -508,20 +531,27 @@ module vx_input_formatter #(
 
   a_descriptor_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_pop |-> desc.stride[0] && desc.row_code != CODE_RESERVED
+      desc_pop |-> (desc.row_only || desc.stride[0]) && desc.row_code != CODE_RESERVED
       && desc.col_code != CODE_RESERVED && 32'(desc.row_short) <= short_max(
       desc.row_code
   ) && 32'(desc.col_short) <= short_max(
       desc.col_code
   ));
 
+  // row-only blocks ignore the stride and the offset
   a_descriptor_reduced :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_pop |-> 32'(desc.offset) < line_n(
+      desc_pop && !desc.row_only |-> 32'(desc.offset) < line_n(
       desc.col_code, desc.col_short
   ) && 32'(desc.stride) < line_n(
       desc.col_code, desc.col_short
   ));
+
+  a_row_only_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_pop && desc.row_only |-> desc.row_map != '0 && (desc.row_map >> line_n(
+      desc.col_code, desc.col_short
+  )) == '0 && !desc.return_en && desc.max_half_iters <= HALF_ITER_W'(1));
 
   a_geometry_current :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -531,9 +561,9 @@ module vx_input_formatter #(
       block_desc_q.col_code, block_desc_q.col_short
   ) && 32'(last_beat_q) + 1 == (line_words(
       block_desc_q.row_code, block_desc_q.row_short
-  ) + 1) / 2 && 32'(stride_q) < line_n(
+  ) + 1) / 2 && (block_desc_q.row_only || 32'(stride_q) < line_n(
       block_desc_q.col_code, block_desc_q.col_short
-  ));
+  )));
 
   a_start_with_first_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -599,15 +629,43 @@ module vx_input_formatter #(
       |-> !rows_loaded_q[array_load_row])
   else $error("vx_input_formatter: row %0d loaded twice", array_load_row);
 
+  // a row-only block has one line for each listed row
+  int unsigned block_lines;
+
+  assign block_lines = block_desc_q.row_only ? $countones(
+      block_desc_q.row_map
+  ) : line_n(
+      block_desc_q.col_code, block_desc_q.col_short
+  );
+
   a_block_fully_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid_q && write_block_last_q
       |-> 32'(written_q) + 1 == (line_words(
       block_desc_q.row_code, block_desc_q.row_short
-  ) + 1) / 2 * line_n(
-      block_desc_q.col_code, block_desc_q.col_short
-  ))
+  ) + 1) / 2 * block_lines)
   else $error("vx_input_formatter: block of %0d beats", written_q + 1'b1);
+
+  // line i of a row-only block goes to its i-th listed row, and no other
+  // word of the buffer is written
+  logic [MAX_N-1:0] rows_before;
+
+  assign rows_before = write_block_first_q ? '0 : rows_loaded_q;
+
+  a_row_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_load_valid && block_desc_q.row_only |-> block_desc_q.row_map[array_load_row])
+  else $error("vx_input_formatter: row %0d is not in the map", array_load_row);
+
+  a_rows_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_load_valid && write_line_first_q && block_desc_q.row_only
+      |-> (block_desc_q.row_map & ~rows_before & ((MAX_N'(1) << array_load_row) - 1'b1)) == '0);
+
+  a_row_only_last_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_load_valid && write_line_last_q && block_desc_q.row_only
+      |-> write_block_last_q == ((block_desc_q.row_map >> array_load_row) == MAX_N'(1)));
 
   a_done_follows_last_write :
   assert property (@(posedge clk) disable iff (!rst_n)
