@@ -192,13 +192,14 @@ array_load_row_short.
      - the hinted lanes of every received beat whose erasure flag is clear,
        one count per beat
 
-Bits of row_valid, col_valid, dead_rows and dead_cols at and above n_c' or
-n_r' are 0. Position j of a line takes X(j) = alpha^(n'-2-j). The row
-syndromes are summed beat by beat with a step of alpha^16 (alpha^48 for
-S3), which does not depend on n'. The half beat at the end of an odd line
-takes its own lane constants and a step of alpha^8 (alpha^24), and lane 7
-is its extension bit. Row r of a column code shortened by s positions takes
-the constant of row r + s of the parent's column table.
+In a block without the row-only bit, bits of row_valid, col_valid,
+dead_rows and dead_cols at and above n_c' or n_r' are 0. Position j of a
+line takes X(j) = alpha^(n'-2-j). The row syndromes are summed beat by
+beat with a step of alpha^16 (alpha^48 for S3), which does not depend on
+n'. The half beat at the end of an odd line takes its own lane constants
+and a step of alpha^8 (alpha^24), and lane 7 is its extension bit. Row r of
+a column code shortened by s positions takes the constant of row r + s of
+the parent's column table.
 
 h(c) is counted for every column at the end of each heavy line and
 saturated at 7, and the stuck columns are formed from it after the last
@@ -349,6 +350,76 @@ erasure lanes of the checks. Hinted lanes whose erasure flag is clear are
 registered with the array write for the beats that arrive on the port, not
 the fill, and counted into hinted_count, which is final before load_done.
 Loading takes the same cycles with and without hints.
+
+Row-only blocks
+~~~~~~~~~~~~~~~
+
+A descriptor with row_only set loads a frame of m lines, where m is the
+number of rows listed in row_map. Frame line i is written to the i-th
+listed row in increasing row order, and the stride and the offset are not
+used. Only the listed rows are written, so every other word of the buffer
+keeps the data of an earlier block. The register block refuses an empty map
+and a map bit at or above n_c', which assertions check when the descriptor
+is taken, in place of the checks of the stride and the offset.
+
+vx_formatter_row_pick keeps the map in a register, which follows
+desc.row_map between blocks and holds the popped map during a block. The
+rows still to come are the listed rows above row_q, the row of the current
+line. The next of them is found in two stages of sixteen bits. The group
+stage finds the lowest of the sixteen groups of sixteen rows that holds such
+a row and registers the group number, its sixteen bits and whether any row
+is left. The row stage takes the lowest of the registered bits, and the row
+is written to row_q at the end of the line in place of the stepped row. No
+register of the pick is enabled by the stream, so the pick adds no load to
+s_llr_tvalid and s_llr_tuser.
+
+For the start beat both stages work on the map register within one cycle,
+because a block can start one edge after its descriptor reaches the head.
+The first row is the lowest bit of the map. Line 0 can end one cycle after
+the start beat, before the group stage has seen its row in row_q. Between
+blocks the group stage therefore registers the map without its first row,
+which is the rest of the first group or, when that is empty, the second
+group. In a block it follows row_q with one cycle of delay, and every later
+line ends at least two cycles after the one before it, so the registers are
+current at the end of every line.
+
+The last line of the frame is the line at whose end the group stage finds
+no row left, so block_last comes from that flop, without a count of the
+map. The framing rules apply to m lines of ceil(n_r'/16) beats. A short
+frame is completed with erased lines of the remaining listed rows, and
+beats after the last line are dropped up to the next s_llr_tuser. Hints
+count i over the lines of the frame, which is what the mask counters do in
+every block.
+
+The checks run as in other blocks, with write_row_q naming the listed row.
+The column accumulators and h(c) also run, but their results are not used,
+and the dead row pass never starts. The load results of a row-only block
+are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - load result
+     - row-only block
+   * - row_valid
+     - the check of each listed row at the end of its line, and 1 for every
+       row that is not listed, at and above n_c' included
+   * - col_valid
+     - all ones
+   * - erasure_count
+     - the erased lanes of every beat of the frame, the fill included
+   * - erasure_overload, dead_cols
+     - 0
+   * - dead_rows
+     - the listed rows that hold at least d_r erasures, taken from the
+       heavy rows after the last line
+   * - framing_error, hint_framing, hint_mismatch, hinted_count
+     - as in other blocks
+
+A row-only block loads at one beat per cycle like any other block of m
+lines. It can start one cycle after desc_valid and load_ready are both
+high, and s_llr_tready stays low for 6 cycles after its last beat, because
+the pass never runs.
 
 Soft array
 ----------
