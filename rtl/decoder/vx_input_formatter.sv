@@ -653,18 +653,18 @@ module vx_input_formatter #(
 
   a_row_listed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_load_valid && block_desc_q.row_only |-> block_desc_q.row_map[array_load_row])
-  else $error("vx_input_formatter: row %0d is not in the map", array_load_row);
+      array_load_req.valid && block_desc_q.row_only |-> block_desc_q.row_map[array_load_req.row])
+  else $error("vx_input_formatter: row %0d is not in the map", array_load_req.row);
 
   a_rows_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_load_valid && write_line_first_q && block_desc_q.row_only
-      |-> (block_desc_q.row_map & ~rows_before & ((MAX_N'(1) << array_load_row) - 1'b1)) == '0);
+      array_load_req.valid && write_line_first_q && block_desc_q.row_only
+      |-> (block_desc_q.row_map & ~rows_before & ((MAX_N'(1) << array_load_req.row) - 1'b1)) == '0);
 
   a_row_only_last_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_load_valid && write_line_last_q && block_desc_q.row_only
-      |-> write_block_last_q == ((block_desc_q.row_map >> array_load_row) == MAX_N'(1)));
+      array_load_req.valid && write_line_last_q && block_desc_q.row_only
+      |-> write_block_last_q == ((block_desc_q.row_map >> array_load_req.row) == MAX_N'(1)));
 
   a_done_follows_last_write :
   assert property (@(posedge clk) disable iff (!rst_n)
