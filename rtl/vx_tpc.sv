@@ -212,10 +212,12 @@ module vx_tpc
   short_t                                decode_col_short;
   logic                                  read_valid;
   region_t                               read_region;
+  logic         [       NUM_ENGINES-1:0] read_lines;
   logic                                  read_ext_enable;
   logic                                  read_ext_copy;
   logic                                  write_valid;
   region_t                               write_region;
+  logic         [       NUM_ENGINES-1:0] write_lines;
   logic                                  write_ext_enable;
   logic                                  write_ext_copy;
   logic         [       NUM_ENGINES-1:0] line_start;
@@ -264,10 +266,12 @@ module vx_tpc
       .decode_col_short(decode_col_short),
       .read_valid      (read_valid),
       .read_region     (read_region),
+      .read_lines      (read_lines),
       .read_ext_enable (read_ext_enable),
       .read_ext_copy   (read_ext_copy),
       .write_valid     (write_valid),
       .write_region    (write_region),
+      .write_lines     (write_lines),
       .write_ext_enable(write_ext_enable),
       .write_ext_copy  (write_ext_copy),
       .line_start      (line_start),
@@ -371,11 +375,13 @@ module vx_tpc
       .decode_col_short(decode_col_short),
       .read_valid      (read_valid),
       .read_region     (read_region),
+      .read_lines      (read_lines),
       .read_ext_enable (read_ext_enable),
       .read_ext_copy   (read_ext_copy),
       .read_data       (engine_in),
       .write_valid     (write_valid),
       .write_region    (write_region),
+      .write_lines     (write_lines),
       .write_ext_enable(write_ext_enable),
       .write_ext_copy  (write_ext_copy),
       .write_data      (engine_out),
@@ -485,10 +491,9 @@ module vx_tpc
   assert property (@(posedge clk) !core_rst_n ##1 !core_rst_n |-> !pready)
   else $error("apb ready in reset");
 
-  // engines run in lockstep, engines 8 to 15 idle in a half-empty last group
+  // engines run in lockstep, and those without a line in the written region idle
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      engine_out_valid == '0 || engine_out_valid == '1
-      || engine_out_valid == {{(NUM_ENGINES / 2) {1'b0}}, {(NUM_ENGINES / 2) {1'b1}}})
+      engine_out_valid == (write_valid ? write_lines : '0))
   else $error("engines out of lockstep");
 `endif
 

@@ -16,10 +16,12 @@ module vx_array_port_regs (
     input  vx_pkg::short_t                  decode_col_short,
     input  logic                            read_valid,
     input  vx_pkg::region_t                 read_region,
+    input  logic                [15:0]      read_lines,
     input  logic                            read_ext_enable,
     input  logic                            read_ext_copy,
     input  logic                            write_valid,
     input  vx_pkg::region_t                 write_region,
+    input  logic                [15:0]      write_lines,
     input  logic                            write_ext_enable,
     input  logic                            write_ext_copy,
     input  vx_pkg::engine_out_t [15:0]      write_data,
@@ -53,10 +55,12 @@ module vx_array_port_regs (
     output vx_pkg::short_t                  decode_col_short_q,
     output logic                            read_valid_q,
     output vx_pkg::region_t                 read_region_q,
+    output logic                [15:0]      read_lines_q,
     output logic                            read_ext_enable_q,
     output logic                            read_ext_copy_q,
     output logic                            write_valid_q,
     output vx_pkg::region_t                 write_region_q,
+    output logic                [15:0]      write_lines_q,
     output logic                            write_ext_enable_q,
     output logic                            write_ext_copy_q,
     output vx_pkg::engine_out_t [15:0]      write_data_q,
@@ -97,10 +101,12 @@ module vx_array_port_regs (
       decode_col_short_q <= '0;
       read_valid_q       <= 1'b0;
       read_region_q      <= '0;
+      read_lines_q       <= '0;
       read_ext_enable_q  <= 1'b0;
       read_ext_copy_q    <= 1'b0;
       write_valid_q      <= 1'b0;
       write_region_q     <= '0;
+      write_lines_q      <= '0;
       write_ext_enable_q <= 1'b0;
       write_ext_copy_q   <= 1'b0;
       pass_valid_q       <= 1'b0;
@@ -132,10 +138,12 @@ module vx_array_port_regs (
       decode_col_short_q <= decode_col_short;
       read_valid_q       <= read_valid;
       read_region_q      <= read_region;
+      read_lines_q       <= read_lines;
       read_ext_enable_q  <= read_ext_enable;
       read_ext_copy_q    <= read_ext_copy;
       write_valid_q      <= write_valid;
       write_region_q     <= write_region;
+      write_lines_q      <= write_lines;
       write_ext_enable_q <= write_ext_enable;
       write_ext_copy_q   <= write_ext_copy;
       pass_valid_q       <= pass_valid;

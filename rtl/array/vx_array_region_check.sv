@@ -3,6 +3,8 @@ module vx_array_region_check (
     input logic                                       rst_n,
     input logic                                       valid,
     input vx_pkg::region_t                            region,
+    input logic               [                 15:0] lines,
+    input logic               [                  1:0] buffer,
     input vx_pkg::code_e                              row_code,
     input vx_pkg::short_t                             row_short,
     input vx_pkg::code_e                              col_code,
@@ -61,7 +63,7 @@ module vx_array_region_check (
           row = NUM_ENGINES * region.group + e;
           column = LANES * region.step + i;
         end
-        if (row < block_rows && column < block_columns) begin
+        if (row < block_rows && column < block_columns && (region.column || lines[e])) begin
           bank = 32'(word_bank(row, column / LANES));
           key  = '{row: pos_t'(row), word: 5'(column / LANES)};
           if (bank_addr[bank] != word_addr(row, column / LANES, row_code, row_short)) begin
@@ -97,9 +99,15 @@ module vx_array_region_check (
   end
 
   // positions reached since the first region of the half-iteration
+  // A half-iteration of a row map starts at its first listed group, which
+  // can be past group 0, and it is the only one of its block, so the first
+  // region of a new buffer starts one as well.
   logic [MAX_N-1:0][MAX_WORDS-1:0] touched_q;
+  logic [MAX_N-1:0] rows_named_q;
   logic open_q;
   logic column_q;
+  logic masked_q;
+  logic [1:0] buffer_q;
   code_e code_q;
   short_t short_q;
   int unsigned touched_count_q;
@@ -108,7 +116,7 @@ module vx_array_region_check (
   logic duplicate;
   logic previous_complete;
 
-  assign restart = valid && region.group == '0 && region.step == '0;
+  assign restart = valid && region.step == '0 && (region.group == '0 || buffer != buffer_q);
 
   always_comb begin
     duplicate = 1'b0;
@@ -119,29 +127,55 @@ module vx_array_region_check (
     end
   end
 
-  assign previous_complete = touched_count_q == block_words_q;
+  // with some lines left out, every row that a region named must be complete
+  assign previous_complete = touched_count_q == (masked_q ? $countones(
+      rows_named_q
+  ) * row_words : block_words_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       touched_q <= '0;
+      rows_named_q <= '0;
       open_q <= 1'b0;
       column_q <= 1'b0;
+      masked_q <= 1'b0;
+      buffer_q <= '0;
       code_q <= CODE_N64;
       short_q <= '0;
       touched_count_q <= 0;
       block_words_q <= 0;
     end else if (valid) begin
       logic [MAX_N-1:0][MAX_WORDS-1:0] touched;
+      logic [MAX_N-1:0] rows_named;
+      logic masked;
       int unsigned count;
+      int unsigned row;
       touched = restart ? '0 : touched_q;
-      count   = restart ? 0 : touched_count_q;
+      rows_named = restart ? '0 : rows_named_q;
+      masked = restart ? 1'b0 : masked_q;
+      count = restart ? 0 : touched_count_q;
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         if (bank_enable[b]) begin
           touched[reached[b].row][reached[b].word] = 1'b1;
           count++;
         end
       end
+      if (!region.column) begin
+        for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
+          row = NUM_ENGINES * region.group + e;
+          if (row < block_rows) begin
+            if (lines[e]) begin
+              rows_named[row] = 1'b1;
+            end else begin
+              masked = 1'b1;
+            end
+          end
+        end
+      end
       touched_q <= touched;
+      rows_named_q <= rows_named;
+      masked_q <= masked;
+      buffer_q <= buffer;
       touched_count_q <= count;
       if (restart) begin
         open_q <= 1'b1;
@@ -155,6 +189,20 @@ module vx_array_region_check (
 
   a_region_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) valid |-> region_in_range);
+
+  // a column region takes every column of the block, whatever its lines
+  logic [NUM_ENGINES-1:0] block_engines;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
+      block_engines[e] = NUM_ENGINES * 32'(region.group) + e < block_columns;
+    end
+  end
+
+  a_column_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid && region.column |-> (block_engines & ~lines) == '0)
+  else $error("vx_array_region_check: column region %p with lines %b left out", region, lines);
 
   a_region_map :
   assert property (@(posedge clk) disable iff (!rst_n) valid |-> !map_mismatch);

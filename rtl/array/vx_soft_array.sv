@@ -18,11 +18,13 @@ module vx_soft_array #(
     input  vx_pkg::short_t                                                 decode_col_short,
     input  logic                                                           read_valid,
     input  vx_pkg::region_t                                                read_region,
+    input  logic                [                 15:0]                    read_lines,
     input  logic                                                           read_ext_enable,
     input  logic                                                           read_ext_copy,
     output vx_pkg::engine_in_t  [                 15:0]                    read_data,
     input  logic                                                           write_valid,
     input  vx_pkg::region_t                                                write_region,
+    input  logic                [                 15:0]                    write_lines,
     input  logic                                                           write_ext_enable,
     input  logic                                                           write_ext_copy,
     input  vx_pkg::engine_out_t [                 15:0]                    write_data,
@@ -73,10 +75,12 @@ module vx_soft_array #(
   short_t                  decode_col_short_q;
   logic                    read_valid_q;
   region_t                 read_region_q;
+  logic        [15:0]      read_lines_q;
   logic                    read_ext_enable_q;
   logic                    read_ext_copy_q;
   logic                    write_valid_q;
   region_t                 write_region_q;
+  logic        [15:0]      write_lines_q;
   logic                    write_ext_enable_q;
   logic                    write_ext_copy_q;
   engine_out_t [15:0]      write_data_q;
@@ -114,10 +118,12 @@ module vx_soft_array #(
       .decode_col_short(decode_col_short),
       .read_valid(read_valid),
       .read_region(read_region),
+      .read_lines(read_lines),
       .read_ext_enable(read_ext_enable),
       .read_ext_copy(read_ext_copy),
       .write_valid(write_valid),
       .write_region(write_region),
+      .write_lines(write_lines),
       .write_ext_enable(write_ext_enable),
       .write_ext_copy(write_ext_copy),
       .write_data(write_data),
@@ -151,10 +157,12 @@ module vx_soft_array #(
       .decode_col_short_q(decode_col_short_q),
       .read_valid_q(read_valid_q),
       .read_region_q(read_region_q),
+      .read_lines_q(read_lines_q),
       .read_ext_enable_q(read_ext_enable_q),
       .read_ext_copy_q(read_ext_copy_q),
       .write_valid_q(write_valid_q),
       .write_region_q(write_region_q),
+      .write_lines_q(write_lines_q),
       .write_ext_enable_q(write_ext_enable_q),
       .write_ext_copy_q(write_ext_copy_q),
       .write_data_q(write_data_q),
@@ -217,8 +225,10 @@ module vx_soft_array #(
   bank_mask_t  return_enable;
   bank_addrs_t return_addr;
   logic        return_single;
+  bank_mask_t  read_region_enable;
   bank_mask_t  read_enable;
   bank_addrs_t read_addr;
+  bank_mask_t  write_region_enable;
   bank_mask_t  write_enable;
   bank_addrs_t write_addr;
 
@@ -261,7 +271,7 @@ module vx_soft_array #(
       .row_short(decode_row_short_q),
       .row_half_group(row_half_group_q),
       .column_half_group(column_half_group_q),
-      .bank_enable(read_enable),
+      .bank_enable(read_region_enable),
       .bank_addr(read_addr)
   );
 
@@ -271,8 +281,25 @@ module vx_soft_array #(
       .row_short(decode_row_short_q),
       .row_half_group(row_half_group_q),
       .column_half_group(column_half_group_q),
-      .bank_enable(write_enable),
+      .bank_enable(write_region_enable),
       .bank_addr(write_addr)
+  );
+
+  // Only the banks of the engines with a line are requested. Engine e of a
+  // row region holds word s of row 16g+e, which lies in bank e on even steps
+  // and in bank e+8 mod 16 on odd steps. A column region has all its lines.
+  function automatic bank_mask_t line_banks(logic [15:0] lines, logic column, logic odd_step);
+    if (column) begin
+      return '1;
+    end
+    return odd_step ? {lines[HALF-1:0], lines[NUM_BANKS-1:HALF]} : lines;
+  endfunction
+
+  assign read_enable = read_region_enable & line_banks(
+      read_lines_q, read_region_q.column, read_region_q.step[0]
+  );
+  assign write_enable = write_region_enable & line_banks(
+      write_lines_q, write_region_q.column, write_region_q.step[0]
   );
 
   // write words
@@ -579,6 +606,8 @@ module vx_soft_array #(
       .rst_n(rst_n),
       .valid(read_valid_q),
       .region(read_region_q),
+      .lines(read_lines_q),
+      .buffer(decode_buffer_q),
       .row_code(decode_row_code_q),
       .row_short(decode_row_short_q),
       .col_code(decode_col_code_q),
@@ -592,6 +621,8 @@ module vx_soft_array #(
       .rst_n(rst_n),
       .valid(write_valid_q),
       .region(write_region_q),
+      .lines(write_lines_q),
+      .buffer(decode_buffer_q),
       .row_code(decode_row_code_q),
       .row_short(decode_row_short_q),
       .col_code(decode_col_code_q),

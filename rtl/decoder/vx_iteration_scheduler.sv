@@ -22,10 +22,12 @@ module vx_iteration_scheduler
     output short_t                       decode_col_short,
     output logic                         read_valid,
     output region_t                      read_region,
+    output logic       [NUM_ENGINES-1:0] read_lines,
     output logic                         read_ext_enable,
     output logic                         read_ext_copy,
     output logic                         write_valid,
     output region_t                      write_region,
+    output logic       [NUM_ENGINES-1:0] write_lines,
     output logic                         write_ext_enable,
     output logic                         write_ext_copy,
     output logic       [NUM_ENGINES-1:0] line_start,
@@ -51,6 +53,7 @@ module vx_iteration_scheduler
 );
 
   localparam int unsigned LATENCY_W = 8;
+  localparam int unsigned NUM_GROUPS = MAX_N / NUM_ENGINES;
 
   typedef enum logic [2:0] {
     DECODE_IDLE,
@@ -120,6 +123,9 @@ module vx_iteration_scheduler
   /* verilator lint_off UNUSEDSIGNAL */
   dec_desc_t                   desc;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic      [      MAX_N-1:0] line_map;
+  logic      [ NUM_GROUPS-1:0] listed_groups;
+  logic      [            4:0] listed_count;
   logic                        reduced;
   logic                        use_reduced;
   logic                        half_column;
@@ -163,6 +169,17 @@ module vx_iteration_scheduler
   assign cross_lines = 9'(line_n(cross_code, cross_short));
   assign cross_groups = 5'((cross_lines + 9'(CFG.num_engines - 1)) >> $clog2(CFG.num_engines));
 
+  // A row-only block decodes the listed rows alone, and only the groups that
+  // hold one. The map has no row at or past n_c', so it also leaves out the
+  // upper half of a half-empty last group.
+  assign line_map = desc.row_only ? desc.row_map : '1;
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_listed_group
+    assign listed_groups[g] = |desc.row_map[NUM_ENGINES*g+:NUM_ENGINES];
+  end
+
+  assign listed_count = 5'($countones(listed_groups));
+
   logic [4:0] last_cycle;
   logic [4:0] last_step;
   logic [3:0] last_group;
@@ -186,8 +203,8 @@ module vx_iteration_scheduler
     end else if (half_go) begin
       last_cycle              <= 5'(half_slot - 1'b1);
       last_step               <= 5'(line_words(half_code, half_short) - 1);
-      last_group              <= 4'(cross_groups - 1'b1);
-      last_group_half         <= cross_short[0];
+      last_group              <= 4'((desc.row_only ? listed_count : cross_groups) - 1'b1);
+      last_group_half         <= cross_short[0] && !desc.row_only;
       line_latency            <= half_latency;
       region_column           <= half_column;
       line_cfg.shortening     <= half_short;
@@ -347,14 +364,17 @@ module vx_iteration_scheduler
       .last_group_half (last_group_half),
       .line_latency    (line_latency),
       .region_column   (region_column),
+      .line_map        (line_map),
       .read_valid      (read_valid),
       .read_region     (read_region),
+      .read_lines      (read_lines),
       .line_start      (line_start),
       .engine_in_valid (engine_in_valid),
       .engine_out_valid(engine_out_valid),
       .report_valid    (report_valid),
       .write_valid     (write_valid),
       .write_region    (write_region),
+      .write_lines     (write_lines),
       .lines_done      (lines_done),
       .busy            (lines_busy)
   );
@@ -489,6 +509,67 @@ module vx_iteration_scheduler
   a_lines_in_half :
   assert property (@(posedge clk) disable iff (!rst_n) lines_busy |-> decode_state == DECODE_RUN)
   else $error("vx_iteration_scheduler: region access outside a half-iteration");
+
+  // row-only blocks
+  // Engine e of a row region of group g requests the banks of row 16g+e alone.
+  logic [NUM_ENGINES-1:0] listed_read;
+  logic [NUM_ENGINES-1:0] listed_write;
+  logic [ NUM_GROUPS-1:0] groups_read;
+
+  assign listed_read  = desc.row_map[NUM_ENGINES*read_region.group+:NUM_ENGINES];
+  assign listed_write = desc.row_map[NUM_ENGINES*write_region.group+:NUM_ENGINES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      groups_read <= '0;
+    end else if (half_start) begin
+      groups_read <= '0;
+    end else if (read_valid && read_region.step == '0) begin
+      groups_read[read_region.group] <= 1'b1;
+    end
+  end
+
+  a_row_only_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      half_start && desc.row_only |-> half_count == '0 && desc.max_half_iters == HALF_ITER_W'(1))
+  else
+    $error("vx_iteration_scheduler: half-iteration %0d of row-only block %h", half_count, desc.tag);
+
+  a_row_only_read_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && desc.row_only |-> !read_region.column && (read_lines & ~listed_read) == '0)
+  else
+    $error(
+        "vx_iteration_scheduler: read of group %0d requests a bank of an unlisted row",
+        read_region.group
+    );
+
+  a_row_only_write_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid && desc.row_only |-> !write_region.column && (write_lines & ~listed_write) == '0)
+  else
+    $error(
+        "vx_iteration_scheduler: write of group %0d requests a bank of an unlisted row",
+        write_region.group
+    );
+
+  a_row_only_all_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (read_valid && desc.row_only |-> read_lines == listed_read)
+      and (write_valid && desc.row_only |-> write_lines == listed_write))
+  else $error("vx_iteration_scheduler: listed row of a visited group left out");
+
+  a_row_only_group_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && read_region.step == '0 && desc.row_only |-> listed_groups[read_region.group]
+      && (groups_read >> read_region.group) == '0)
+  else $error("vx_iteration_scheduler: row group %0d visited out of order", read_region.group);
+
+  a_row_only_groups_visited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      half_end && desc.row_only |-> groups_read == listed_groups)
+  else
+    $error("vx_iteration_scheduler: row groups %b visited, %b listed", groups_read, listed_groups);
 `endif
 
 endmodule

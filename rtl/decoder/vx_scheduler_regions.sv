@@ -13,32 +13,76 @@ module vx_scheduler_regions
     input  logic                      last_group_half,
     input  logic    [  LATENCY_W-1:0] line_latency,
     input  logic                      region_column,
+    input  logic    [      MAX_N-1:0] line_map,
     output logic                      read_valid,
     output region_t                   read_region,
+    output logic    [NUM_ENGINES-1:0] read_lines,
     output logic    [NUM_ENGINES-1:0] line_start,
     output logic    [NUM_ENGINES-1:0] engine_in_valid,
     input  logic                      engine_out_valid,
     input  logic    [NUM_ENGINES-1:0] report_valid,
     output logic                      write_valid,
     output region_t                   write_region,
+    output logic    [NUM_ENGINES-1:0] write_lines,
     output logic                      lines_done,
     output logic                      busy
 );
 
   localparam int unsigned GROUP_COUNT_W = 5;
+  localparam int unsigned NUM_GROUPS = MAX_N / NUM_ENGINES;
+  localparam logic [NUM_ENGINES-1:0] LOWER_ENGINES = NUM_ENGINES'({(NUM_ENGINES / 2) {1'b1}});
+
+  // groups that hold a line
+  logic [NUM_GROUPS-1:0] line_groups;
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_line_group
+    assign line_groups[g] = |line_map[NUM_ENGINES*g+:NUM_ENGINES];
+  end
+
+  function automatic logic [3:0] lowest_group(logic [NUM_GROUPS-1:0] groups);
+    logic [3:0] group;
+    group = '0;
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (groups[g]) begin
+        group = 4'(g);
+      end
+    end
+    return group;
+  endfunction
+
+  function automatic logic [3:0] next_group(logic [NUM_GROUPS-1:0] groups, logic [3:0] group);
+    logic [3:0] next;
+    next = group + 1'b1;
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (groups[g] && 4'(g) > group) begin
+        next = 4'(g);
+      end
+    end
+    return next;
+  endfunction
+
+  // engines with a line in a group, taken at the start of its slot
+  function automatic logic [NUM_ENGINES-1:0] group_lines(logic [MAX_N-1:0] map, logic [3:0] group,
+                                                         logic half);
+    return map[NUM_ENGINES*group+:NUM_ENGINES] & (half ? LOWER_ENGINES : '1);
+  endfunction
 
   // region reads, issued ahead of the engine intake by the array latency
-  logic                          read_active;
-  logic                          read_beat;
-  logic                          read_first;
-  logic [                   3:0] read_group;
-  logic [                   4:0] read_step;
-  logic                          read_last;
-  logic                          read_half;
-  logic [ARRAY_READ_LATENCY-1:0] start_delay;
-  logic [ARRAY_READ_LATENCY-1:0] beat_delay;
-  logic [ARRAY_READ_LATENCY-1:0] upper_start_delay;
-  logic [ARRAY_READ_LATENCY-1:0] upper_beat_delay;
+  // The slot counters count slots, and each slot takes the next group that
+  // holds a line. Without a row map every group holds one, so slot and
+  // group agree.
+  logic                                           read_active;
+  logic                                           read_beat;
+  logic                                           read_first;
+  logic                                           read_next;
+  logic [                   3:0]                  read_slot;
+  logic [                   3:0]                  read_group;
+  logic [                   3:0]                  read_next_group;
+  logic [                   4:0]                  read_step;
+  logic                                           read_last;
+  logic                                           read_next_half;
+  logic [ARRAY_READ_LATENCY-1:0][NUM_ENGINES-1:0] start_delay;
+  logic [ARRAY_READ_LATENCY-1:0][NUM_ENGINES-1:0] beat_delay;
 
   vx_scheduler_slot_counter u_read_slots (
       .clk       (clk),
@@ -49,42 +93,52 @@ module vx_scheduler_regions
       .last_group(last_group),
       .active    (read_active),
       .beat_valid(read_beat),
-      .group     (read_group),
+      .group     (read_slot),
       .step      (read_step),
       .last_beat (read_last)
   );
 
+  // The line mask is registered with its group, so that the wide map stays
+  // off the array port.
+  assign read_next = read_active && read_step == last_cycle && !read_last;
+  assign read_next_group = next_group(line_groups, read_group);
+  assign read_next_half = last_group_half && read_slot + 1'b1 == last_group;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_group <= '0;
+      read_lines <= '0;
+    end else if (read_start) begin
+      read_group <= lowest_group(line_groups);
+      read_lines <= group_lines(
+          line_map, lowest_group(line_groups), last_group_half && last_group == '0
+      );
+    end else if (read_next) begin
+      read_group <= read_next_group;
+      read_lines <= group_lines(line_map, read_next_group, read_next_half);
+    end
+  end
+
   assign read_valid = read_beat;
   assign read_first = read_active && read_step == '0;
-  assign read_half = last_group_half && read_group == last_group;
   assign read_region.column = region_column;
   assign read_region.group = read_group;
   assign read_region.step = read_step;
 
-  // Engines 8 to 15 have their own delay line, which leaves them without a
-  // line in the half-empty last group. Both halves stay driven by flops.
+  // Every engine has its own delay line, which leaves an engine without a
+  // line idle in its slot. The engine ports stay driven by flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_delay       <= '0;
-      beat_delay        <= '0;
-      upper_start_delay <= '0;
-      upper_beat_delay  <= '0;
+      start_delay <= '0;
+      beat_delay  <= '0;
     end else begin
-      start_delay       <= {start_delay[ARRAY_READ_LATENCY-2:0], read_first};
-      beat_delay        <= {beat_delay[ARRAY_READ_LATENCY-2:0], read_beat};
-      upper_start_delay <= {upper_start_delay[ARRAY_READ_LATENCY-2:0], read_first && !read_half};
-      upper_beat_delay  <= {upper_beat_delay[ARRAY_READ_LATENCY-2:0], read_beat && !read_half};
+      start_delay <= {start_delay[ARRAY_READ_LATENCY-2:0], read_first ? read_lines : '0};
+      beat_delay  <= {beat_delay[ARRAY_READ_LATENCY-2:0], read_beat ? read_lines : '0};
     end
   end
 
-  assign line_start = {
-    {(NUM_ENGINES / 2) {upper_start_delay[ARRAY_READ_LATENCY-1]}},
-    {(NUM_ENGINES / 2) {start_delay[ARRAY_READ_LATENCY-1]}}
-  };
-  assign engine_in_valid = {
-    {(NUM_ENGINES / 2) {upper_beat_delay[ARRAY_READ_LATENCY-1]}},
-    {(NUM_ENGINES / 2) {beat_delay[ARRAY_READ_LATENCY-1]}}
-  };
+  assign line_start = start_delay[ARRAY_READ_LATENCY-1];
+  assign engine_in_valid = beat_delay[ARRAY_READ_LATENCY-1];
 
   // region writes, timed by the engine latency from the first line start
   logic                     write_start;
@@ -92,9 +146,13 @@ module vx_scheduler_regions
   logic [    LATENCY_W-1:0] write_countdown;
   logic                     write_active;
   logic                     write_beat;
+  logic                     write_next;
+  logic [              3:0] write_slot;
   logic [              3:0] write_group;
+  logic [              3:0] write_next_group;
   logic [              4:0] write_step;
   logic                     write_last;
+  logic                     write_next_half;
   logic                     writes_done;
   logic [GROUP_COUNT_W-1:0] report_count;
 
@@ -123,10 +181,29 @@ module vx_scheduler_regions
       .last_group(last_group),
       .active    (write_active),
       .beat_valid(write_beat),
-      .group     (write_group),
+      .group     (write_slot),
       .step      (write_step),
       .last_beat (write_last)
   );
+
+  assign write_next = write_active && write_step == last_cycle && !write_last;
+  assign write_next_group = next_group(line_groups, write_group);
+  assign write_next_half = last_group_half && write_slot + 1'b1 == last_group;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_group <= '0;
+      write_lines <= '0;
+    end else if (write_start) begin
+      write_group <= lowest_group(line_groups);
+      write_lines <= group_lines(
+          line_map, lowest_group(line_groups), last_group_half && last_group == '0
+      );
+    end else if (write_next) begin
+      write_group <= write_next_group;
+      write_lines <= group_lines(line_map, write_next_group, write_next_half);
+    end
+  end
 
   assign write_valid = write_beat;
   assign write_region.column = region_column;
@@ -145,7 +222,7 @@ module vx_scheduler_regions
       if (write_last) begin
         writes_done <= 1'b1;
       end
-      if (report_valid[0]) begin
+      if (report_valid != '0) begin
         report_count <= report_count + 1'b1;
       end
     end
@@ -156,15 +233,29 @@ module vx_scheduler_regions
 
 `ifndef SYNTHESIS
   // engine timing
+  // engine 0 alone is seen here, and it can be idle in a group of a row map
   a_write_matches_engine :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid == engine_out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_out_valid == (write_valid && write_lines[0]))
   else $error("vx_scheduler_regions: region write not aligned with the engine output");
 
   // only the engines that were given a line report, and they report together
+  logic [            3:0] report_group;
   logic [NUM_ENGINES-1:0] reporting;
 
-  assign reporting = last_group_half && report_count == {1'b0, last_group} ?
-      {{(NUM_ENGINES / 2) {1'b0}}, {(NUM_ENGINES / 2) {1'b1}}} : '1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_group <= '0;
+    end else if (half_go) begin
+      report_group <= lowest_group(line_groups);
+    end else if (report_valid != '0) begin
+      report_group <= next_group(line_groups, report_group);
+    end
+  end
+
+  assign reporting = group_lines(
+      line_map, report_group, last_group_half && report_count == {1'b0, last_group}
+  );
 
   a_reports_lockstep :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -173,13 +264,19 @@ module vx_scheduler_regions
 
   a_idle_engines :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid && read_half |-> ##ARRAY_READ_LATENCY
-      engine_in_valid == {{(NUM_ENGINES / 2) {1'b0}}, {(NUM_ENGINES / 2) {1'b1}}})
-  else $error("vx_scheduler_regions: engine without a line in the last group given a beat");
+      read_valid |-> ##ARRAY_READ_LATENCY engine_in_valid == $past(
+      read_lines, ARRAY_READ_LATENCY
+  ))
+  else $error("vx_scheduler_regions: engine without a line in its group given a beat");
+
+  a_lines_in_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (read_valid |-> read_lines != '0) and (write_valid |-> write_lines != '0))
+  else $error("vx_scheduler_regions: region of a group without a line");
 
   a_reports_in_lines :
   assert property (@(posedge clk) disable iff (!rst_n)
-      report_valid[0] |-> report_count <= {1'b0, last_group})
+      report_valid != '0 |-> report_count <= {1'b0, last_group})
   else $error("vx_scheduler_regions: engine report past the last group");
 
   a_writes_follow_reads :

@@ -69,10 +69,12 @@ module vx_control_completion_formal #(
   short_t                              decode_col_short;
   logic                                read_valid;
   region_t                             read_region;
+  logic         [NUM_ENGINES-1:0]      read_lines;
   logic                                read_ext_enable;
   logic                                read_ext_copy;
   logic                                write_valid;
   region_t                             write_region;
+  logic         [NUM_ENGINES-1:0]      write_lines;
   logic                                write_ext_enable;
   logic                                write_ext_copy;
   logic         [NUM_ENGINES-1:0]      line_start;
@@ -132,16 +134,18 @@ module vx_control_completion_formal #(
 
   // abstract engines
   // Output comes with the region write and each line is reported in the cycle
-  // after its last beat. Decisions are held at zero, which leaves every
-  // crossing line valid; the free codeword reports still let the controller
-  // stop early or run to the limit. Stage enables are free during a
-  // half-iteration and for the stage tail after it.
+  // after its last beat, by the engines that had a line in it. Decisions are
+  // held at zero, which leaves every crossing line valid; the free codeword
+  // reports still let the controller stop early or run to the limit. Stage
+  // enables are free during a half-iteration and for the stage tail after it.
   logic                                   reported = 1'b0;
+  logic [                NUM_ENGINES-1:0] reported_lines = '0;
   logic                                   halving = 1'b0;
   logic [$clog2(ENGINE_STAGE_TAIL+1)-1:0] tail = '0;
 
   always_ff @(posedge clk) begin
     reported <= write_valid && write_region.step == 5'(BEATS - 1);
+    reported_lines <= write_lines;
     if (half_start) begin
       halving <= 1'b1;
     end else if (half_end) begin
@@ -154,7 +158,7 @@ module vx_control_completion_formal #(
     end
   end
 
-  assign report_valid = {16{reported}};
+  assign report_valid = reported ? reported_lines : '0;
 
   always_comb begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -185,16 +189,18 @@ module vx_control_completion_formal #(
       .decode_col_short(decode_col_short),
       .read_valid      (read_valid),
       .read_region     (read_region),
+      .read_lines      (read_lines),
       .read_ext_enable (read_ext_enable),
       .read_ext_copy   (read_ext_copy),
       .write_valid     (write_valid),
       .write_region    (write_region),
+      .write_lines     (write_lines),
       .write_ext_enable(write_ext_enable),
       .write_ext_copy  (write_ext_copy),
       .line_start      (line_start),
       .line_cfg        (line_cfg),
       .engine_in_valid (engine_in_valid),
-      .engine_out_valid(write_valid),
+      .engine_out_valid(write_valid && write_lines[0]),
       .report_valid    (report_valid),
       .block_start     (block_start),
       .block_info      (block_info),

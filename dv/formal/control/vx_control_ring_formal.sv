@@ -60,10 +60,12 @@ module vx_control_ring_formal (
   short_t                        decode_col_short;
   logic                          read_valid;
   region_t                       read_region;
+  logic       [ NUM_ENGINES-1:0] read_lines;
   logic                          read_ext_enable;
   logic                          read_ext_copy;
   logic                          write_valid;
   region_t                       write_region;
+  logic       [ NUM_ENGINES-1:0] write_lines;
   logic                          write_ext_enable;
   logic                          write_ext_copy;
   logic       [ NUM_ENGINES-1:0] line_start;
@@ -241,10 +243,12 @@ module vx_control_ring_formal (
       .decode_col_short(decode_col_short),
       .read_valid      (read_valid),
       .read_region     (read_region),
+      .read_lines      (read_lines),
       .read_ext_enable (read_ext_enable),
       .read_ext_copy   (read_ext_copy),
       .write_valid     (write_valid),
       .write_region    (write_region),
+      .write_lines     (write_lines),
       .write_ext_enable(write_ext_enable),
       .write_ext_copy  (write_ext_copy),
       .line_start      (line_start),
