@@ -64,6 +64,30 @@ module vx_convergence_ctrl
     return mask;
   endfunction
 
+  // lowest group above the given one that holds a listed row
+  function automatic logic [GROUP_W-1:0] next_group(logic [NUM_GROUPS-1:0] groups,
+                                                    logic [GROUP_W-1:0] group);
+    logic [GROUP_W-1:0] next;
+    next = group + 1'b1;
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (groups[g] && GROUP_W'(g) > group) begin
+        next = GROUP_W'(g);
+      end
+    end
+    return next;
+  endfunction
+
+  function automatic logic [GROUP_W-1:0] lowest_group(logic [NUM_GROUPS-1:0] groups);
+    logic [GROUP_W-1:0] group;
+    group = '0;
+    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
+      if (groups[g]) begin
+        group = GROUP_W'(g);
+      end
+    end
+    return group;
+  endfunction
+
   control_state_e               control_state;
 
   // block start register
@@ -74,8 +98,10 @@ module vx_convergence_ctrl
   logic           [  MAX_N-1:0] load_col_mask;
   logic           [  MAX_N-1:0] overload_rows;
   logic           [  MAX_N-1:0] overload_cols;
+  logic           [  MAX_N-1:0] load_dead_rows;
   logic           [WORDS_W-1:0] row_words;
   logic           [WORDS_W-1:0] col_words;
+  logic                         row_only;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,16 +117,22 @@ module vx_convergence_ctrl
     if (!rst_n) begin
       row_words <= '0;
       col_words <= '0;
+      row_only  <= 1'b0;
     end else if (block_start) begin
       row_words <= line_word_count(block_info.desc.row_code, block_info.desc.row_short);
       col_words <= line_word_count(block_info.desc.col_code, block_info.desc.col_short);
+      row_only  <= block_info.desc.row_only;
     end
   end
 
-  assign load_row_mask = line_mask(col_words);
-  assign load_col_mask = line_mask(row_words);
-  assign overload_rows = block_info.erasure_overload ? block_info.dead_rows : '0;
-  assign overload_cols = block_info.erasure_overload ? block_info.dead_cols : '0;
+  // A row-only block is judged on its listed rows alone, and a listed row
+  // that is dead fails even when it decodes, because an erased row decodes
+  // to a codeword of its own choosing.
+  assign load_row_mask  = line_mask(col_words) & (row_only ? block_info.desc.row_map : '1);
+  assign load_col_mask  = row_only ? '0 : line_mask(row_words);
+  assign overload_rows  = block_info.erasure_overload ? block_info.dead_rows : '0;
+  assign overload_cols  = block_info.erasure_overload ? block_info.dead_cols : '0;
+  assign load_dead_rows = row_only ? block_info.dead_rows : '0;
 
   // block settings
   tag_t                           block_tag;
@@ -121,6 +153,7 @@ module vx_convergence_ctrl
   logic  [             MAX_N-1:0] dead_cols;
   logic  [             MAX_N-1:0] row_mask;
   logic  [             MAX_N-1:0] col_mask;
+  logic  [        NUM_GROUPS-1:0] row_groups;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,6 +175,7 @@ module vx_convergence_ctrl
       dead_cols        <= '0;
       row_mask         <= '0;
       col_mask         <= '0;
+      row_groups       <= '0;
     end else if (block_start_q) begin
       block_tag        <= block_info.desc.tag;
       max_half_iters   <= block_info.desc.max_half_iters;
@@ -161,6 +195,9 @@ module vx_convergence_ctrl
       dead_cols        <= block_info.dead_cols & load_col_mask;
       row_mask         <= load_row_mask;
       col_mask         <= load_col_mask;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        row_groups[g] <= |load_row_mask[NUM_ENGINES*g+:NUM_ENGINES];
+      end
     end
   end
 
@@ -203,6 +240,9 @@ module vx_convergence_ctrl
   logic [ REPORT_SUM_W-1:0]                report_sum;
   logic [BLOCK_COUNT_W-1:0]                corrected_sum;
   logic                                    report_busy;
+  logic                                    report_any;
+
+  assign report_any = report_valid != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,17 +250,18 @@ module vx_convergence_ctrl
       partial_valid    <= 1'b0;
       report_sum_valid <= 1'b0;
     end else begin
-      report_captured  <= report_valid[0];
+      report_captured  <= report_any;
       partial_valid    <= report_captured;
       report_sum_valid <= partial_valid;
     end
   end
 
-  // Engines without a line in a half-empty group send no report. Their
-  // reports are captured as they are and left out after the capture
-  // register, to keep the engine's report port free of logic.
+  // Engines without a line, past a half-empty group or of an unlisted row,
+  // send no report. Their reports are captured as they are and left out
+  // after the capture register, to keep the masking off the engine's report
+  // port.
   always_ff @(posedge clk) begin
-    if (report_valid[0]) begin
+    if (report_any) begin
       report_present <= report_valid;
       for (int e = 0; e < NUM_ENGINES; e++) begin
         report_codeword[e] <= report[e].codeword;
@@ -295,7 +336,7 @@ module vx_convergence_ctrl
       col_valid    <= block_info.col_valid;
       report_group <= '0;
     end else if (half_start) begin
-      report_group <= '0;
+      report_group <= row_only ? lowest_group(row_groups) : '0;
     end else if (report_captured) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (report_group == GROUP_W'(g)) begin
@@ -306,7 +347,7 @@ module vx_convergence_ctrl
           end
         end
       end
-      report_group <= report_group + 1'b1;
+      report_group <= row_only ? next_group(row_groups, report_group) : report_group + 1'b1;
     end else if (settled) begin
       if (half_column) begin
         row_valid <= cross_valid;
@@ -337,14 +378,14 @@ module vx_convergence_ctrl
       fail_rows    <= '0;
       fail_cols    <= '0;
     end else if (block_start_q) begin
-      invalid_rows <= ~block_info.row_valid & load_row_mask;
+      invalid_rows <= (~block_info.row_valid | load_dead_rows) & load_row_mask;
       invalid_cols <= ~block_info.col_valid & load_col_mask;
-      fail_rows    <= (~block_info.row_valid | overload_rows) & load_row_mask;
+      fail_rows    <= (~block_info.row_valid | overload_rows | load_dead_rows) & load_row_mask;
       fail_cols    <= (~block_info.col_valid | overload_cols) & load_col_mask;
     end else begin
-      invalid_rows <= ~row_valid & row_mask;
+      invalid_rows <= (~row_valid & row_mask) | (row_only ? dead_rows : '0);
       invalid_cols <= ~col_valid & col_mask;
-      fail_rows    <= (~row_valid & row_mask) | (erasure_overload ? dead_rows : '0);
+      fail_rows    <= (~row_valid & row_mask) | (erasure_overload || row_only ? dead_rows : '0);
       fail_cols    <= (~col_valid & col_mask) | (erasure_overload ? dead_cols : '0);
     end
   end
@@ -393,11 +434,13 @@ module vx_convergence_ctrl
   logic                 reduced;
   logic                 evaluate_done;
   logic                 success;
+  logic                 rows_valid;
 
   assign evaluate_done = evaluate_step[EVALUATE_STEPS-1];
   assign failing = FAILING_W'(invalid_row_count) + FAILING_W'(invalid_col_count);
   assign converged = failing == '0;
-  assign success = converged && !erasure_overload;
+  assign success = converged && !erasure_overload && !row_only;
+  assign rows_valid = converged && row_only;
   assign stop = (early_term_en && converged) || halves_run >= max_half_iters;
   assign reduce_now = halves_run != '0 && reduce_en
       && REDUCE_THRESHOLD_W'(failing) <= reduce_threshold;
@@ -451,6 +494,8 @@ module vx_convergence_ctrl
               block_status.tag              <= block_tag;
               block_status.half_iters       <= halves_run;
               block_status.success          <= success;
+              block_status.row_only         <= row_only;
+              block_status.rows_valid       <= rows_valid;
               block_status.return_frame     <= return_en && !success;
               block_status.erasure_overload <= erasure_overload;
               block_status.framing_error    <= framing_error;
@@ -540,15 +585,17 @@ module vx_convergence_ctrl
 
   a_writes_in_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid || report_valid[0] |-> control_state == CONTROL_RUN)
+      write_valid || report_any |-> control_state == CONTROL_RUN)
   else $error("vx_convergence_ctrl: write or report outside a half-iteration");
 
-  // engines 0 to 7 alone report in a half-empty last group
+  // the engines of the lines inside the block report, which are engines 0
+  // to 7 in a half-empty last group and those of the listed rows in a
+  // row-only block
   logic [NUM_ENGINES-1:0] group_engines;
   logic [    WORDS_W-1:0] decoded_words;
 
-  assign group_engines = report_group == GROUP_W'(cross_last_group) && cross_last_half
-      ? NUM_ENGINES'({LANES{1'b1}}) : '1;
+  assign group_engines = half_column ? col_mask[NUM_ENGINES*report_group+:NUM_ENGINES]
+      : row_mask[NUM_ENGINES*report_group+:NUM_ENGINES];
   assign decoded_words = half_column ? col_words : row_words;
 
   a_reports_lockstep :
@@ -558,7 +605,7 @@ module vx_convergence_ctrl
 
   a_reports_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      report_valid[0] |-> report_group <= GROUP_W'(cross_last_group))
+      report_any |-> report_group <= GROUP_W'(cross_last_group))
   else $error("vx_convergence_ctrl: report of a group past the block");
 
   a_writes_in_block :
@@ -614,6 +661,39 @@ module vx_convergence_ctrl
       && block_status.hint_mismatch == block_info.hint_mismatch
       && block_status.hinted_count == block_info.hinted_count)
   else $error("vx_convergence_ctrl: hint fields of the status differ from the block's load");
+
+  // row-only blocks
+  a_row_only_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      half_start && row_only |-> half_index == '0 && max_half_iters == HALF_ITER_W'(1))
+  else $error("vx_convergence_ctrl: half-iteration %0d of a row-only block", half_index);
+
+  a_row_only_no_success :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done && block_status.row_only |-> !block_status.success)
+  else $error("vx_convergence_ctrl: success of row-only block %h", block_status.tag);
+
+  a_row_only_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done |-> block_status.row_only == row_only
+      && (!block_status.rows_valid || row_only))
+  else $error("vx_convergence_ctrl: row-only flags of block %h", block_status.tag);
+
+  a_rows_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done && row_only |-> block_status.rows_valid == ((row_valid | ~row_mask) == '1
+      && (dead_rows & row_mask) == '0))
+  else
+    $error("vx_convergence_ctrl: rows_valid of block %h against its listed rows", block_status.tag);
+
+  a_row_only_columns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done && row_only |-> block_status.fail_col_map == '0
+      && block_status.fail_col_count == '0 && !block_status.erasure_overload
+      && (block_status.fail_row_map & ~row_mask) == '0
+      && (dead_rows & ~block_status.fail_row_map) == '0)
+  else
+    $error("vx_convergence_ctrl: column or dead-row fields of row-only block %h", block_status.tag);
 
   a_maps_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
