@@ -564,7 +564,8 @@ output engine_latency(S) cycles after each line start, and the scheduler
 writes region (g, s) with the same step order. The writes start
 ARRAY_READ_LATENCY + engine_latency(S) cycles after the first read of the
 half-iteration, and an assertion checks that every region write coincides
-with an output beat of engine 0. After the last write and the last report
+with an output beat of engine 0 when engine 0 has a line in the region.
+After the last write and the last report
 of the half-iteration the scheduler signals half_end and waits for the
 convergence controller's decision before it starts the next half-iteration
 or ends the block. The load information of the decoding buffer reaches
@@ -588,10 +589,14 @@ is released in the cycle of block_done.
 
 line_start and engine_in_valid have one bit per engine (bit e to engine e),
 and line_cfg is shared. line_cfg.shortening holds the shortening of the
-lines being decoded. When L/8 is odd, the last group holds eight lines and
-engines 8 to 15 get neither a line start nor an input beat in its slot. They
-stay idle, so they produce no output beat and no report, and the array
-leaves their words unwritten. Engines 0 to 7 take the group as usual.
+lines being decoded. Each region request carries a line mask (read_lines,
+write_lines), in which bit e is set when engine e has a line in the region,
+and the array requests only the banks of those lines. An engine without a
+line gets neither a line start nor an input beat in that slot. It stays
+idle, so it produces no output beat and no report, and its words are
+neither read nor written. When L/8 is odd, the last group holds eight lines,
+and its mask holds engines 0 to 7, which take the group as usual. The
+other groups of a block without a row map have all sixteen bits set.
 
 .. list-table::
    :header-rows: 1
@@ -610,14 +615,53 @@ leaves their words unwritten. Engines 0 to 7 take the group as usual.
      - line report. Every engine that was given a line reports once per
        line, and all of them in the same cycle. In a half-empty last group
        only bits 0 to 7 are set
+   * - read_lines, write_lines
+     - NUM_ENGINES
+     - line mask of the region request on the same cycle, to the array
    * - decode_row_short, decode_col_code, decode_col_short
      - SHORT_W, 2, SHORT_W
      - shortening and column code of the decoding buffer, to the array
 
-The scheduler counts the reports of engine 0, which has a line in every
-group, and ends the half-iteration after ceil(L/16) of them. With both
-shortenings 0 every group is full, and the schedule is that of the
-unshortened codes cycle for cycle.
+The scheduler counts the cycles in which any engine reports, and ends the
+half-iteration after one report per slot, which is ceil(L/16) reports in a
+block without a row map. With both shortenings 0 every group is full, and
+the schedule is that of the unshortened codes cycle for cycle.
+
+Row-only blocks
+~~~~~~~~~~~~~~~
+
+A block whose descriptor sets row_only decodes the rows that its row map
+lists and nothing else. The register block refuses such a descriptor with
+more than one half-iteration, with the return enabled or with an empty map,
+so the block runs one row half-iteration (half-iteration 0) or none. A
+column half-iteration and a return pass never occur. The other words of the
+buffer hold data of an earlier block and are left alone.
+
+The half-iteration visits only the row groups g (rows 16g to 16g+15) that
+hold a listed row, in increasing order. The scheduler forms a 16-bit
+occupancy vector from the map, one bit per group, and sets the last slot to
+the popcount of that vector minus one. The slot counters of the reads and
+the writes count slots as in any half-iteration. Beside each of them a
+group register takes the lowest group of the occupancy vector at the first
+slot and, at the end of each slot, the lowest group above the current one,
+which a priority encoder finds. Slot k of the half-iteration therefore
+reads and writes the k-th visited group with the timing of any row group,
+and a half-iteration over m visited groups takes about (m + 3) S cycles
+plus the engine latency. Without a row map all bits of the vector are
+set, and the group registers follow the slot counters.
+
+The line mask of a visited group is its sixteen bits of the map. It is
+loaded into a register beside the group register at the start of the slot,
+so the wide map stays off the array port. Only the engines of listed rows
+take a line, and only the banks of listed rows are read and written. No
+listed row lies at or past n_c', so the map needs no separate rule for a
+half-empty last group. Half-iteration 0 reads no extrinsic, and with
+a limit of 1 it is the last that the descriptor allows, so no extrinsic is
+written either. Assertions at the end of vx_iteration_scheduler check that
+no region of a row-only block requests a bank of an unlisted row or leaves
+out a listed row of its group, that the groups are visited in increasing
+order and all of them, and that no half-iteration other than
+half-iteration 0 starts.
 
 Convergence controller
 ----------------------
@@ -693,12 +737,85 @@ when both are zero and its parity is even, which the constant factor does
 not affect, so the map X(j) = alpha^(n'-2-j) needs no separate table.
 
 In a half-empty last group only engines 0 to 7 assert report_valid. The
-capture takes report_valid[0] as before and clears the codeword flag and the
-corrected count of every engine without a report, so the lines past L
-never reach corrected_bits. Assertions check that reports come from all
-sixteen engines or from engines 0 to 7 in a half-empty last group, that no
-region write falls outside the groups and words of the block, and that no
-failing map bit is set outside the block.
+capture takes a cycle in which any bit of report_valid is set and clears
+the codeword flag and the corrected count of every engine without a report,
+so the lines past L never reach corrected_bits. Assertions check that the
+reports of a group come from the engines of its lines inside the row or
+column mask and from no others, that no region write falls outside the
+groups and words of the block, and that no failing map bit is set outside
+the block.
+
+Row-only blocks
+~~~~~~~~~~~~~~~
+
+A row-only block is judged on its listed rows alone. The controller takes
+row_only from block_info.desc in the cycle of block_start, with the word
+counts, and forms the masks of the block from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - value in a row-only block
+   * - row_mask
+     - the row map, masked to the rows below n_c'
+   * - col_mask
+     - zero, so column validity, column syndromes and column erasures do
+       not count
+   * - dead_rows
+     - the dead rows of block_info, which the input unit sets for the
+       listed rows holding at least d_r erasures
+   * - row_groups
+     - one bit per group of sixteen rows that holds a listed row
+
+The dead rows of a row-only block are added to its invalid and failing
+rows in each evaluation, because an erased row decodes to a codeword of
+its own choosing. A dead listed row therefore fails whatever its report,
+and it counts in the failing count. The decisions follow the rules of any
+block. With early termination the block leaves after zero half-iterations
+when no listed row is invalid at load and none is dead, and otherwise it
+runs the row half-iteration when its limit is 1. The limit then stops it.
+
+The reports of the half-iteration arrive in the order of the visited
+groups. report_group starts at the lowest group of row_groups and moves to
+the next one after each report, found by a priority encoder like the
+scheduler's, so a report updates the row validity of the group that sent
+it. The rows of a visited group that are not listed give no report and are
+left out by row_mask. The column accumulators still take the region writes,
+and their result is masked out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - status field
+     - row-only block
+   * - success
+     - 0
+   * - row_only
+     - 1
+   * - rows_valid
+     - set when the failing count is zero at the stop decision, which is
+       when every listed row is a codeword after the half-iteration (or at
+       load when none ran) and none is dead
+   * - fail_row_map, fail_row_count
+     - the listed rows that are invalid or dead
+   * - fail_col_map, fail_col_count
+     - 0
+   * - erasure_overload
+     - copied from block_info, where the input unit gives 0
+   * - corrected_bits
+     - the diff counts of the listed rows in the half-iteration, or 0
+   * - half_iters
+     - 0 or 1
+
+The erasure count, the framing error, the hint fields and the enable count
+are formed as for any block, and both new flags are 0 for all other
+blocks. return_frame stays clear, because the return enable is refused with
+row_only. Assertions at the end of vx_convergence_ctrl check that a
+row-only block never reports success, that rows_valid matches its listed
+rows and dead rows, that its column fields and overload flag are zero, that
+its failing map holds all of its dead listed rows, and that it starts no
+half-iteration other than half-iteration 0.
 
 Product encoder
 ---------------
