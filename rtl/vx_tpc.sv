@@ -403,10 +403,9 @@ module vx_tpc
   assert property (@(posedge clk) !core_rst_n ##1 !core_rst_n |-> !pready)
   else $error("apb ready in reset");
 
-  // engines run in lockstep, engines 8 to 15 idle in a half-empty last group
+  // engines run in lockstep, and those without a line in the written region idle
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      engine_out_valid == '0 || engine_out_valid == '1
-      || engine_out_valid == {{(NUM_ENGINES / 2) {1'b0}}, {(NUM_ENGINES / 2) {1'b1}}})
+      engine_out_valid == (write_req.valid ? write_req.lines : '0))
   else $error("engines out of lockstep");
 `endif
 

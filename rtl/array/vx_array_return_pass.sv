@@ -1,7 +1,10 @@
 module vx_array_return_pass (
     input logic clk,
     input logic rst_n,
+    // the pass covers every line of its regions
+    /* verilator lint_off UNUSEDSIGNAL */
     input vx_pkg::region_req_t request,
+    /* verilator lint_on UNUSEDSIGNAL */
     input vx_pkg::decode_shape_t shape,
     input logic [4:0] row_half_group,
     input vx_pkg::soft_rsp_t [vx_pkg::NUM_EXT_COPIES-1:0] ext_response,
@@ -166,6 +169,8 @@ module vx_array_return_pass (
       .rst_n(rst_n),
       .valid(stage_q[READ_STAGE].valid),
       .region(read_region),
+      .lines('1),
+      .buffer(stage_q[READ_STAGE].buffer),
       .row_code(stage_q[READ_STAGE].row_code),
       .row_short(stage_q[READ_STAGE].row_short),
       .col_code(shape.col_code),
@@ -179,6 +184,8 @@ module vx_array_return_pass (
       .rst_n(rst_n),
       .valid(write_req.valid),
       .region(write_region),
+      .lines('1),
+      .buffer(stage_q[WRITE_STAGE].buffer),
       .row_code(stage_q[WRITE_STAGE].row_code),
       .row_short(stage_q[WRITE_STAGE].row_short),
       .col_code(shape.col_code),
@@ -186,6 +193,10 @@ module vx_array_return_pass (
       .bank_enable(write_enable),
       .bank_addr(write_addr)
   );
+
+  a_pass_every_line :
+  assert property (@(posedge clk) disable iff (!rst_n) request.valid |-> &request.lines)
+  else $error("vx_array_return_pass: pass request leaves lines out");
 `endif
 
 endmodule
