@@ -67,6 +67,7 @@ module vx_control_completion_formal #(
   region_req_t                         write_req;
   logic                                write_valid;
   region_t                             write_region;
+  logic         [NUM_ENGINES-1:0]      write_lines;
   logic         [NUM_ENGINES-1:0]      line_start;
   half_cfg_t                           line_cfg;
   logic         [NUM_ENGINES-1:0]      engine_in_valid;
@@ -198,6 +199,7 @@ module vx_control_completion_formal #(
 
   assign write_valid = write_req.valid;
   assign write_region = write_req.region;
+  assign write_lines = write_req.lines;
   assign pass_valid = pass_req.valid;
   assign pass_region = pass_req.region;
   assign pass_read_copy = pass_req.ext_copies;
