@@ -26,8 +26,8 @@ enable: smtbmc yices
 [script]
 ring: read_slang -DSYNTHESIS --top vx_control_ring_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_scheduler_ring.sv vx_scheduler_regions.sv vx_iteration_scheduler.sv vx_control_ring_formal.sv
 success: read_slang -DSYNTHESIS --top vx_control_success_formal vx_pkg.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_ctrl.sv vx_control_success_formal.sv
-completion: read_slang -DSYNTHESIS --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_scheduler_ring.sv vx_scheduler_regions.sv vx_iteration_scheduler.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_ctrl.sv vx_control_completion_formal.sv
-completion_run: read_slang -DSYNTHESIS -G EARLY_TERM=0 -G RETURN=0 --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_scheduler_ring.sv vx_scheduler_regions.sv vx_iteration_scheduler.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_ctrl.sv vx_control_completion_formal.sv
+completion: read_slang -DSYNTHESIS -G ROW_ONLY=0 --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_scheduler_ring.sv vx_scheduler_regions.sv vx_iteration_scheduler.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_ctrl.sv vx_control_completion_formal.sv
+completion_run: read_slang -DSYNTHESIS -G EARLY_TERM=0 -G RETURN=0 -G ROW_ONLY=0 --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_scheduler_ring.sv vx_scheduler_regions.sv vx_iteration_scheduler.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_ctrl.sv vx_control_completion_formal.sv
 enable: read_slang -DSYNTHESIS --top vx_control_enable_formal vx_pkg.sv vx_convergence_enable_counter.sv vx_control_enable_formal.sv
 ring: prep -top vx_control_ring_formal
 success: prep -top vx_control_success_formal

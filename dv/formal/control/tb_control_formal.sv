@@ -39,6 +39,9 @@ module tb_control_formal;
   logic [HALF_ITER_W-1:0]      success_limit;
   logic                        success_early;
   logic                        success_overload;
+  logic                        success_row_only;
+  logic [           63:0]      success_map;
+  logic [           63:0]      success_dead;
   logic [           63:0]      success_rows;
   logic [           63:0]      success_cols;
   logic [           15:0][7:0] success_decisions;
@@ -55,6 +58,9 @@ module tb_control_formal;
       .max_half_iters    (success_limit),
       .early_term_en     (success_early),
       .erasure_overload  (success_overload),
+      .row_only          (success_row_only),
+      .row_map           (success_map),
+      .dead_rows         (success_dead),
       .load_rows         (success_rows),
       .load_cols         (success_cols),
       .decisions         (success_decisions),
@@ -70,6 +76,8 @@ module tb_control_formal;
   logic                        completion_return_en;
   logic                        completion_early;
   logic [HALF_ITER_W-1:0]      completion_limit;
+  logic                        completion_row_only;
+  logic [           63:0]      completion_map;
   logic [           63:0]      completion_rows;
   logic [           63:0]      completion_cols;
   logic [           15:0]      completion_codewords;
@@ -84,6 +92,8 @@ module tb_control_formal;
       .return_en          (completion_return_en),
       .early_term_en      (completion_early),
       .max_half_iters     (completion_limit),
+      .row_only           (completion_row_only),
+      .row_map            (completion_map),
       .load_rows          (completion_rows),
       .load_cols          (completion_cols),
       .report_codeword    (completion_codewords),
@@ -104,6 +114,20 @@ module tb_control_formal;
     return $urandom_range(99, 0) < percent;
   endfunction
 
+  // a few rows of each group, or of some groups only
+  function automatic logic [63:0] sparse_rows();
+    logic [63:0] value;
+    value = '0;
+    while (value == '0) begin
+      for (int g = 0; g < 4; g++) begin
+        if (chance(60)) begin
+          value[16*g+:16] = 16'($urandom) & 16'($urandom);
+        end
+      end
+    end
+    return value;
+  endfunction
+
   function automatic logic [63:0] mostly_ones(int unsigned percent);
     logic [63:0] value;
     value = '1;
@@ -117,6 +141,7 @@ module tb_control_formal;
   // Decisions are mostly zero and reports mostly codewords, so that blocks
   // converge often enough to report success.
   always @(negedge clk) begin
+    logic row_only_draw;
     ring_load_start <= chance(40);
     ring_load_done <= chance(20);
     ring_decide <= chance(30);
@@ -130,9 +155,13 @@ module tb_control_formal;
     success_write <= chance(80);
     success_report <= chance(50);
     success_end <= chance(30);
-    success_limit <= HALF_ITER_W'($urandom_range(MAX_HALF_ITERS, 0));
+    row_only_draw = chance(30);
+    success_row_only <= row_only_draw;
+    success_limit <= HALF_ITER_W'($urandom_range(row_only_draw ? 1 : MAX_HALF_ITERS, 0));
     success_early <= chance(70);
-    success_overload <= chance(5);
+    success_overload <= !row_only_draw && chance(5);
+    success_map <= sparse_rows();
+    success_dead <= chance(20) ? 64'(1) << $urandom_range(63, 0) : '0;
     success_rows <= mostly_ones(30);
     success_cols <= mostly_ones(30);
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -145,9 +174,12 @@ module tb_control_formal;
     completion_load_done <= chance(10);
     completion_unload_done <= chance(10);
     completion_return_done <= chance(10);
-    completion_return_en <= chance(50);
+    row_only_draw = chance(20);
+    completion_row_only <= row_only_draw;
+    completion_return_en <= !row_only_draw && chance(50);
     completion_early <= chance(50);
-    completion_limit <= HALF_ITER_W'($urandom_range(MAX_HALF_ITERS, 0));
+    completion_limit <= HALF_ITER_W'($urandom_range(row_only_draw ? 1 : MAX_HALF_ITERS, 0));
+    completion_map <= sparse_rows();
     completion_rows <= mostly_ones(50);
     completion_cols <= mostly_ones(50);
     completion_codewords <= chance(70) ? 16'hffff : 16'($urandom);
@@ -165,7 +197,11 @@ module tb_control_formal;
   int unsigned success_blocks;
   int unsigned success_seen;
   int unsigned success_halves;
+  int unsigned success_row_only_blocks;
+  int unsigned success_rows_valid;
   int unsigned completion_blocks[MAX_HALF_ITERS+1];
+  int unsigned completion_row_only_blocks;
+  int unsigned completion_row_only_halves;
 
   initial begin
     ring_unloads = 0;
@@ -174,7 +210,11 @@ module tb_control_formal;
     success_blocks = 0;
     success_seen = 0;
     success_halves = 0;
+    success_row_only_blocks = 0;
+    success_rows_valid = 0;
     completion_blocks = '{default: 0};
+    completion_row_only_blocks = 0;
+    completion_row_only_halves = 0;
   end
 
   always @(posedge clk) begin
@@ -186,9 +226,17 @@ module tb_control_formal;
     if (u_success.block_done) begin
       success_blocks++;
       if (u_success.block_status.success) success_seen++;
+      if (u_success.block_status.row_only) success_row_only_blocks++;
+      if (u_success.block_status.rows_valid) success_rows_valid++;
     end
     if (u_success.half_end) success_halves++;
     if (u_completion.block_done) completion_blocks[u_completion.limit]++;
+    if (u_completion.block_done && u_completion.block_info.desc.row_only) begin
+      completion_row_only_blocks++;
+    end
+    if (u_completion.half_end && u_completion.block_info.desc.row_only) begin
+      completion_row_only_halves++;
+    end
   end
 
   initial begin
@@ -201,6 +249,10 @@ module tb_control_formal;
              completion_passes[0], completion_passes[1], completion_passes[3]);
     $display("success: %0d blocks, %0d with success, %0d half-iterations", success_blocks,
              success_seen, success_halves);
+    $display("success: %0d row-only blocks, %0d with rows_valid", success_row_only_blocks,
+             success_rows_valid);
+    $display("completion: %0d row-only blocks, %0d of them with a half-iteration",
+             completion_row_only_blocks, completion_row_only_halves);
     for (int l = 0; l <= MAX_HALF_ITERS; l++) begin
       $display("completion: %0d blocks at limit %0d", completion_blocks[l], l);
       if (completion_blocks[l] == 0) completion_idle = 1'b1;
@@ -208,6 +260,9 @@ module tb_control_formal;
     if (ring_unloads > 100 && ring_returns > 30 && completion_passes[0] > 0
         && completion_passes[1] > 0 && completion_passes[3] > 0 && completion_passes[2] == 0
         && success_blocks > 20 && success_seen > 0 && success_halves > 50
+        && success_row_only_blocks > 5 && success_rows_valid > 0
+        && success_rows_valid < success_row_only_blocks
+        && completion_row_only_halves > 2
         && !completion_idle)
     begin
       $display("TEST PASSED %s", test_name);

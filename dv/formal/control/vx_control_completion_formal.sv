@@ -1,6 +1,7 @@
 module vx_control_completion_formal #(
     parameter bit EARLY_TERM = 1'b1,
-    parameter bit RETURN = 1'b1
+    parameter bit RETURN = 1'b1,
+    parameter bit ROW_ONLY = 1'b1
 ) (
     input logic                                clk,
     input logic                                load_start_request,
@@ -10,6 +11,8 @@ module vx_control_completion_formal #(
     input logic                                return_en,
     input logic                                early_term_en,
     input logic [vx_pkg::HALF_ITER_W-1:0]      max_half_iters,
+    input logic                                row_only,
+    input logic [                   63:0]      row_map,
     input logic [                   63:0]      load_rows,
     input logic [                   63:0]      load_cols,
     input logic [                   15:0]      report_codeword,
@@ -116,6 +119,8 @@ module vx_control_completion_formal #(
     load_info.desc.max_half_iters = max_half_iters;
     load_info.desc.early_term_en = EARLY_TERM && early_term_en;
     load_info.desc.return_en = RETURN && return_en;
+    load_info.desc.row_only = ROW_ONLY && row_only;
+    load_info.desc.row_map = MAX_N'(row_map);
     load_info.row_valid = MAX_N'(load_rows);
     load_info.col_valid = MAX_N'(load_cols);
   end
@@ -314,6 +319,12 @@ module vx_control_completion_formal #(
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assume (max_half_iters <= HALF_ITER_W'(MAX_HALF_ITERS));
+
+      // the register block refuses a row-only block with a limit above 1,
+      // an empty map or the return
+      if (load_done && ROW_ONLY && row_only) begin
+        assume (max_half_iters <= HALF_ITER_W'(1) && row_map != '0 && !(RETURN && return_en));
+      end
       if (decoding) begin
         assert (timer < bound);
         assert (TIMER_W'(phase_timer) < phase_bound(phase));

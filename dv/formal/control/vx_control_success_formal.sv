@@ -8,6 +8,9 @@ module vx_control_success_formal (
     input logic [vx_pkg::HALF_ITER_W-1:0]      max_half_iters,
     input logic                                early_term_en,
     input logic                                erasure_overload,
+    input logic                                row_only,
+    input logic [                   63:0]      row_map,
+    input logic [                   63:0]      dead_rows,
     input logic [                   63:0]      load_rows,
     input logic [                   63:0]      load_cols,
     input logic [                   15:0][7:0] decisions,
@@ -21,6 +24,7 @@ module vx_control_success_formal (
   localparam int unsigned N = code_n(CODE);
   localparam int unsigned M = code_m(CODE);
   localparam int unsigned GROUPS = N / NUM_ENGINES;
+  localparam int unsigned NUM_GROUPS = MAX_N / NUM_ENGINES;
   localparam int unsigned STEPS = N / LANES;
   localparam int unsigned ORDER = (1 << M) - 1;
 
@@ -71,6 +75,9 @@ module vx_control_success_formal (
   logic         [               3:0]      write_step = '0;
   logic         [               2:0]      report_count = '0;
   logic                                   writes_done;
+  logic         [               3:0]      write_visit;
+  logic         [               3:0]      report_visit;
+  logic         [   NUM_ENGINES-1:0]      report_lines;
 
   // The controller takes block_info in the cycle after block_start, so the
   // harness holds it through the block as the scheduler does.
@@ -78,17 +85,26 @@ module vx_control_success_formal (
   logic         [   HALF_ITER_W-1:0]      held_limit = '0;
   logic                                   held_early = 1'b0;
   logic                                   held_overload = 1'b0;
+  logic                                   held_row_only = 1'b0;
+  logic         [              63:0]      held_map = '0;
+  logic         [              63:0]      held_dead = '0;
   logic         [              63:0]      held_rows = '0;
   logic         [              63:0]      held_cols = '0;
   logic         [   HALF_ITER_W-1:0]      info_limit;
   logic                                   info_early;
   logic                                   info_overload;
+  logic                                   info_row_only;
+  logic         [              63:0]      info_map;
+  logic         [              63:0]      info_dead;
   logic         [              63:0]      info_rows;
   logic         [              63:0]      info_cols;
 
   assign info_limit = block_start ? max_half_iters : held_limit;
   assign info_early = block_start ? early_term_en : held_early;
   assign info_overload = block_start ? erasure_overload : held_overload;
+  assign info_row_only = block_start ? row_only : held_row_only;
+  assign info_map = block_start ? row_map : held_map;
+  assign info_dead = block_start ? dead_rows : held_dead;
   assign info_rows = block_start ? load_rows : held_rows;
   assign info_cols = block_start ? load_cols : held_cols;
 
@@ -98,18 +114,64 @@ module vx_control_success_formal (
       held_limit    <= max_half_iters;
       held_early    <= early_term_en;
       held_overload <= erasure_overload;
+      held_row_only <= row_only;
+      held_map      <= row_map;
+      held_dead     <= dead_rows;
       held_rows     <= load_rows;
       held_cols     <= load_cols;
     end
   end
 
-  assign writes_done = write_group == 3'(GROUPS);
+  // A row-only block visits only the groups that hold a listed row, in
+  // slots that follow each other, and only the engines of listed rows take
+  // a line and report. The slot counts write_group and report_count stand
+  // for these groups.
+  logic [GROUPS-1:0] held_groups;
+  logic [       2:0] slots;
+
+  function automatic logic [NUM_ENGINES-1:0] group_lines(int unsigned group);
+    if (group >= GROUPS) begin
+      return '0;
+    end
+    return held_row_only ? held_map[NUM_ENGINES*group+:NUM_ENGINES] : '1;
+  endfunction
+
+  // group of slot k, and one past the last visited group when k is the slot count
+  function automatic logic [3:0] slot_group(logic [2:0] slot);
+    logic [3:0] group;
+    int unsigned seen;
+    group = '0;
+    seen  = 0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (held_groups[g]) begin
+        if (seen == 32'(slot)) begin
+          group = 4'(g);
+        end
+        seen++;
+        if (seen == 32'(slot)) begin
+          group = 4'(g + 1);
+        end
+      end
+    end
+    return group;
+  endfunction
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_held_group
+    assign held_groups[g] = |group_lines(g);
+  end
+
+  assign slots = 3'($countones(held_groups));
+  assign write_visit = slot_group(write_group);
+  assign report_visit = slot_group(report_count);
+  assign report_lines = group_lines(32'(report_visit));
+
+  assign writes_done = write_group == slots;
   assign block_start = rst_n && idle && start_request;
   assign half_start = rst_n && go && half_start_request;
   assign write_valid = running && write_request && !writes_done;
-  assign write_region = '{column: column, group: 4'(write_group), step: 5'(write_step)};
-  assign report_valid = {NUM_ENGINES{running && report_request && report_count < write_group}};
-  assign half_end = running && end_request && writes_done && report_count == 3'(GROUPS);
+  assign write_region = '{column: column, group: write_visit, step: 5'(write_step)};
+  assign report_valid = running && report_request && report_count < write_group ? report_lines : '0;
+  assign half_end = running && end_request && writes_done && report_count == slots;
 
   always_comb begin
     block_info = '0;
@@ -119,7 +181,10 @@ module vx_control_success_formal (
     block_info.desc.early_term_en = info_early;
     block_info.desc.p = 3'd3;
     block_info.desc.reduced_p = 3'd3;
+    block_info.desc.row_only = info_row_only;
+    block_info.desc.row_map = MAX_N'(info_map);
     block_info.erasure_overload = info_overload;
+    block_info.dead_rows = MAX_N'(info_dead);
     block_info.row_valid = MAX_N'(info_rows);
     block_info.col_valid = MAX_N'(info_cols);
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -161,7 +226,7 @@ module vx_control_success_formal (
         write_group <= write_group + 1'b1;
       end
     end
-    if (report_valid[0]) begin
+    if (report_valid != '0) begin
       report_count <= report_count + 1'b1;
     end
     if (half_end) begin
@@ -207,6 +272,7 @@ module vx_control_success_formal (
   localparam element_table_t ELEMENT = build_elements();
 
   logic                    sum_valid = 1'b0;
+  logic                    sum_last;
   logic [      2:0]        sum_group;
   logic [      3:0]        sum_step;
   logic [     15:0][  7:0] sum_bits;
@@ -222,13 +288,19 @@ module vx_control_success_formal (
   logic [      2:0]        added_group = '0;
   logic [      3:0]        added_step = '0;
 
+  // The sums follow the slots, and the extension position is that of the
+  // last group. In a row-only block a slot can hold a later group, whose
+  // columns the controller does not count, and the sums then stand for the
+  // controller's own.
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       next_s1[k]     = '0;
       next_parity[k] = 1'b0;
       for (int e = 0; e < NUM_ENGINES; e++) begin
         if (sum_bits[e][k]) begin
-          next_s1[k]     = next_s1[k] ^ ELEMENT[NUM_ENGINES*sum_group+e];
+          if (!(sum_last && e == NUM_ENGINES - 1)) begin
+            next_s1[k] = next_s1[k] ^ ELEMENT[NUM_ENGINES*sum_group+e];
+          end
           next_parity[k] = !next_parity[k];
         end
       end
@@ -242,6 +314,7 @@ module vx_control_success_formal (
     sum_valid  <= write_valid;
     term_valid <= sum_valid;
     if (write_valid) begin
+      sum_last  <= write_visit == 4'(GROUPS - 1);
       sum_group <= write_group;
       sum_step  <= write_step;
       sum_bits  <= decisions;
@@ -270,13 +343,18 @@ module vx_control_success_formal (
 
   // reference validity of every row and column
   // The decoded dimension takes the engine reports and the other dimension
-  // the syndromes, once the last write has been summed after half_end.
+  // the syndromes, once the last write has been summed after half_end. A
+  // group that is not visited keeps its lines, and an engine without a line
+  // counts as an invalid line.
   logic [N-1:0] row_ok = '0;
   logic [N-1:0] col_ok = '0;
   logic [N-1:0] row_before = '0;
   logic [N-1:0] col_before = '0;
   logic [N-1:0] half_report = '0;
   logic         overload = 1'b0;
+  logic         block_row_only = 1'b0;
+  logic [N-1:0] block_map = '0;
+  logic [N-1:0] block_dead = '0;
   logic         commit_due = 1'b0;
   logic         commit;
 
@@ -284,16 +362,19 @@ module vx_control_success_formal (
 
   always_ff @(posedge clk) begin
     if (start_taken) begin
-      row_ok   <= held_rows;
-      col_ok   <= held_cols;
-      overload <= held_overload;
+      row_ok         <= held_rows;
+      col_ok         <= held_cols;
+      overload       <= held_overload;
+      block_row_only <= held_row_only;
+      block_map      <= held_map;
+      block_dead     <= held_dead;
     end
     if (half_start) begin
-      row_before <= row_ok;
-      col_before <= col_ok;
-    end
-    if (report_valid[0]) begin
-      half_report[NUM_ENGINES*report_count+:NUM_ENGINES] <= codewords;
+      row_before  <= row_ok;
+      col_before  <= col_ok;
+      half_report <= half_index[0] ? col_ok : row_ok;
+    end else if (report_valid != '0) begin
+      half_report[NUM_ENGINES*report_visit+:NUM_ENGINES] <= codewords & report_valid;
     end
     if (half_end) begin
       commit_due <= 1'b1;
@@ -385,18 +466,46 @@ module vx_control_success_formal (
     end
   end
 
+  // groups of the controller's row mask, which pick its reported groups
+  logic [NUM_GROUPS-1:0] mask_groups;
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_mask_group
+    assign mask_groups[g] = |u_convergence.row_mask[NUM_ENGINES*g+:NUM_ENGINES];
+  end
+
+  // the listed rows of a row-only block are all codewords and none is dead
+  logic listed_valid;
+
+  assign listed_valid = (row_ok | ~block_map) == '1 && (block_dead & block_map) == '0;
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assume (max_half_iters <= 4'(MAX_HALF_ITERS));
 
-      // success only when every row and column is a codeword
+      // A row-only block has at most one half-iteration, at least one listed
+      // row and no erasure overload, as the register block and the input
+      // unit give it.
+      if (block_start && row_only) begin
+        assume (max_half_iters <= 4'd1 && row_map != '0 && !erasure_overload);
+      end
+
+      // success only when every row and column is a codeword, and never for
+      // a row-only block
       if (block_done && block_status.success) begin
-        assert (row_ok == '1 && col_ok == '1 && !overload);
+        assert (!block_row_only && row_ok == '1 && col_ok == '1 && !overload);
+      end
+
+      // rows_valid only for a row-only block whose listed rows are valid
+      if (block_done && block_status.rows_valid) begin
+        assert (block_row_only && listed_valid);
       end
 
       // invariants for the induction
       assert (!(control_state == CONTROL_DRAIN || control_state == CONTROL_IDLE)
-          || !u_convergence.block_status.success || (row_ok == '1 && col_ok == '1 && !overload));
+          || !u_convergence.block_status.success
+          || (!block_row_only && row_ok == '1 && col_ok == '1 && !overload));
+      assert (!(control_state == CONTROL_DRAIN || control_state == CONTROL_IDLE)
+          || !u_convergence.block_status.rows_valid || (block_row_only && listed_valid));
       assert ((control_state == CONTROL_IDLE) == (idle || block_done || start_taken));
       assert (u_convergence.block_start_q == start_taken);
       assert (!start_taken || (!idle && !block_done));
@@ -411,9 +520,16 @@ module vx_control_success_formal (
       assert (u_convergence.row_code == CODE && u_convergence.col_code == CODE);
       assert (u_convergence.cross_code == CODE);
       assert (u_convergence.u_syndrome.lane_field == {LANES{2'(CODE)}});
-      assert (started || (control_state == CONTROL_IDLE && !u_convergence.block_status.success));
-      assert (u_convergence.row_mask == (started ? MAX_N'({N{1'b1}}) : '0));
-      assert (u_convergence.col_mask == (started ? MAX_N'({N{1'b1}}) : '0));
+      assert (started || (control_state == CONTROL_IDLE && !u_convergence.block_status.success
+          && !u_convergence.block_status.rows_valid));
+      assert (u_convergence.row_only == held_row_only);
+      assert (start_taken || (held_row_only == block_row_only && held_map == block_map
+          && held_dead == block_dead));
+      assert (u_convergence.row_mask
+          == (started ? MAX_N'(block_row_only ? block_map : {N{1'b1}}) : '0));
+      assert (u_convergence.col_mask == (started && !block_row_only ? MAX_N'({N{1'b1}}) : '0));
+      assert (u_convergence.dead_rows == (MAX_N'(block_dead) & u_convergence.row_mask));
+      assert (u_convergence.row_groups == mask_groups);
       assert (u_convergence.row_words == ((started || start_taken) ? 6'(STEPS) : '0));
       assert (u_convergence.col_words == ((started || start_taken) ? 6'(STEPS) : '0));
       assert (!u_convergence.cross_last_half);
@@ -425,11 +541,14 @@ module vx_control_success_formal (
       assert (u_convergence.u_syndrome.capture_valid == sum_valid);
       assert (u_convergence.u_syndrome.term_valid == term_valid);
       assert (write_group <= 3'(GROUPS) && write_step < 4'(STEPS) && (!writes_done || write_step == '0));
+      assert (running || write_step == '0);
+      assert (!(in_half || after_half) || write_group <= slots);
       assert (added_group <= 3'(GROUPS) && added_step < 4'(STEPS)
           && (added_group != 3'(GROUPS) || added_step == '0));
       assert (report_count <= write_group);
       if (control_state == CONTROL_EVALUATE && u_convergence.evaluate_step != 4'd1) begin
-        assert (u_convergence.invalid_rows == (~u_convergence.row_valid & u_convergence.row_mask));
+        assert (u_convergence.invalid_rows == ((~u_convergence.row_valid & u_convergence.row_mask)
+            | (u_convergence.row_only ? u_convergence.dead_rows : '0)));
         assert (u_convergence.invalid_cols == (~u_convergence.col_valid & u_convergence.col_mask));
       end
       if (control_state == CONTROL_EVALUATE && u_convergence.evaluate_step[3:2] != '0) begin
@@ -446,7 +565,7 @@ module vx_control_success_formal (
       end
       if (sum_valid) begin
         assert (u_convergence.u_syndrome.capture_step == 5'(sum_step));
-        assert (u_convergence.u_syndrome.capture_last == (sum_group == 3'(GROUPS - 1)));
+        assert (u_convergence.u_syndrome.capture_last == sum_last);
         assert (u_convergence.u_syndrome.capture_bits == sum_bits);
       end
       if (term_valid) begin
@@ -464,19 +583,30 @@ module vx_control_success_formal (
         assert (!term_valid || term_step == added_step);
         assert (!sum_valid || 6'(STEPS * 32'(sum_group) + 32'(sum_step)) == added + 6'(term_valid));
         assert (syndrome_match == '1);
-        assert (32'(report_count) == 32'(u_convergence.report_group)
-            + 32'(u_convergence.report_captured));
-        assert (!u_convergence.report_captured || u_convergence.report_codeword
+        assert (u_convergence.report_group == slot_group(
+            report_count - 3'(u_convergence.report_captured)
+        ));
+        assert (!u_convergence.report_captured
+            || (u_convergence.report_codeword & u_convergence.report_present)
             == half_report[NUM_ENGINES*u_convergence.report_group[1:0]+:NUM_ENGINES]);
-        assert (!u_convergence.report_captured || u_convergence.report_present == '1);
+        assert (!u_convergence.report_captured || u_convergence.report_present == group_lines(
+            32'(u_convergence.report_group)
+        ));
         assert (dut_decoded == decoded_expected);
         assert (dut_crossing == crossing_before);
+        for (int g = 0; g < GROUPS; g++) begin
+          if (32'(g) > 32'(u_convergence.report_group)
+              || (32'(g) == 32'(u_convergence.report_group) && !u_convergence.report_captured)) begin
+            assert (half_report[NUM_ENGINES*g+:NUM_ENGINES]
+                == decoded_before[NUM_ENGINES*g+:NUM_ENGINES]);
+          end
+        end
       end
       if (in_half) begin
         assert (!commit_due && row_ok == row_before && col_ok == col_before);
       end
       if (after_half) begin
-        assert (writes_done && report_count == 3'(GROUPS));
+        assert (writes_done && report_count == slots);
         assert (commit_due || (!sum_valid && !term_valid));
         assert (commit_due || row_ok == (column ? cross_ok : half_report));
         assert (commit_due || col_ok == (column ? half_report : cross_ok));
@@ -491,12 +621,18 @@ module vx_control_success_formal (
 `ifndef SYNTHESIS
   a_success_only_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      block_done && block_status.success |-> row_ok == '1 && col_ok == '1 && !overload);
+      block_done && block_status.success |->
+      !block_row_only && row_ok == '1 && col_ok == '1 && !overload);
+
+  a_rows_valid_only_when_listed_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done && block_status.rows_valid |-> block_row_only && listed_valid);
 
   a_status_held_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       (control_state == CONTROL_DRAIN || control_state == CONTROL_IDLE)
-      && u_convergence.block_status.success |-> row_ok == '1 && col_ok == '1 && !overload);
+      && u_convergence.block_status.success |->
+      !block_row_only && row_ok == '1 && col_ok == '1 && !overload);
 
   a_syndromes_match :
   assert property (@(posedge clk) disable iff (!rst_n)
