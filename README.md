@@ -115,9 +115,9 @@ requirements are given beside the result and are never adjusted to it.
 | cover points of the test plan, shortened modes, the return path and the hint input included | all | 77 of 77 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight, block order on the decoded and the return output | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
 | mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 drawn on the lines of the return path and of the shortened encoder and formatter paths, and 12 drawn on the lines of the hint input | at most two waived survivors | 71 of 73 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of the unit from reset), none waived. A change that reaches an output is refuted by the same proof in every run | `make mutants` |
-| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +65 ps, and no failing path with ideal clocks (worst +132.9 ps, inside the engines' extrinsic scaling). 1,468,042 cells, 299,154 flops, 321 macros | `make synth` |
-| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +704.9 ps (scheduler's read start to the convergence controller's column flags) | `make synth` |
-| synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9 and top_encoder_framing pass with the same checks as on the RTL (2,394, 5,619, 23,639 and 6,866 checks), and every control output, `s_hint_tready` among them, is known through and after reset | `make netlist-test`, `make netlist-x` |
+| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +63 ps, and no failing path with ideal clocks (worst +104.3 ps, in the register block's descriptor checks). 1,487,150 cells, 302,992 flops, 321 macros | `make synth` |
+| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +956.4 ps (scheduler's read start to the convergence controller's row flags) | `make synth` |
+| synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short and top_encoder_framing pass with the same checks as on the RTL (2,394, 5,619, 23,639, 17,505 and 6,866 checks), and every control output, `s_hint_tready` among them, is known through and after reset | `make netlist-test`, `make netlist-x` |
 | layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all ten units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +97.5 ps (product encoder, WC), worst hold +8.6 ps (iteration scheduler, BC), every routed netlist proved equal. The seven units that the hint input changed were laid out again on the final RTL, and the engine, soft array and product encoder keep their layouts of the unchanged RTL | `make pnr` |
 | clean-clone CI run, eight cores | at most 30 minutes | 20 minutes (1,214 s), every step passed, with no other work on the machine. The mutants end last (1,029 s on a quarter of the cores, after the test inputs, of which the two equivalence proofs and their refuted check take up to 12 minutes), ahead of the proofs (998 s on half of the cores) and the coverage build and its tests (466 s and 434 s) | `.ci/run` |
 
