@@ -100,14 +100,17 @@ module vx_array_region_check (
 
   // positions reached since the first region of the half-iteration
   // A half-iteration of a row map starts at its first listed group, which
-  // can be past group 0, and it is the only one of its block, so the first
-  // region of a new buffer starts one as well.
+  // can be past group 0, and visits its groups in increasing order. So a
+  // region of step 0 whose group is not past the last one, or that changes
+  // the buffer or the shape, starts a new half-iteration too.
   logic [MAX_N-1:0][MAX_WORDS-1:0] touched_q;
   logic [MAX_N-1:0] rows_named_q;
   logic open_q;
   logic column_q;
   logic masked_q;
   logic [1:0] buffer_q;
+  logic [3:0] group_q;
+  int unsigned row_words_q;
   code_e code_q;
   short_t short_q;
   int unsigned touched_count_q;
@@ -116,7 +119,9 @@ module vx_array_region_check (
   logic duplicate;
   logic previous_complete;
 
-  assign restart = valid && region.step == '0 && (region.group == '0 || buffer != buffer_q);
+  assign restart = valid && region.step == '0 && (region.group == '0 || region.group <= group_q
+      || buffer != buffer_q || region.column != column_q || row_code != code_q
+      || row_short != short_q);
 
   always_comb begin
     duplicate = 1'b0;
@@ -130,7 +135,7 @@ module vx_array_region_check (
   // with some lines left out, every row that a region named must be complete
   assign previous_complete = touched_count_q == (masked_q ? $countones(
       rows_named_q
-  ) * row_words : block_words_q);
+  ) * row_words_q : block_words_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,6 +145,8 @@ module vx_array_region_check (
       column_q <= 1'b0;
       masked_q <= 1'b0;
       buffer_q <= '0;
+      group_q <= '0;
+      row_words_q <= 0;
       code_q <= CODE_N64;
       short_q <= '0;
       touched_count_q <= 0;
@@ -176,6 +183,7 @@ module vx_array_region_check (
       rows_named_q <= rows_named;
       masked_q <= masked;
       buffer_q <= buffer;
+      group_q <= region.group;
       touched_count_q <= count;
       if (restart) begin
         open_q <= 1'b1;
@@ -183,6 +191,7 @@ module vx_array_region_check (
         code_q <= row_code;
         short_q <= row_short;
         block_words_q <= block_rows * row_words;
+        row_words_q <= row_words;
       end
     end
   end
