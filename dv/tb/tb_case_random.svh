@@ -65,6 +65,7 @@
     logic [  4:0] refused;
     logic [  4:0] bits;
     logic [159:0] words;
+    logic [ROW_MAP_W-1:0] map;
     logic [ 63:0] encoder_words;
     resets_at_start = resets_done;
     source_hold = 1'b1;
@@ -105,7 +106,7 @@
       bits = 5'(1 << ERROR_DEC_INVALID);
       if (level[2:0] == 3'(QUEUE_DEPTH)) bits[ERROR_DEC_FULL] = 1'b1;
       expected_refusal <= bits;
-      push_decoder_words(invalid_decoder_words(dec_desc[0], $urandom_range(8)));
+      push_decoder_words(invalid_decoder_words(dec_desc[0], $urandom_range(8)), dec_row_map[0]);
       expected_refusal <= '0;
       refused |= bits;
     end
@@ -140,12 +141,13 @@
     if (level[2:0] == 3'(QUEUE_DEPTH)) begin
       bits  = 5'(1 << ERROR_DEC_FULL);
       words = dec_desc[dec_pushed%num_dec_blocks];
+      map   = dec_row_map[dec_pushed%num_dec_blocks];
       if ($urandom_range(1) == 1) begin
         words = invalid_decoder_words(words, $urandom_range(8));
         bits[ERROR_DEC_INVALID] = 1'b1;
       end
       expected_refusal <= bits;
-      push_decoder_words(words);
+      push_decoder_words(words, map);
       expected_refusal <= '0;
       dec_full_refusals++;
       refused |= bits;

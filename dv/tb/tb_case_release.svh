@@ -12,7 +12,8 @@
     for (int unsigned variant = 0; variant < 9; variant++) begin
       words = invalid_decoder_words(dec_desc[0], variant);
       expected_refusal <= invalid;
-      refused_decoder_push(words, invalid, '0, $sformatf("invalid decoder push %0d", variant));
+      refused_decoder_push(words, dec_row_map[0], invalid, '0, $sformatf(
+                           "invalid decoder push %0d", variant));
     end
 
     // a full decoder queue, then a full queue and an invalid field at once
@@ -23,12 +24,13 @@
     apb_check(ADDR_QUEUE_LEVEL, 32'(QUEUE_DEPTH), "QUEUE_LEVEL with a full decoder queue");
     full = 5'(1 << ERROR_DEC_FULL);
     expected_refusal <= full;
-    refused_decoder_push(dec_desc[QUEUE_DEPTH], full, 32'(QUEUE_DEPTH),
+    refused_decoder_push(dec_desc[QUEUE_DEPTH], dec_row_map[QUEUE_DEPTH], full, 32'(QUEUE_DEPTH),
                          "push to a full decoder queue");
     words = dec_desc[QUEUE_DEPTH];
     words[32+:8] = 8'd4;
     expected_refusal <= full | invalid;
-    refused_decoder_push(words, full | invalid, 32'(QUEUE_DEPTH), "invalid push to a full queue");
+    refused_decoder_push(words, dec_row_map[QUEUE_DEPTH], full | invalid, 32'(QUEUE_DEPTH),
+                         "invalid push to a full queue");
 
     // the encoder queue
     invalid = 5'(1 << ERROR_ENC_INVALID);

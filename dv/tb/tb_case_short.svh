@@ -8,7 +8,7 @@
       if (refused_rows[r][REFUSED_KIND+:4] == 0) begin
         what = $sformatf("refused decoder push %0d, DEC_DESC0 %h DEC_DESC1 %h", r,
                          refused_rows[r][31:0], refused_rows[r][63:32]);
-        refused_decoder_push(refused_rows[r][159:0], bits, '0, what);
+        refused_decoder_push(refused_rows[r][159:0], refused_map[r], bits, '0, what);
       end else begin
         what = $sformatf("refused encoder push %0d, ENC_DESC0 %h ENC_DESC1 %h", r,
                          refused_rows[r][191:160], refused_rows[r][223:192]);
@@ -16,6 +16,7 @@
       end
       if (refused_rows[r][REFUSED_REASON+REASON_SHORTENING]) shortening_refusals++;
       if (refused_rows[r][REFUSED_REASON+REASON_STRIDE]) stride_refusals++;
+      if (refused_rows[r][REFUSED_REASON+REASON_ROW_ONLY]) row_rule_refusals++;
     end
     llr_enabled = 1'b1;
     enc_enabled = 1'b1;

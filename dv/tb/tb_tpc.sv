@@ -121,5 +121,6 @@ module tb_tpc;
   `include "tb_case_return.svh"
   `include "tb_case_hint.svh"
   `include "tb_case_random.svh"
+  `include "tb_case_row.svh"
 
 endmodule

@@ -89,7 +89,18 @@
     end
   endtask
 
-  task automatic push_decoder_words(input logic [159:0] words);
+  // A row-only descriptor takes its row map first. Any other descriptor
+  // leaves the staging map as the last row-only push wrote it, which the
+  // design must ignore.
+  task automatic push_decoder_words(input logic [159:0] words, input logic [ROW_MAP_W-1:0] map);
+    if (words[DESC_ROW_ONLY]) begin
+      for (int unsigned w = 0; w < ROW_MAP_WORDS; w++) begin
+        apb_write(ADDR_DEC_ROW_MAP + 12'(4 * w), map[32*w+:32]);
+        if (apb_aborted) return;
+      end
+      row_map_readback(map);
+      if (apb_aborted) return;
+    end
     for (int unsigned w = 0; w < 5; w++) begin
       apb_write(ADDR_DEC_DESC0 + 12'(4 * w), words[32*w+:32]);
       if (apb_aborted) return;
@@ -106,7 +117,7 @@
   endtask
 
   task automatic push_decoder(int unsigned block);
-    push_decoder_words(dec_desc[block]);
+    push_decoder_words(dec_desc[block], dec_row_map[block]);
   endtask
 
   task automatic push_encoder(int unsigned block);
@@ -204,6 +215,18 @@
     return sum;
   endfunction
 
+  // failed blocks among the first count decoded since the last reset
+  function automatic int unsigned model_failed(int unsigned count);
+    int unsigned blocks;
+    int unsigned first;
+    blocks = 0;
+    first  = section_start();
+    for (int unsigned b = first; b < first + count && b < num_dec_blocks; b++) begin
+      if (status_failed(dec_out[status_start(b)][63:0])) blocks++;
+    end
+    return blocks;
+  endfunction
+
   // blocks with a hinted position among the first count decoded since the last reset
   function automatic int unsigned model_hinted(int unsigned count);
     int unsigned blocks;
@@ -223,7 +246,7 @@
       ADDR_ERROR: return {27'd0, read_error};
       ADDR_IRQ_STATUS: return {28'd0, read_irq_status};
       ADDR_STAT: return read_dec_done;
-      ADDR_STAT + 12'h4: return 32'(read_dec_done) - 32'(model_sum(read_dec_done, 20, 1));
+      ADDR_STAT + 12'h4: return model_failed(read_dec_done);
       ADDR_STAT + 12'h8: return read_enc_done;
       ADDR_STAT + 12'hc: return 32'(model_sum(read_dec_done, 16, 4));
       ADDR_STAT + 12'h10: return 32'(model_sum(read_dec_done, 32, 17));
@@ -266,9 +289,10 @@
     apb_check(ADDR_ERROR, '0, {"ERROR cleared after ", what});
   endtask
 
-  task automatic refused_decoder_push(input logic [159:0] words, input logic [4:0] bits,
-                                      input logic [31:0] level, input string what);
-    push_decoder_words(words);
+  task automatic refused_decoder_push(input logic [159:0] words, input logic [ROW_MAP_W-1:0] map,
+                                      input logic [4:0] bits, input logic [31:0] level,
+                                      input string what);
+    push_decoder_words(words, map);
 
     // set and cleared with nonblocking writes so that the push edge sees a settled value
     apb_check(ADDR_QUEUE_LEVEL, level, {"QUEUE_LEVEL after ", what});
@@ -296,7 +320,11 @@
       4: {words[14:12], words[10:8]} = {3'd2, 3'd4};
       5: {words[14:12], words[10:8]} = {3'd4, 3'd3};
       6: words[7:4] = 4'd9;
-      7: words[32+:8] = 8'd2;
+      // a row-only descriptor ignores its stride, so it takes the return enable instead
+      7: begin
+        if (words[DESC_ROW_ONLY]) words[DESC_RETURN_EN] = 1'b1;
+        else words[32+:8] = 8'd2;
+      end
       default: {words[18], words[14:12]} = {1'b0, 3'd6};
     endcase
     return words;

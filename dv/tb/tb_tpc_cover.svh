@@ -1,5 +1,5 @@
   // cover points of the test plan
-  localparam int unsigned NUM_COVERS = 77;
+  localparam int unsigned NUM_COVERS = 88;
   localparam int unsigned COVER_CODES = 0;
   localparam int unsigned COVER_EARLY_EXIT = 9;
   localparam int unsigned COVER_ZERO_EXIT = 10;
@@ -63,8 +63,20 @@
   localparam int unsigned COVER_HINT_BACK_TO_BACK = 74;
   localparam int unsigned COVER_HINT_AFTER_RESET = 75;
   localparam int unsigned COVER_HINT_STALL = 76;
+  localparam int unsigned COVER_ROW_ONLY = 77;
+  localparam int unsigned COVER_ROWS_VALID = 78;
+  localparam int unsigned COVER_ROW_NO_DATA = 79;
+  localparam int unsigned COVER_ROW_DEAD = 80;
+  localparam int unsigned COVER_ROW_LIMIT = 81;
+  localparam int unsigned COVER_ROW_ZERO_EXIT = 82;
+  localparam int unsigned COVER_ROW_SKIPPED = 83;
+  localparam int unsigned COVER_ROW_HINTED = 84;
+  localparam int unsigned COVER_ROW_FRAMING = 85;
+  localparam int unsigned COVER_ROW_REFUSED = 86;
+  localparam int unsigned COVER_ROW_RESET_MID = 87;
   localparam int unsigned BACK_TO_BACK_CYCLES = 16;
   localparam int unsigned HINT_BACK_TO_BACK_CYCLES = 32;
+  localparam int unsigned FRAMING_FLAGS = 4;
 
   logic [NUM_COVERS-1:0] cover_hit;
   int unsigned cover_count[NUM_COVERS];
@@ -75,6 +87,7 @@
   int unsigned llr_block_index;
   logic ret_done_event;
   logic [3:0] frame_limit;
+  logic row_block_done;
 
   assign ret_done_event = tb_rst_n && m_ret_tvalid && m_ret_tready && m_ret_tlast &&
       ret_frame_block < num_dec_blocks;
@@ -179,6 +192,22 @@
         !hint_enabled(llr_head_block - 1) && cycle - llr_end_cycle <= HINT_BACK_TO_BACK_CYCLES;
     cover_hit[COVER_HINT_AFTER_RESET] = first_cycle_after_reset && s_hint_tvalid;
     cover_hit[COVER_HINT_STALL] = tb_rst_n && !ports_closed && s_hint_tvalid && !s_hint_tready;
+
+    // row-only blocks
+    row_block_done = block_done_pulse && block_done_flags[FLAG_ROW_ONLY];
+    cover_hit[COVER_ROW_ONLY] = row_block_done;
+    cover_hit[COVER_ROWS_VALID] = row_block_done && block_done_flags[FLAG_ROWS_VALID];
+    cover_hit[COVER_ROW_NO_DATA] = row_block_done && block_done_flags[FLAG_NO_DATA];
+    cover_hit[COVER_ROW_DEAD] = row_block_done && block_done_flags[FLAG_DEAD_ROW];
+    cover_hit[COVER_ROW_LIMIT] = row_block_done && block_done_flags[FLAG_NOT_CONVERGED];
+    cover_hit[COVER_ROW_ZERO_EXIT] = row_block_done && block_done_flags[FLAG_ZERO_EXIT];
+    cover_hit[COVER_ROW_SKIPPED] = row_block_done && block_done_flags[FLAG_SKIPPED];
+    cover_hit[COVER_ROW_HINTED] = row_block_done && block_done_hints[HINT_MATCHED] &&
+        block_done_hints[HINT_HINTED];
+    cover_hit[COVER_ROW_FRAMING] = row_block_done &&
+        block_done_flags[FLAG_EARLY_TLAST+:FRAMING_FLAGS] != '0;
+    cover_hit[COVER_ROW_REFUSED] = counter_moved[6];
+    cover_hit[COVER_ROW_RESET_MID] = reset_taken && !reset_sampled && reset_row_mid;
   end
 
   for (genvar i = 0; i < NUM_COVERS; i++) begin : g_cover
@@ -260,6 +289,17 @@
     cover_name[COVER_HINT_BACK_TO_BACK] = "block with hints right behind one without";
     cover_name[COVER_HINT_AFTER_RESET] = "hint beat offered in the first cycle after reset";
     cover_name[COVER_HINT_STALL] = "hint input stall";
+    cover_name[COVER_ROW_ONLY] = "row-only block decoded";
+    cover_name[COVER_ROWS_VALID] = "row-only block with rows valid";
+    cover_name[COVER_ROW_NO_DATA] = "row-only block without data beats";
+    cover_name[COVER_ROW_DEAD] = "row-only block with a dead listed row";
+    cover_name[COVER_ROW_LIMIT] = "row-only block at its limit without rows valid";
+    cover_name[COVER_ROW_ZERO_EXIT] = "row-only block, zero-iteration exit";
+    cover_name[COVER_ROW_SKIPPED] = "row-only block, skipped line";
+    cover_name[COVER_ROW_HINTED] = "row-only block with a hint list applied";
+    cover_name[COVER_ROW_FRAMING] = "row-only block, framing error";
+    cover_name[COVER_ROW_REFUSED] = "push refused by a row-only rule";
+    cover_name[COVER_ROW_RESET_MID] = "reset inside a row-only block";
   end
 
   // The counters move in the driver tasks at a rising edge, so their change
@@ -272,8 +312,10 @@
     counter_moved[3]   <= races_reached != races_reached_seen;
     counter_moved[4]   <= shortening_refusals != refusals_seen[3];
     counter_moved[5]   <= stride_refusals != refusals_seen[4];
+    counter_moved[6]   <= row_rule_refusals != refusals_seen[5];
     refusals_seen[3]   <= shortening_refusals;
     refusals_seen[4]   <= stride_refusals;
+    refusals_seen[5]   <= row_rule_refusals;
     refusals_seen[0]   <= dec_full_refusals;
     refusals_seen[1]   <= enc_full_refusals;
     refusals_seen[2]   <= invalid_refusals;

@@ -93,6 +93,15 @@
   localparam int unsigned FLAG_SIZE_CHANGE = 24;
   localparam int unsigned FLAG_RETURN_EN = 25;
   localparam int unsigned FLAG_RETURN_FRAME = 26;
+  localparam int unsigned FLAG_ROW_ONLY = 27;
+  localparam int unsigned FLAG_ROWS_VALID = 28;
+  localparam int unsigned FLAG_NO_DATA = 29;
+  localparam int unsigned FLAG_DEAD_ROW = 30;
+
+  // status beat 0 bits
+  localparam int unsigned STATUS_SUCCESS = 20;
+  localparam int unsigned STATUS_ROW_ONLY = 26;
+  localparam int unsigned STATUS_ROWS_VALID = 27;
 
   // hint beat marks and per-block hint flags from the model
   localparam int unsigned MARK_DROP = 0;
@@ -117,6 +126,13 @@
   localparam int unsigned REFUSED_ERROR = 232;
   localparam int unsigned REASON_SHORTENING = 0;
   localparam int unsigned REASON_STRIDE = 1;
+  localparam int unsigned REASON_ROW_ONLY = 3;
+
+  // row map of a row-only descriptor
+  localparam int unsigned ROW_MAP_WORDS = 8;
+  localparam int unsigned ROW_MAP_W = ROW_MAP_WORDS * APB_DATA_W;
+  localparam int unsigned DESC_ROW_ONLY = 31;
+  localparam int unsigned DESC_RETURN_EN = 19;
 
   // encoder input beat fields
   localparam int unsigned ENC_BEAT_W = 84;
@@ -157,6 +173,7 @@
   localparam logic [11:0] ADDR_STAT = 12'h060;
   localparam logic [11:0] ADDR_STAT_RETURNED = 12'h080;
   localparam logic [11:0] ADDR_STAT_HINTED = 12'h084;
+  localparam logic [11:0] ADDR_DEC_ROW_MAP = 12'h0C0;
   localparam logic [11:0] ADDR_LAST_STATUS = 12'h100;
   localparam logic [31:0] ID_VALUE = 32'h5658_0103;
   localparam logic [31:0] CONFIG_VALUE = 32'h0000_0410;

@@ -77,6 +77,7 @@
     wait (rst_n === 1'b1);
     after_release();
     apb_check(ADDR_CONFIG, CONFIG_VALUE, "CONFIG");
+    if (row_only_test()) row_maps_cleared();
     if (plan[PLAN_REGISTER_CHECKS][0]) register_checks();
     if (num_refused != 0) short_refusals();
     forever begin
@@ -92,6 +93,7 @@
         enable_previous = 0;
         section_rounds = 0;
         after_release();
+        if (row_only_test()) row_maps_cleared();
       end else if (status_checked < dec_blocks_done) begin
         check_last_status();
       end else if (ret_checked < ret_frames_done) begin

@@ -48,6 +48,7 @@
       cover_summary();
       return_end_checks(all_errors);
       hint_end_checks(all_errors, all_checks);
+      row_end_checks(all_errors, all_checks);
       $display("%s: %0d checks, %0d decoded beats, %0d engine beats, %0d encoder beats, %0d return beats, %0d hint beats, %0d cycles",
                test_name, all_checks, out_pointer, engine_pointer, enc_out_pointer, ret_pointer,
                hint_pointer, cycle);

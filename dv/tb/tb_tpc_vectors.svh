@@ -19,6 +19,8 @@
   logic [64:0] dec_hold_table[MAX_BLOCKS];
   logic [95:0] hint_table[MAX_BLOCKS];
   logic [63:0] hint_pairs[MAX_HINT_PAIRS];
+  logic [ROW_MAP_W-1:0] dec_row_map[MAX_BLOCKS];
+  logic [ROW_MAP_W-1:0] refused_map[MAX_REFUSED];
 
   string test_name;
   string vector_folder;
@@ -150,6 +152,15 @@
     return block < num_dec_blocks ? hint_table[block][31:0] : NONE;
   endfunction
 
+  // row-only blocks, and the blocks that the statistics count as failed
+  function automatic logic row_only_block(int unsigned block);
+    return block < num_dec_blocks && dec_desc[block][DESC_ROW_ONLY];
+  endfunction
+
+  function automatic logic status_failed(logic [63:0] beat);
+    return beat[STATUS_ROW_ONLY] ? !beat[STATUS_ROWS_VALID] : !beat[STATUS_SUCCESS];
+  endfunction
+
   function automatic int unsigned dec_out_limit(int unsigned block);
     return block < num_dec_blocks ? out_start(block) : num_out;
   endfunction
@@ -221,6 +232,14 @@
       default: return "encoder output";
     endcase
   endfunction
+
+  // a vector file that every test must have, even when it holds a single row of 0
+  task automatic require_file(string name);
+    int file;
+    file = $fopen({case_folder, "/", name}, "r");
+    if (file == 0) fail_now({"cannot read ", case_folder, "/", name});
+    $fclose(file);
+  endtask
 
   // resets and llr framing cases that the vectors hold
   task automatic show_events();
@@ -340,6 +359,12 @@
     for (int unsigned r = 0; r < MAX_RATE_GROUPS; r++) rate_rows[r] = 'x;
     $readmemh({case_folder, "/refused.hex"}, refused_rows);
     $readmemh({case_folder, "/rate.hex"}, rate_rows);
+    require_file("dec_row_map.hex");
+    require_file("refused_map.hex");
+    for (int unsigned b = 0; b < MAX_BLOCKS; b++) dec_row_map[b] = 'x;
+    for (int unsigned r = 0; r < MAX_REFUSED; r++) refused_map[r] = 'x;
+    $readmemh({case_folder, "/dec_row_map.hex"}, dec_row_map);
+    $readmemh({case_folder, "/refused_map.hex"}, refused_map);
     read_stress();
     if (num_dec_blocks != 0 && $isunknown(dec_block[num_dec_blocks-1])) begin
       fail_now("decoder block table incomplete");
@@ -371,6 +396,10 @@
       fail_now("hint block table incomplete");
     if (num_hint_pairs != 0 && $isunknown(hint_pairs[num_hint_pairs-1]))
       fail_now("hint timing pairs incomplete");
+    if ($isunknown(dec_row_map[num_dec_blocks != 0 ? num_dec_blocks - 1 : 0]))
+      fail_now("decoder row map table incomplete");
+    if ($isunknown(refused_map[num_refused != 0 ? num_refused - 1 : 0]))
+      fail_now("refused push row map table incomplete");
     llr_available = loop_mode ? 0 : num_llr;
     if (plan[PLAN_RET_LOOP][0]) llr_available = next_loop_gate(0);
     ret_frame_block = next_frame_block(0);
