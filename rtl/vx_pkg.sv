@@ -213,10 +213,13 @@ package vx_pkg;
   } line_req_t;
 
   // one region of the DECODE buffer, on the read, write and return pass ports
+  // Lines names the engines of a row region whose rows take part. Column
+  // regions and the return pass set every bit.
   typedef struct packed {
     logic valid;
     region_t region;
     ext_copies_t ext_copies;
+    logic [NUM_ENGINES-1:0] lines;
   } region_req_t;
 
   // block shape of the DECODE buffer, for the region ports

@@ -109,8 +109,10 @@ module vx_soft_array #(
   bank_mask_t  return_enable;
   bank_addrs_t return_addr;
   logic        return_single;
+  bank_mask_t  read_region_enable;
   bank_mask_t  read_enable;
   bank_addrs_t read_addr;
+  bank_mask_t  write_region_enable;
   bank_mask_t  write_enable;
   bank_addrs_t write_addr;
 
@@ -153,7 +155,7 @@ module vx_soft_array #(
       .row_short(decode_shape_q.row_short),
       .row_half_group(row_half_group_q),
       .column_half_group(column_half_group_q),
-      .bank_enable(read_enable),
+      .bank_enable(read_region_enable),
       .bank_addr(read_addr)
   );
 
@@ -163,8 +165,26 @@ module vx_soft_array #(
       .row_short(decode_shape_q.row_short),
       .row_half_group(row_half_group_q),
       .column_half_group(column_half_group_q),
-      .bank_enable(write_enable),
+      .bank_enable(write_region_enable),
       .bank_addr(write_addr)
+  );
+
+  // Only the banks of the engines with a line are requested. Engine e of a
+  // row region holds word s of row 16g+e, which lies in bank e on even steps
+  // and in bank e+8 mod 16 on odd steps. A column region has all its lines.
+  function automatic bank_mask_t line_banks(logic [NUM_ENGINES-1:0] lines, logic column,
+                                            logic odd_step);
+    if (column) begin
+      return '1;
+    end
+    return odd_step ? {lines[HALF-1:0], lines[NUM_BANKS-1:HALF]} : lines;
+  endfunction
+
+  assign read_enable = read_region_enable & line_banks(
+      read_req_q.lines, read_req_q.region.column, read_req_q.region.step[0]
+  );
+  assign write_enable = write_region_enable & line_banks(
+      write_req_q.lines, write_req_q.region.column, write_req_q.region.step[0]
   );
 
   // write words
@@ -501,6 +521,8 @@ module vx_soft_array #(
       .rst_n(rst_n),
       .valid(read_req_q.valid),
       .region(read_req_q.region),
+      .lines(read_req_q.lines),
+      .buffer(decode_shape_q.buffer),
       .row_code(decode_shape_q.row_code),
       .row_short(decode_shape_q.row_short),
       .col_code(decode_shape_q.col_code),
@@ -514,6 +536,8 @@ module vx_soft_array #(
       .rst_n(rst_n),
       .valid(write_req_q.valid),
       .region(write_req_q.region),
+      .lines(write_req_q.lines),
+      .buffer(decode_shape_q.buffer),
       .row_code(decode_shape_q.row_code),
       .row_short(decode_shape_q.row_short),
       .col_code(decode_shape_q.col_code),

@@ -39,6 +39,7 @@ module vx_iteration_scheduler
 );
 
   localparam int unsigned LATENCY_W = 8;
+  localparam int unsigned NUM_GROUPS = MAX_N / NUM_ENGINES;
 
   // array ports
   logic        [1:0] decode_buffer;
@@ -127,6 +128,9 @@ module vx_iteration_scheduler
   /* verilator lint_off UNUSEDSIGNAL */
   dec_desc_t                   desc;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic      [      MAX_N-1:0] line_map;
+  logic      [ NUM_GROUPS-1:0] listed_groups;
+  logic      [            4:0] listed_count;
   logic                        reduced;
   logic                        use_reduced;
   logic                        half_column;
@@ -170,6 +174,17 @@ module vx_iteration_scheduler
   assign cross_lines = 9'(line_n(cross_code, cross_short));
   assign cross_groups = 5'((cross_lines + 9'(CFG.num_engines - 1)) >> $clog2(CFG.num_engines));
 
+  // A row-only block decodes the listed rows alone, and only the groups that
+  // hold one. The map has no row at or past n_c', so it also leaves out the
+  // upper half of a half-empty last group.
+  assign line_map = desc.row_only ? desc.row_map : '1;
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_listed_group
+    assign listed_groups[g] = |desc.row_map[NUM_ENGINES*g+:NUM_ENGINES];
+  end
+
+  assign listed_count = 5'($countones(listed_groups));
+
   logic [4:0] last_cycle;
   logic [4:0] last_step;
   logic [3:0] last_group;
@@ -193,8 +208,8 @@ module vx_iteration_scheduler
     end else if (half_go) begin
       last_cycle              <= 5'(half_slot - 1'b1);
       last_step               <= 5'(line_words(half_code, half_short) - 1);
-      last_group              <= 4'(cross_groups - 1'b1);
-      last_group_half         <= cross_short[0];
+      last_group              <= 4'((desc.row_only ? listed_count : cross_groups) - 1'b1);
+      last_group_half         <= cross_short[0] && !desc.row_only;
       line_latency            <= half_latency;
       region_column           <= half_column;
       line_cfg.shortening     <= half_short;
@@ -337,7 +352,7 @@ module vx_iteration_scheduler
 
   assign pass_finished = pass_landing[ARRAY_PASS_LATENCY-1];
 
-  assign pass_req = '{valid: pass_valid, region: pass_region, ext_copies: pass_read_copy};
+  assign pass_req = '{valid: pass_valid, region: pass_region, ext_copies: pass_read_copy, lines: '1};
 
   // region reads and writes of the half-iteration
   logic lines_done;
@@ -356,6 +371,7 @@ module vx_iteration_scheduler
       .last_group_half (last_group_half),
       .line_latency    (line_latency),
       .region_column   (region_column),
+      .line_map        (line_map),
       .read_ext_copies (read_ext_copies),
       .write_ext_copies(write_ext_copies),
       .read_req        (read_req),
@@ -498,6 +514,67 @@ module vx_iteration_scheduler
   a_lines_in_half :
   assert property (@(posedge clk) disable iff (!rst_n) lines_busy |-> decode_state == DECODE_RUN)
   else $error("vx_iteration_scheduler: region access outside a half-iteration");
+
+  // row-only blocks
+  // Engine e of a row region of group g requests the banks of row 16g+e alone.
+  logic [NUM_ENGINES-1:0] listed_read;
+  logic [NUM_ENGINES-1:0] listed_write;
+  logic [ NUM_GROUPS-1:0] groups_read;
+
+  assign listed_read  = desc.row_map[NUM_ENGINES*read_req.region.group+:NUM_ENGINES];
+  assign listed_write = desc.row_map[NUM_ENGINES*write_req.region.group+:NUM_ENGINES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      groups_read <= '0;
+    end else if (half_start) begin
+      groups_read <= '0;
+    end else if (read_req.valid && read_req.region.step == '0) begin
+      groups_read[read_req.region.group] <= 1'b1;
+    end
+  end
+
+  a_row_only_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      half_start && desc.row_only |-> half_count == '0 && desc.max_half_iters == HALF_ITER_W'(1))
+  else
+    $error("vx_iteration_scheduler: half-iteration %0d of row-only block %h", half_count, desc.tag);
+
+  a_row_only_read_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_req.valid && desc.row_only |-> !read_req.region.column && (read_req.lines & ~listed_read) == '0)
+  else
+    $error(
+        "vx_iteration_scheduler: read of group %0d requests a bank of an unlisted row",
+        read_req.region.group
+    );
+
+  a_row_only_write_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_req.valid && desc.row_only |-> !write_req.region.column && (write_req.lines & ~listed_write) == '0)
+  else
+    $error(
+        "vx_iteration_scheduler: write of group %0d requests a bank of an unlisted row",
+        write_req.region.group
+    );
+
+  a_row_only_all_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (read_req.valid && desc.row_only |-> read_req.lines == listed_read)
+      and (write_req.valid && desc.row_only |-> write_req.lines == listed_write))
+  else $error("vx_iteration_scheduler: listed row of a visited group left out");
+
+  a_row_only_group_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_req.valid && read_req.region.step == '0 && desc.row_only |-> listed_groups[read_req.region.group]
+      && (groups_read >> read_req.region.group) == '0)
+  else $error("vx_iteration_scheduler: row group %0d visited out of order", read_req.region.group);
+
+  a_row_only_groups_visited :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      half_end && desc.row_only |-> groups_read == listed_groups)
+  else
+    $error("vx_iteration_scheduler: row groups %b visited, %b listed", groups_read, listed_groups);
 `endif
 
 endmodule

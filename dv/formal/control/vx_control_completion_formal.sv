@@ -67,6 +67,7 @@ module vx_control_completion_formal #(
   region_req_t                         write_req;
   logic                                write_valid;
   region_t                             write_region;
+  logic         [NUM_ENGINES-1:0]      write_lines;
   logic         [NUM_ENGINES-1:0]      line_start;
   half_cfg_t                           line_cfg;
   logic         [NUM_ENGINES-1:0]      engine_in_valid;
@@ -125,16 +126,18 @@ module vx_control_completion_formal #(
 
   // abstract engines
   // Output comes with the region write and each line is reported in the cycle
-  // after its last beat. Decisions are held at zero, which leaves every
-  // crossing line valid; the free codeword reports still let the controller
-  // stop early or run to the limit. Stage enables are free during a
-  // half-iteration and for the stage tail after it.
+  // after its last beat, by the engines that had a line in it. Decisions are
+  // held at zero, which leaves every crossing line valid; the free codeword
+  // reports still let the controller stop early or run to the limit. Stage
+  // enables are free during a half-iteration and for the stage tail after it.
   logic                                   reported = 1'b0;
+  logic [                NUM_ENGINES-1:0] reported_lines = '0;
   logic                                   halving = 1'b0;
   logic [$clog2(ENGINE_STAGE_TAIL+1)-1:0] tail = '0;
 
   always_ff @(posedge clk) begin
     reported <= write_valid && write_region.step == 5'(BEATS - 1);
+    reported_lines <= write_lines;
     if (half_start) begin
       halving <= 1'b1;
     end else if (half_end) begin
@@ -147,7 +150,7 @@ module vx_control_completion_formal #(
     end
   end
 
-  assign report_valid = {16{reported}};
+  assign report_valid = reported ? reported_lines : '0;
 
   always_comb begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -177,7 +180,7 @@ module vx_control_completion_formal #(
       .line_start      (line_start),
       .line_cfg        (line_cfg),
       .engine_in_valid (engine_in_valid),
-      .engine_out_valid(write_valid),
+      .engine_out_valid(write_valid && write_lines[0]),
       .report_valid    (report_valid),
       .block_start     (block_start),
       .block_info      (block_info),
@@ -196,6 +199,7 @@ module vx_control_completion_formal #(
 
   assign write_valid = write_req.valid;
   assign write_region = write_req.region;
+  assign write_lines = write_req.lines;
   assign pass_valid = pass_req.valid;
   assign pass_region = pass_req.region;
   assign pass_read_copy = pass_req.ext_copies;
