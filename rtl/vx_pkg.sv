@@ -224,6 +224,7 @@ package vx_pkg;
 
   // block shape of the DECODE buffer, for the region ports
   typedef struct packed {
+    logic row_only;
     buffer_t buffer;
     code_e row_code;
     short_t row_short;

@@ -5,6 +5,7 @@ module vx_array_region_check (
     input vx_pkg::region_t                            region,
     input logic               [                 15:0] lines,
     input logic               [                  1:0] buffer,
+    input logic                                       row_only,
     input vx_pkg::code_e                              row_code,
     input vx_pkg::short_t                             row_short,
     input vx_pkg::code_e                              col_code,
@@ -107,7 +108,7 @@ module vx_array_region_check (
   logic [MAX_N-1:0] rows_named_q;
   logic open_q;
   logic column_q;
-  logic masked_q;
+  logic partial_q;
   logic [1:0] buffer_q;
   logic [3:0] group_q;
   int unsigned row_words_q;
@@ -132,8 +133,9 @@ module vx_array_region_check (
     end
   end
 
-  // with some lines left out, every row that a region named must be complete
-  assign previous_complete = touched_count_q == (masked_q ? $countones(
+  // a row map leaves out rows and whole groups, and every row that a region
+  // named must be complete
+  assign previous_complete = touched_count_q == (partial_q ? $countones(
       rows_named_q
   ) * row_words_q : block_words_q);
 
@@ -143,7 +145,7 @@ module vx_array_region_check (
       rows_named_q <= '0;
       open_q <= 1'b0;
       column_q <= 1'b0;
-      masked_q <= 1'b0;
+      partial_q <= 1'b0;
       buffer_q <= '0;
       group_q <= '0;
       row_words_q <= 0;
@@ -154,12 +156,10 @@ module vx_array_region_check (
     end else if (valid) begin
       logic [MAX_N-1:0][MAX_WORDS-1:0] touched;
       logic [MAX_N-1:0] rows_named;
-      logic masked;
       int unsigned count;
       int unsigned row;
       touched = restart ? '0 : touched_q;
       rows_named = restart ? '0 : rows_named_q;
-      masked = restart ? 1'b0 : masked_q;
       count = restart ? 0 : touched_count_q;
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         if (bank_enable[b]) begin
@@ -173,15 +173,12 @@ module vx_array_region_check (
           if (row < block_rows) begin
             if (lines[e]) begin
               rows_named[row] = 1'b1;
-            end else begin
-              masked = 1'b1;
             end
           end
         end
       end
       touched_q <= touched;
       rows_named_q <= rows_named;
-      masked_q <= masked;
       buffer_q <= buffer;
       group_q <= region.group;
       touched_count_q <= count;
@@ -192,6 +189,7 @@ module vx_array_region_check (
         short_q <= row_short;
         block_words_q <= block_rows * row_words;
         row_words_q <= row_words;
+        partial_q <= row_only;
       end
     end
   end
@@ -236,7 +234,16 @@ module vx_array_region_check (
       && row_short == short_q);
 
   a_half_iteration_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) restart && open_q |-> previous_complete);
+  assert property (@(posedge clk) disable iff (!rst_n) restart && open_q |-> previous_complete)
+  else
+    $error(
+        "vx_array_region_check: %0d words reached in the last half-iteration, row map %0d, %0d rows named",
+        touched_count_q,
+        partial_q,
+        $countones(
+            rows_named_q
+        )
+    );
 `endif
 
 endmodule

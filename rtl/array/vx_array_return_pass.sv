@@ -5,7 +5,10 @@ module vx_array_return_pass (
     /* verilator lint_off UNUSEDSIGNAL */
     input vx_pkg::region_req_t request,
     /* verilator lint_on UNUSEDSIGNAL */
+    // a block with a return is never row-only
+    /* verilator lint_off UNUSEDSIGNAL */
     input vx_pkg::decode_shape_t shape,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [4:0] row_half_group,
     input vx_pkg::soft_rsp_t [vx_pkg::NUM_EXT_COPIES-1:0] ext_response,
     output vx_pkg::bank_req_t read_req,
@@ -171,6 +174,7 @@ module vx_array_return_pass (
       .region(read_region),
       .lines('1),
       .buffer(stage_q[READ_STAGE].buffer),
+      .row_only(1'b0),
       .row_code(stage_q[READ_STAGE].row_code),
       .row_short(stage_q[READ_STAGE].row_short),
       .col_code(shape.col_code),
@@ -186,6 +190,7 @@ module vx_array_return_pass (
       .region(write_region),
       .lines('1),
       .buffer(stage_q[WRITE_STAGE].buffer),
+      .row_only(1'b0),
       .row_code(stage_q[WRITE_STAGE].row_code),
       .row_short(stage_q[WRITE_STAGE].row_short),
       .col_code(shape.col_code),
@@ -193,6 +198,10 @@ module vx_array_return_pass (
       .bank_enable(write_enable),
       .bank_addr(write_addr)
   );
+
+  a_pass_not_row_only :
+  assert property (@(posedge clk) disable iff (!rst_n) request.valid |-> !shape.row_only)
+  else $error("vx_array_return_pass: return pass of a row-only block");
 
   a_pass_every_line :
   assert property (@(posedge clk) disable iff (!rst_n) request.valid |-> &request.lines)

@@ -103,6 +103,7 @@ module vx_iteration_scheduler
   end
 
   assign decode_shape = '{
+          row_only: block_info.desc.row_only,
           buffer: decode_buffer,
           row_code: block_info.desc.row_code,
           row_short: block_info.desc.row_short,
