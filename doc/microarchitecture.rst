@@ -143,17 +143,17 @@ erases only the lanes that lie inside a line.
 
    * - array load port
      - content
-   * - array_load_valid
+   * - array_load_req.valid
      - one beat is written
-   * - array_load_buffer
+   * - array_load_req.buffer
      - buffer in the LOAD role
-   * - array_load_row_code
+   * - array_load_req.row_code
      - row code of the block
-   * - array_load_row_short
+   * - array_load_req.row_short
      - row shortening of the block, in units of eight positions
-   * - array_load_row
+   * - array_load_req.row
      - row of the beat, below n_c'
-   * - array_load_beat
+   * - array_load_req.beat
      - beat b of the line, which holds words 2b and 2b+1
    * - array_load_llr
      - sixteen LLRs, zero in ignored lanes
@@ -162,7 +162,7 @@ erases only the lanes that lie inside a line.
 
 Word 2b of every beat lies inside the line. On the last beat of a line with
 an odd word count, the array drops word 2b+1 itself, using
-array_load_row_short.
+array_load_req.row_short.
 
 .. list-table::
    :header-rows: 1
@@ -447,12 +447,12 @@ roles name different buffers.
   read is disabled in half-iteration 0, where the array returns zero without
   reading the RAM, and the extrinsic write is disabled in the last
   half-iteration that the descriptor allows.
-* The pass port takes one row region per cycle. The array reads the
-  extrinsic copies that pass_read_copy selects, adds the two values of each
+* The pass port takes one row region per cycle. The array reads the extrinsic
+  copies that pass_req.ext_copies selects, adds the two values of each
   position, saturates the sum to -31..31 and writes it into the LLR store at
-  the same region. A copy that is not selected is not read and counts as
-  zero. Copy 1 is selected only together with copy 0. The write reaches the
-  RAM ARRAY_PASS_LATENCY (7) cycles after the request.
+  the same region. A copy that is not selected is not read and counts as zero.
+  Copy 1 is selected only together with copy 0. The write reaches the RAM
+  ARRAY_PASS_LATENCY (7) cycles after the request.
 * The unload port reads sixteen decisions of one row per cycle, which appear
   ARRAY_UNLOAD_LATENCY (4) cycles after the request. The last beat of a row
   with an odd word count reads word 2b only and returns zero in bits 8 to
@@ -463,28 +463,30 @@ roles name different buffers.
   word count reads word 2b only and returns zero in lanes 8 to 15.
 
 Each port takes the code and the shortening of the rows of its own block.
-The decode port also takes those of the columns, which tell the array where
-the last row group ends. The pass port uses the shape of the decode port.
+The load, unload and return requests carry them, and the decode_shape port
+gives those of the buffer in the DECODE role together with its column code
+and shortening, which tell the array where the last row group ends. The
+read, write and pass ports use that shape.
 
 .. list-table::
    :header-rows: 1
 
-   * - port
+   * - fields
      - from
      - meaning
-   * - load_row_code, load_row_short
+   * - load_req.row_code, load_req.row_short
      - input unit
      - row code and row shortening of the block being loaded
-   * - decode_row_code, decode_row_short
+   * - decode_shape.row_code, decode_shape.row_short
      - scheduler
      - row code and row shortening of the block being decoded
-   * - decode_col_code, decode_col_short
+   * - decode_shape.col_code, decode_shape.col_short
      - scheduler
      - column code and column shortening of the block being decoded
-   * - unload_row_code, unload_row_short
+   * - unload_req.row_code, unload_req.row_short
      - output unit
      - row code and row shortening of the block being unloaded
-   * - return_row_code, return_row_short
+   * - return_req.row_code, return_req.row_short
      - return unit
      - row code and row shortening of the block being returned
 
@@ -643,11 +645,11 @@ or ends the block. The load information of the decoding buffer reaches
 the controller through a register (block_info), which holds it from
 block_start until the buffer is released.
 
-A half-iteration writes the extrinsic copy of its dimension (write_ext_copy
-is 0 for rows and 1 for columns) unless it is the last that the descriptor
-allows. With return_en set in the descriptor, the last one writes its copy
-as well. The region reads, line starts and region writes are sequenced by
-vx_scheduler_regions.
+A half-iteration writes the extrinsic copy of its dimension (bit 0 of
+write_req.ext_copies for rows and bit 1 for columns) unless it is the last
+that the descriptor allows. With return_en set in the descriptor, the last
+one writes its copy as well. The region reads, line starts and region
+writes are sequenced by vx_scheduler_regions.
 
 After block_done of a block whose status has return_frame set, the
 scheduler runs the return pass described under Return path. The requests
@@ -660,14 +662,15 @@ is released in the cycle of block_done.
 
 line_start and engine_in_valid have one bit per engine (bit e to engine e),
 and line_cfg is shared. line_cfg.shortening holds the shortening of the
-lines being decoded. Each region request carries a line mask (read_lines,
-write_lines), in which bit e is set when engine e has a line in the region,
-and the array requests only the banks of those lines. An engine without a
-line gets neither a line start nor an input beat in that slot. It stays
-idle, so it produces no output beat and no report, and its words are
-neither read nor written. When L/8 is odd, the last group holds eight lines,
-and its mask holds engines 0 to 7, which take the group as usual. The
-other groups of a block without a row map have all sixteen bits set.
+lines being decoded. Each region request carries a line mask
+(read_req.lines, write_req.lines), in which bit e is set when engine e has
+a line in the region, and the array requests only the banks of those lines.
+An engine without a line gets neither a line start nor an input beat in
+that slot. It stays idle, so it produces no output beat and no report, and
+its words are neither read nor written. When L/8 is odd, the last group
+holds eight lines, and its mask holds engines 0 to 7, which take the group
+as usual. The other groups of a block without a row map have all sixteen
+bits set.
 
 .. list-table::
    :header-rows: 1
@@ -686,10 +689,11 @@ other groups of a block without a row map have all sixteen bits set.
      - line report. Every engine that was given a line reports once per
        line, and all of them in the same cycle. In a half-empty last group
        only bits 0 to 7 are set
-   * - read_lines, write_lines
+   * - read_req.lines, write_req.lines
      - NUM_ENGINES
-     - line mask of the region request on the same cycle, to the array
-   * - decode_row_short, decode_col_code, decode_col_short
+     - line mask of the region request, to the array
+   * - decode_shape.row_short, decode_shape.col_code,
+       decode_shape.col_short
      - SHORT_W, 2, SHORT_W
      - shortening and column code of the decoding buffer, to the array
 
@@ -1022,19 +1026,19 @@ geometry is registered with the descriptor at the start of the unload.
    * - last_beat_bits
      - ((k_r' - 1) mod 16) + 1, the bits kept from the last read of a row
 
-The unload port carries the row shortening beside the row code, and the
+The unload request carries the row shortening beside the row code, and the
 array forms the row's word address from both.
 
 .. list-table::
    :header-rows: 1
 
-   * - port
+   * - field
      - direction
      - meaning
-   * - array_unload_row_code
+   * - array_unload_req.row_code
      - output
      - row code of the block
-   * - array_unload_row_short
+   * - array_unload_req.row_short
      - output
      - row shortening of the block (short_t), held through the unload
 
@@ -1100,9 +1104,9 @@ set at the start and cleared by the first beat pushed into the FIFO, data
 or status. A map that lists only parity rows, with no row below k_c', goes
 from UNLOAD_SEEK straight to UNLOAD_FLUSH, which pushes nothing from an
 empty accumulator, so the block has no data beat and its first status beat
-carries m_dec_tuser = 2'b11 (R16). The status record is sent as taken from
-the scheduler, with the row-only flag in bit 26 and the rows-valid flag in
-bit 27 of status beat 0.
+carries m_dec_tuser = 2'b11 (Design review, Row-only re-decode, R16). The
+status record is sent as taken from the scheduler, with the row-only flag
+in bit 26 and the rows-valid flag in bit 27 of status beat 0.
 
 Further assertions check, for a row-only block, that every read lies on a
 listed row. For every block they check that rows are read in increasing
@@ -1123,20 +1127,20 @@ sends them from the UNLOAD role in channel order.
 
 The controller sets return_frame in block_status when the descriptor's
 return_en is set and success is clear. With return_en set, the scheduler
-keeps write_ext_enable in the last half-iteration that the descriptor
-allows, so both extrinsic copies hold the extrinsics of the last two
-half-iterations run. Row half-iterations write copy 0 and column
-half-iterations copy 1.
+keeps the extrinsic write (a bit of write_req.ext_copies) in the last
+half-iteration that the descriptor allows, so both extrinsic copies hold
+the extrinsics of the last two half-iterations run. Row half-iterations
+write copy 0 and column half-iterations copy 1.
 
 After block_done of a block with return_frame set, the scheduler runs the
 return pass before it marks the buffer decoded. It issues one row region
 per cycle on the pass port, group by group and word by word over the
-block, ceil(n_c'/16) n_r'/8 requests in all. pass_read_copy has bit 0 set
-when one or more half-iterations ran and bit 1 when two or more ran. The
+block, ceil(n_c'/16) n_r'/8 requests in all. pass_req.ext_copies has bit 0
+set when one or more half-iterations ran and bit 1 when two or more ran. The
 array reads the selected copies of the region, adds the two values of each
 position (an unselected copy counts as zero and its banks are not enabled),
 saturates the sum to -31..31 and writes it into the LLR store of
-decode_buffer at the same region ARRAY_PASS_LATENCY cycles after the
+decode_shape.buffer at the same region ARRAY_PASS_LATENCY cycles after the
 request. A half-empty last row group requests only the banks of the rows
 that exist, as for a decode row region. The scheduler marks the buffer
 decoded, and lets the next block start decoding, only after the last write
@@ -1151,15 +1155,18 @@ after the buffer's decoding has ended, which the scheduler asserts.
    * - signal
      - from
      - meaning
-   * - pass_valid
+   * - pass_req.valid
      - scheduler
-     - a return pass request of one row region of decode_buffer
-   * - pass_region
+     - a return pass request of one row region of decode_shape.buffer
+   * - pass_req.region
      - scheduler
      - the region, with column = 0
-   * - pass_read_copy
+   * - pass_req.ext_copies
      - scheduler
      - bit c set: extrinsic copy c is read, otherwise it counts as zero
+   * - pass_req.lines
+     - scheduler
+     - all ones
 
 In the UNLOAD role the output unit and the return unit work on the same
 buffer independently. The output unit reads the decision store through the
@@ -1190,10 +1197,9 @@ also tells the register block to count the frame in STAT_RETURNED.
    * - return_done
      - return unit
      - the last beat of the frame has been sent
-   * - array_return_valid, array_return_buffer, array_return_row_code,
-       array_return_row_short, array_return_row, array_return_beat
+   * - array_return_req
      - return unit
-     - return port request, as on the unload port
+     - return port request (line_req_t), as on the unload port
    * - array_return_data
      - soft array
      - sixteen 6-bit LLRs of the requested beat
@@ -1255,11 +1261,12 @@ of its flops.
    * - cycle
      - stage
    * - t
-     - issue from row_q and beat_q, with the first-beat and last-beat flags
+     - issue_req of vx_read_pipeline from row_q and beat_q, with the
+       first-beat and last-beat flags as its token
    * - t + 1
-     - request registered on the return port (array_return_valid)
+     - request registered on the return port (array_return_req)
    * - t + 1 + ARRAY_RETURN_LATENCY
-     - array_return_data, taken into the capture register
+     - array_return_data, taken with the token into the capture register
    * - t + 2 + ARRAY_RETURN_LATENCY
      - capture register written into the output FIFO
    * - t + 3 + ARRAY_RETURN_LATENCY
@@ -1728,12 +1735,17 @@ own beside the request.
    * - ext_copies
      - bit c set: extrinsic copy c is read (read and pass ports) or written
        (write port)
+   * - lines
+     - bit e set: engine e has a line in a row region whose rows take part.
+       Column regions and the pass port set every bit
 
 .. list-table::
    :header-rows: 1
 
    * - decode_shape_t field
      - meaning
+   * - row_only
+     - the block being decoded is a row-only block
    * - buffer
      - buffer in the DECODE role
    * - row_code, row_short
