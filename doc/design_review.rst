@@ -8,6 +8,10 @@ overload marking and the extra read register added R14 to R16. Every finding
 below changed the specification or the design, and each row names the test
 or run that covers it.
 
+Later reviews numbered their findings afresh, so the same identifier can
+name different findings in different sections. A finding is therefore
+cited by section and identifier (for example Row-only re-decode, R16).
+
 .. list-table::
    :header-rows: 1
    :widths: 6 40 8 30 16
@@ -222,9 +226,12 @@ above.
 Servo hints
 -----------
 
-The servo hints were reviewed in the same way before their design work.
-Their rows keep the identifiers of that review, which are separate from
-those above.
+The plans for the servo hints, the row-only re-decode and a third code
+dimension were reviewed together in the same way before their design work,
+and the findings were numbered R13 to R18. The findings on the servo hints
+(R13, R14 and R17) are given here and those on the row-only re-decode (R15,
+R16 and R18) in the next section. None of these identifiers refers to a row
+of the tables above.
 
 .. list-table::
    :header-rows: 1
@@ -285,9 +292,8 @@ those above.
 Row-only re-decode
 ------------------
 
-The row-only re-decode was reviewed in the same way before its design work.
-Its rows keep the identifiers of that review, which are separate from those
-above.
+These rows are the findings of the same review on the row-only re-decode.
+R15 and R16 here are not the R15 and R16 of the first table.
 
 .. list-table::
    :header-rows: 1
@@ -312,7 +318,7 @@ above.
        block beside clean ones, the six alone at limits of 1 and 0, and six
        rows erased by a hint list), top_row_zero_exit (a dead listed row in
        a clean block, and five erasures that leave a row a codeword),
-       model test
+       top_row_mixed (a shortened frame with a dead listed row), model test
    * - R16
      - A row-only block of parity rows only has no data beat. With a map of
        row 250 and k_c' = 239 the first-beat marker has no beat to mark.
@@ -332,5 +338,8 @@ above.
        bit is clear.
      - top_row_r18 (blocks with the bit set ahead of every failing block,
        then set and clear in turn beside blocks of both dimensions), the
-       status, counters and interrupts of every other top_row test and of
+       status, counters and interrupts of the other top_row tests
+       (top_row_maps, top_row_short, top_row_parity, top_row_r15,
+       top_row_zero_exit, top_row_skipping, top_row_mixed, top_row_reset,
+       top_row_rewrite, top_row_refused and top_row_framing) and of
        top_random_5 and top_random_7, model test
