@@ -36,7 +36,10 @@ runs on one clock of 425 MHz in ASAP7.
   blocks, line skipping and pattern reduction, with an engine enable counter
   that the model predicts exactly.
 - Triple-buffered transposable soft array, so loading, decoding and
-  unloading overlap.
+  unloading overlap. Its ports carry one request struct per kind of
+  access, a row beat on the load, unload and return ports and a region on
+  the decode read, decode write and return pass ports, beside the shape of
+  the block being decoded.
 - Erasure flags, erasure overload detection, framing checks with start
   markers on every stream.
 - Extrinsic return path: a block that fails with the return enabled sends
@@ -48,6 +51,12 @@ runs on one clock of 425 MHz in ASAP7.
   with its block by tag. Every hinted position is loaded as an erasure, so
   it counts in the erasure overload check, and the status reports the
   hinted positions, a hint framing error and a tag mismatch.
+- Row-only re-decode: rows of a block that were written again on the tape
+  can be sent alone, listed in a 256-bit row map of the descriptor. The
+  block runs at most one row half-iteration, sends the data bits of its
+  listed data rows and never reports success. A rows-valid bit in its
+  status gives the result, and the failing row map of a block can be
+  pushed unchanged as the map of its rewrite.
 - Systematic product encoder with the same interleave as the decoder.
 - APB register block with descriptor queues of four, statistics, interrupts
   and a consistent read of the last status record.
@@ -60,6 +69,7 @@ runs on one clock of 425 MHz in ASAP7.
 | doc/decoding.rst | every bit-exact rule shared by the RTL and the model |
 | doc/microarchitecture.rst | units, buffer ring, schedule, unit interfaces |
 | doc/design_review.rst | review findings and the tests that cover them |
+| dv/tb/README.rst | top-level testbench, its vector files, layout and tests |
 | sw/vx_tpc_regs.h | register header for software |
 | tools/README.rst | the tools behind each make target |
 
@@ -86,9 +96,11 @@ through layout and the equivalence check. So do the model's figures
 runs N random seeds. `tools/README.rst` names the tool behind each target.
 
 Tests are listed in `dv/tests.txt` and their inputs are written by the
-model on fixed seeds into `build/` before every run. The mutant table, with
-the old and new text of every fault and the shortest test shown to kill it
-or the proof that shows it equivalent, is `dv/mutants/table.tsv`. These are
+model on fixed seeds into `build/` before every run. The top-level
+testbench is one module that includes its bench files first and then one
+case file per feature (Top-level testbench, section Layout). The mutant
+table, with the old and new text of every fault and the shortest test
+shown to kill it or the proof that shows it equivalent, is `dv/mutants/table.tsv`. These are
 deliberate test bugs, applied only to copies of the tree. `dv/mutants/mutants.py run --ids N --test T` tries a
 row against another test.
 
