@@ -141,12 +141,14 @@ eight failing lines.
 
 ## Release
 
-The ID register reads 0x5658_0103 (major version 1, minor version 3).
+The ID register reads 0x5658_0104 (major version 1, minor version 4).
 Minor version 1 added shortened component codes to release 1.0, minor
-version 2 the extrinsic return path, and minor version 3 adds the servo
-erasure hints. A descriptor that uses none of them behaves exactly as in
-release 1.0. Every feature of the specification is built, and no known data
-corruption or hang remains.
+version 2 the extrinsic return path, minor version 3 the servo erasure
+hints, and minor version 4 adds row-only re-decode. A descriptor that uses
+none of them behaves exactly as in release 1.0. Every feature of the
+specification is built, and no known data corruption or hang remains. The
+third code dimension of the customer's later work is not yet specified or
+built.
 
 ## Known issues
 
