@@ -130,7 +130,7 @@ requirements are given beside the result and are never adjusted to it.
 | vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +63 ps, and no failing path with ideal clocks (worst +104.3 ps, in the register block's descriptor checks). 1,487,150 cells, 302,992 flops, 321 macros | `make synth` |
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +956.4 ps (scheduler's read start to the convergence controller's row flags) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short and top_encoder_framing pass with the same checks as on the RTL (2,394, 5,619, 23,639, 17,505 and 6,866 checks), and every control output, `s_hint_tready` among them, is known through and after reset | `make netlist-test`, `make netlist-x` |
-| layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all ten units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +97.5 ps (product encoder, WC), worst hold +8.6 ps (iteration scheduler, BC), every routed netlist proved equal. The seven units that the hint input changed were laid out again on the final RTL, and the engine, soft array and product encoder keep their layouts of the unchanged RTL | `make pnr` |
+| layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all ten units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +97.5 ps (product encoder, WC), worst hold +9.2 ps (input formatter, BC), every routed netlist proved equal. The eight units that row-only re-decode and the array's request ports changed were laid out again on that RTL, before the row-only bit of the block shape and minor version 4, and the engine and product encoder keep their layouts of the unchanged RTL | `make pnr` |
 | clean-clone CI run, eight cores | at most 30 minutes | 20 minutes (1,214 s), every step passed, with no other work on the machine. The mutants end last (1,029 s on a quarter of the cores, after the test inputs, of which the two equivalence proofs and their refuted check take up to 12 minutes), ahead of the proofs (998 s on half of the cores) and the coverage build and its tests (466 s and 434 s) | `.ci/run` |
 
 `syn/README.rst` has the synthesis and layout tables and
@@ -164,11 +164,12 @@ short of what they could show.
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
 | layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
+| synthesis and layout of the latest RTL | the synthesis of vx_tpc, its netlist tests and the layouts of the soft array, the iteration scheduler and the APB registers ran on the RTL before the block shape of the region ports took the row-only bit and the ID register took minor version 4. These changes reach the soft array's region checks, which synthesis leaves out, one bit from the scheduler to the array and the ID value, and these runs were not repeated on them |
 | soft array checks of load and unload beats | the soft array checks every word that a load or unload beat requests against the row length, but it does not receive the column length, so the row of such a beat is checked against n_c' by the input unit's and against k_c' by the output unit's own assertions, not by the array |
 | odd row length at the zero-iteration exit | a fault in the extension lane of the load-time check of a line with an odd word count (mutant 40) is caught only by the random seeds (top_random_1 and top_random_4), because no directed test sends a clean shortened block of that shape with early termination on |
 | shortened blocks in the encoder's unit testbench | `tb_encoder` runs unshortened blocks only. Shortened encoding is checked at the top level (top_short_encoder, top_short_loop, top_short_r10, top_short_codes and the random seeds) |
-| input formatter's `desc_pop` in synthesis | missed. The path from `s_llr_tuser` to `desc_pop` keeps +98.6 ps by the synthesis estimate of the unit, against the 100 ps aimed at in synthesis, and +100.3 ps after layout (`make pnr`). It is one gate between a block port and a unit port, the stream inputs drive only that gate and one other, and the estimate moved between +81 and +99 ps over trials of the same logic. Moving `desc_pop` a cycle later would move the queue level that software reads, which the interface fixes |
-| hold margins at the fast corner | the iteration scheduler keeps +8.6 ps and the output unit +9.9 ps of hold slack at the fast corner, under the 10 ps that hold repair keeps in hand, with no negative slack. Routing after the last repair took them below it. In the input formatter, hold repair now puts a buffer of 31.8 ps on the port `desc_pop`, on the setup path from `s_llr_tuser`, which keeps +100.3 ps after layout against +127.9 ps in the layout before the hint input |
+| input formatter's `desc_pop` in synthesis | missed. The path from `s_llr_tuser` to `desc_pop` keeps +91.3 ps by the synthesis estimate of the unit, against the 100 ps aimed at in synthesis, and +122.7 ps after layout (`make pnr`). It is one gate between a block port and a unit port, the stream inputs drive only that gate and one other, and the estimate moved between +81 and +99 ps over trials of the same logic. Moving `desc_pop` a cycle later would move the queue level that software reads, which the interface fixes |
+| hold margins at the fast corner | the input formatter keeps +9.2 ps and the iteration scheduler +9.3 ps of hold slack at the fast corner, under the 10 ps that hold repair keeps in hand, with no negative slack. Hold repair buffers an output at its port, which also delays the setup paths through it. In the layout with the hint input a buffer of 31.8 ps on the formatter's port `desc_pop` left the path from `s_llr_tuser` +100.3 ps, and the present layout has no such buffer |
 | STAT_RETURNED and STAT_HINTED at their maximum | the register testbench counts returned frames and blocks with hinted positions and checks the edges, but no test reaches 2^32 of them. Every statistics counter goes through the same saturating adder, whose limit STAT_CORRECTED reaches in `apb_regs` |
 | mutant equivalence proofs | rows 72 and 73 are proved equivalent by a SymbiYosys miter of the convergence controller (`dv/mutants/equivalence/README.rst`), not by eqy or mcy. The equivalence checker of the flow gave no answer on row 72, and eqy had not finished partitioning the unit after seven minutes. The registers of the unit without a reset start at zero in both copies, so the proof covers that power-up value only. Each proof takes about four minutes of an idle core, and up to thirteen minutes while CI runs its other steps |
 | statistics address branches | the coverage build reports the branches for STAT_RETURNED and STAT_HINTED in the register block's address function `stat_address` as never taken, although both registers are read and counted in `apb_regs` and the top-level tests. The function is called with the index of a constant loop. No exclusion was added, and the two branches count against the branch figure |
