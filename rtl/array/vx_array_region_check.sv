@@ -5,6 +5,7 @@ module vx_array_region_check (
     input vx_pkg::region_t                            region,
     input logic               [                 15:0] lines,
     input logic               [                  1:0] buffer,
+    input logic                                       row_only,
     input vx_pkg::code_e                              row_code,
     input vx_pkg::short_t                             row_short,
     input vx_pkg::code_e                              col_code,
@@ -100,14 +101,17 @@ module vx_array_region_check (
 
   // positions reached since the first region of the half-iteration
   // A half-iteration of a row map starts at its first listed group, which
-  // can be past group 0, and it is the only one of its block, so the first
-  // region of a new buffer starts one as well.
+  // can be past group 0, and visits its groups in increasing order. So a
+  // region of step 0 whose group is not past the last one, or that changes
+  // the buffer or the shape, starts a new half-iteration too.
   logic [MAX_N-1:0][MAX_WORDS-1:0] touched_q;
   logic [MAX_N-1:0] rows_named_q;
   logic open_q;
   logic column_q;
-  logic masked_q;
+  logic partial_q;
   logic [1:0] buffer_q;
+  logic [3:0] group_q;
+  int unsigned row_words_q;
   code_e code_q;
   short_t short_q;
   int unsigned touched_count_q;
@@ -116,7 +120,9 @@ module vx_array_region_check (
   logic duplicate;
   logic previous_complete;
 
-  assign restart = valid && region.step == '0 && (region.group == '0 || buffer != buffer_q);
+  assign restart = valid && region.step == '0 && (region.group == '0 || region.group <= group_q
+      || buffer != buffer_q || region.column != column_q || row_code != code_q
+      || row_short != short_q);
 
   always_comb begin
     duplicate = 1'b0;
@@ -127,10 +133,11 @@ module vx_array_region_check (
     end
   end
 
-  // with some lines left out, every row that a region named must be complete
-  assign previous_complete = touched_count_q == (masked_q ? $countones(
+  // a row map leaves out rows and whole groups, and every row that a region
+  // named must be complete
+  assign previous_complete = touched_count_q == (partial_q ? $countones(
       rows_named_q
-  ) * row_words : block_words_q);
+  ) * row_words_q : block_words_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,8 +145,10 @@ module vx_array_region_check (
       rows_named_q <= '0;
       open_q <= 1'b0;
       column_q <= 1'b0;
-      masked_q <= 1'b0;
+      partial_q <= 1'b0;
       buffer_q <= '0;
+      group_q <= '0;
+      row_words_q <= 0;
       code_q <= CODE_N64;
       short_q <= '0;
       touched_count_q <= 0;
@@ -147,12 +156,10 @@ module vx_array_region_check (
     end else if (valid) begin
       logic [MAX_N-1:0][MAX_WORDS-1:0] touched;
       logic [MAX_N-1:0] rows_named;
-      logic masked;
       int unsigned count;
       int unsigned row;
       touched = restart ? '0 : touched_q;
       rows_named = restart ? '0 : rows_named_q;
-      masked = restart ? 1'b0 : masked_q;
       count = restart ? 0 : touched_count_q;
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         if (bank_enable[b]) begin
@@ -166,16 +173,14 @@ module vx_array_region_check (
           if (row < block_rows) begin
             if (lines[e]) begin
               rows_named[row] = 1'b1;
-            end else begin
-              masked = 1'b1;
             end
           end
         end
       end
       touched_q <= touched;
       rows_named_q <= rows_named;
-      masked_q <= masked;
       buffer_q <= buffer;
+      group_q <= region.group;
       touched_count_q <= count;
       if (restart) begin
         open_q <= 1'b1;
@@ -183,6 +188,8 @@ module vx_array_region_check (
         code_q <= row_code;
         short_q <= row_short;
         block_words_q <= block_rows * row_words;
+        row_words_q <= row_words;
+        partial_q <= row_only;
       end
     end
   end
@@ -227,7 +234,16 @@ module vx_array_region_check (
       && row_short == short_q);
 
   a_half_iteration_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) restart && open_q |-> previous_complete);
+  assert property (@(posedge clk) disable iff (!rst_n) restart && open_q |-> previous_complete)
+  else
+    $error(
+        "vx_array_region_check: %0d words reached in the last half-iteration, row map %0d, %0d rows named",
+        touched_count_q,
+        partial_q,
+        $countones(
+            rows_named_q
+        )
+    );
 `endif
 
 endmodule
