@@ -130,7 +130,7 @@ requirements are given beside the result and are never adjusted to it.
 | vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +63 ps, and no failing path with ideal clocks (worst +104.3 ps, in the register block's descriptor checks). 1,487,150 cells, 302,992 flops, 321 macros | `make synth` |
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +956.4 ps (scheduler's read start to the convergence controller's row flags) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short and top_encoder_framing pass with the same checks as on the RTL (2,394, 5,619, 23,639, 17,505 and 6,866 checks), and every control output, `s_hint_tready` among them, is known through and after reset | `make netlist-test`, `make netlist-x` |
-| layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all ten units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +97.5 ps (product encoder, WC), worst hold +9.2 ps (input formatter, BC), every routed netlist proved equal. The eight units that row-only re-decode and the array's request ports changed were laid out again on that RTL, before the row-only bit of the block shape and minor version 4, and the engine and product encoder keep their layouts of the unchanged RTL | `make pnr` |
+| layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all ten units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +97.5 ps (product encoder, WC), worst hold +9.2 ps (input formatter, BC), every routed netlist proved equal. The eight units that row-only re-decode and the array's request ports changed were laid out again, the iteration scheduler and the APB registers on the final RTL and the other six before the row-only bit of the block shape and minor version 4, which reach only the soft array's region checks among them. The engine and product encoder keep their layouts of the unchanged RTL | `make pnr` |
 | clean-clone CI run, eight cores | at most 30 minutes | 20 minutes (1,214 s), every step passed, with no other work on the machine. The mutants end last (1,029 s on a quarter of the cores, after the test inputs, of which the two equivalence proofs and their refuted check take up to 12 minutes), ahead of the proofs (998 s on half of the cores) and the coverage build and its tests (466 s and 434 s) | `.ci/run` |
 
 `syn/README.rst` has the synthesis and layout tables and
@@ -164,7 +164,7 @@ short of what they could show.
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
 | layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
-| synthesis and layout of the latest RTL | the synthesis of vx_tpc, its netlist tests and the layouts of the soft array, the iteration scheduler and the APB registers ran on the RTL before the block shape of the region ports took the row-only bit and the ID register took minor version 4. These changes reach the soft array's region checks, which synthesis leaves out, one bit from the scheduler to the array and the ID value, and these runs were not repeated on them |
+| synthesis and layout of the latest RTL | the synthesis of vx_tpc, its netlist tests and the layout of the soft array ran on the RTL before the block shape of the region ports took the row-only bit and the ID register took minor version 4. These changes reach the soft array's region checks, which synthesis leaves out, one bit from the scheduler to the array and the ID value, and these runs were not repeated on them |
 | soft array checks of load and unload beats | the soft array checks every word that a load or unload beat requests against the row length, but it does not receive the column length, so the row of such a beat is checked against n_c' by the input unit's and against k_c' by the output unit's own assertions, not by the array |
 | odd row length at the zero-iteration exit | a fault in the extension lane of the load-time check of a line with an odd word count (mutant 40) is caught only by the random seeds (top_random_1 and top_random_4), because no directed test sends a clean shortened block of that shape with early termination on |
 | shortened blocks in the encoder's unit testbench | `tb_encoder` runs unshortened blocks only. Shortened encoding is checked at the top level (top_short_encoder, top_short_loop, top_short_r10, top_short_codes and the random seeds) |
