@@ -169,7 +169,7 @@ short of what they could show.
 | odd row length at the zero-iteration exit | a fault in the extension lane of the load-time check of a line with an odd word count (mutant 40) is caught only by the random seeds (top_random_1 and top_random_4), because no directed test sends a clean shortened block of that shape with early termination on |
 | shortened blocks in the encoder's unit testbench | `tb_encoder` runs unshortened blocks only. Shortened encoding is checked at the top level (top_short_encoder, top_short_loop, top_short_r10, top_short_codes and the random seeds) |
 | input formatter's `desc_pop` in synthesis | missed. The path from `s_llr_tuser` to `desc_pop` keeps +91.3 ps by the synthesis estimate of the unit, against the 100 ps aimed at in synthesis, and +122.7 ps after layout (`make pnr`). It is one gate between a block port and a unit port, the stream inputs drive only that gate and one other, and the estimate moved between +81 and +99 ps over trials of the same logic. Moving `desc_pop` a cycle later would move the queue level that software reads, which the interface fixes |
-| hold margins at the fast corner | the input formatter keeps +9.2 ps and the iteration scheduler +9.3 ps of hold slack at the fast corner, under the 10 ps that hold repair keeps in hand, with no negative slack. Hold repair buffers an output at its port, which also delays the setup paths through it. In the layout with the hint input a buffer of 31.8 ps on the formatter's port `desc_pop` left the path from `s_llr_tuser` +100.3 ps, and the present layout has no such buffer |
+| hold margins at the fast corner | the input formatter keeps +9.2 ps of hold slack at the fast corner, under the 10 ps that hold repair keeps in hand, with no negative slack. Every other unit laid out with row-only re-decode keeps at least +10.8 ps. Hold repair buffers an output at its port, which also delays the setup paths through it. In the layout with the hint input a buffer of 31.8 ps on the formatter's port `desc_pop` left the path from `s_llr_tuser` +100.3 ps, and the present layout has no such buffer |
 | STAT_RETURNED and STAT_HINTED at their maximum | the register testbench counts returned frames and blocks with hinted positions and checks the edges, but no test reaches 2^32 of them. Every statistics counter goes through the same saturating adder, whose limit STAT_CORRECTED reaches in `apb_regs` |
 | mutant equivalence proofs | rows 72 and 73 are proved equivalent by a SymbiYosys miter of the convergence controller (`dv/mutants/equivalence/README.rst`), not by eqy or mcy. The equivalence checker of the flow gave no answer on row 72, and eqy had not finished partitioning the unit after seven minutes. The registers of the unit without a reset start at zero in both copies, so the proof covers that power-up value only. Each proof takes about four minutes of an idle core, and up to thirteen minutes while CI runs its other steps |
 | statistics address branches | the coverage build reports the branches for STAT_RETURNED and STAT_HINTED in the register block's address function `stat_address` as never taken, although both registers are read and counted in `apb_regs` and the top-level tests. The function is called with the index of a constant loop. No exclusion was added, and the two branches count against the branch figure |
