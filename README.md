@@ -174,4 +174,5 @@ short of what they could show.
 | mutant equivalence proofs | rows 72 and 73 are proved equivalent by a SymbiYosys miter of the convergence controller (`dv/mutants/equivalence/README.rst`), not by eqy or mcy. The equivalence checker of the flow gave no answer on row 72, and eqy had not finished partitioning the unit after seven minutes. The registers of the unit without a reset start at zero in both copies, so the proof covers that power-up value only. Each proof takes about four minutes of an idle core, and up to thirteen minutes while CI runs its other steps |
 | statistics address branches | the coverage build reports the branches for STAT_RETURNED and STAT_HINTED in the register block's address function `stat_address` as never taken, although both registers are read and counted in `apb_regs` and the top-level tests. The function is called with the index of a constant loop. No exclusion was added, and the two branches count against the branch figure |
 | hint bound in top_hint_back_to_back | the bound from the last beat of a list to the first LLR beat of its block is checked only when a block buffer is surely free. The test keeps a buffer free by running its first eight blocks without half-iterations, with 8 to 17 cycles in hand on four of its blocks, so an output path a few cycles slower would fail the test on its count of checked blocks rather than on a late beat |
+| column work in row-only blocks | the load-time column syndromes and column erasure counts of the input formatter, and the convergence controller's column accumulators, keep running in a row-only block and their results are ignored. They take no engine clock enable, so the engine enable count is not affected, but they draw power that gating could save. The formatter also keeps its own copy of the row map (256 flops) beside the descriptor of the block it loads, because the pick follows the next descriptor before the current block's load has ended |
 | engine macro placement | the flow's own macro placer left the engine's five register-file macros with unreachable pins (562 router violations), so the engine keeps the project's placement script (`syn/README.rst`, Macro placement). Every other unit uses the flow's placer |
