@@ -139,6 +139,8 @@ def draw(args):
     units = read_units()
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
+    # the id of a row that left the table is not given again
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
     random_source = Path(args.work) / "random_source"
     random_source.parent.mkdir(parents=True, exist_ok=True)
     random_source.write_bytes(b"vauxite-tpc mutants\n" * 65536)
@@ -172,10 +174,11 @@ def draw(args):
             text = (ROOT / file).read_text().splitlines()[int(line) - 1].split("//", 1)[0].strip()
             operator, replacement = pick_operator(text)
             rows.append(
-                dict(id=str(len(rows) + 1), unit=name, kind=unit["kind"], file=file, line=line,
+                dict(id=str(next_id), unit=name, kind=unit["kind"], file=file, line=line,
                      old=text, new=text.replace(operator, replacement, 1), test=test,
                      waiver="", proof="")
             )
+            next_id += 1
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
 
