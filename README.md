@@ -126,7 +126,7 @@ requirements are given beside the result and are never adjusted to it.
 | line and branch coverage of the RTL, Verilator | 90% | 98.2% of lines (707 of 720), 98.8% of branches (1,039 of 1,052) | `make coverage` |
 | cover points of the test plan, shortened modes, the return path and the hint input included | all | 77 of 77 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight, block order on the decoded and the return output | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
-| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 drawn on the lines of the return path and of the shortened encoder and formatter paths, 12 drawn on the lines of the hint input and 14 drawn on the lines changed for row-only blocks and the request structs. Rows 43, 44 and 53 left the table with their lines | at most two waived survivors | 80 of 84 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of the unit from reset), none waived, and 2 survivors (rows 77 and 83, see Known issues). The two proofs passed on the controller before row-only blocks and have not yet been run again on its present RTL, whose refuted check fails as it must. A change that reaches an output is refuted by the same proof in every run | `make mutants` |
+| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 drawn on the lines of the return path and of the shortened encoder and formatter paths, 12 drawn on the lines of the hint input and 14 drawn on the lines changed for row-only blocks and the request structs. Rows 43, 44 and 53 left the table with their lines | at most two waived survivors | 80 of 84 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of the unit from reset), none waived, and 2 survivors (rows 77 and 83, see Known issues). The two proofs passed on the controller before row-only blocks and have not yet been run again on its present RTL, on which the negative check is refuted as before. A change that reaches an output is refuted by the same proof in every run | `make mutants` |
 | vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +65 ps, and no failing path with ideal clocks (worst +132.9 ps, inside the engines' extrinsic scaling). 1,468,042 cells, 299,154 flops, 321 macros | `make synth` |
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +704.9 ps (scheduler's read start to the convergence controller's column flags) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9 and top_encoder_framing pass with the same checks as on the RTL (2,394, 5,619, 23,639 and 6,866 checks), and every control output, `s_hint_tready` among them, is known through and after reset | `make netlist-test`, `make netlist-x` |
