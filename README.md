@@ -123,8 +123,8 @@ requirements are given beside the result and are never adjusted to it.
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
 | random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks, the return on about a third of blocks with random ready on the return output, hints on about a third of blocks with random valid on the hint input, hint framing errors, missing lists and resets on the hint input, and from seed 5 on row-only blocks on about 15% of blocks (each CI seed has at least one reset and one framing error, and seeds 5 and 7 a row-only block that is sure to be sent) | pass | the 6 seeds of CI pass, seeds 5 and 7 with 6 and 12 row-only blocks | `make test` (top_random_1 to 5 and 7) |
-| line and branch coverage of the RTL, Verilator | 90% | 98.2% of lines (707 of 720), 98.8% of branches (1,039 of 1,052) | `make coverage` |
-| cover points of the test plan, shortened modes, the return path and the hint input included | all | 77 of 77 hit | `make coverage` |
+| line and branch coverage of the RTL, Verilator | 90% | 98.4% of lines (779 of 792), 98.6% of branches (1,116 of 1,132) | `make coverage` |
+| cover points of the test plan, shortened modes, the return path, the hint input and row-only blocks included | all | 88 of 88 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight, block order on the decoded and the return output | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
 | mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 drawn on the lines of the return path and of the shortened encoder and formatter paths, 12 drawn on the lines of the hint input and 14 drawn on the lines changed for row-only blocks and the request structs. Rows 43, 44 and 53 left the table with their lines | at most two waived survivors | 80 of 84 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of the unit from reset), none waived, and 2 survivors (rows 77 and 83, see Known issues). The two proofs passed on the controller before row-only blocks and have not yet been run again on its present RTL, on which the negative check is refuted as before. A change that reaches an output is refuted by the same proof in every run | `make mutants` |
 | vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +63 ps, and no failing path with ideal clocks (worst +104.3 ps, in the register block's descriptor checks). 1,487,150 cells, 302,992 flops, 321 macros | `make synth` |
