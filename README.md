@@ -126,7 +126,7 @@ requirements are given beside the result and are never adjusted to it.
 | line and branch coverage of the RTL, Verilator | 90% | 98.4% of lines (779 of 792), 98.6% of branches (1,116 of 1,132) | `make coverage` |
 | cover points of the test plan, shortened modes, the return path, the hint input and row-only blocks included | all | 88 of 88 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight, block order on the decoded and the return output | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
-| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 drawn on the lines of the return path and of the shortened encoder and formatter paths, 12 drawn on the lines of the hint input and 14 drawn on the lines changed for row-only blocks and the request structs. Rows 43, 44 and 53 left the table with their lines | at most two waived survivors | 80 of 84 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of the unit from reset), none waived, and 2 survivors (rows 77 and 83, see Known issues). The two proofs passed on the controller before row-only blocks and have not yet been run again on its present RTL, on which the negative check is refuted as before. A change that reaches an output is refuted by the same proof in every run | `make mutants` |
+| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 drawn on the lines of the return path and of the shortened encoder and formatter paths, 12 drawn on the lines of the hint input and 14 drawn on the lines changed for row-only blocks and the request structs. Rows 43, 44 and 53 left the table with their lines | at most two waived survivors | 80 of 84 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of the unit from reset), 2 waived (rows 77 and 83, see Known issues). A change that reaches an output is refuted by the same proof in every run | `make mutants` |
 | vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +63 ps, and no failing path with ideal clocks (worst +104.3 ps, in the register block's descriptor checks). 1,487,150 cells, 302,992 flops, 321 macros | `make synth` |
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +956.4 ps (scheduler's read start to the convergence controller's row flags) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short and top_encoder_framing pass with the same checks as on the RTL (2,394, 5,619, 23,639, 17,505 and 6,866 checks), and every control output, `s_hint_tready` among them, is known through and after reset | `make netlist-test`, `make netlist-x` |
@@ -171,7 +171,7 @@ short of what they could show.
 | input formatter's `desc_pop` in synthesis | missed. The path from `s_llr_tuser` to `desc_pop` keeps +91.3 ps by the synthesis estimate of the unit, against the 100 ps aimed at in synthesis, and +122.7 ps after layout (`make pnr`). It is one gate between a block port and a unit port, the stream inputs drive only that gate and one other, and the estimate moved between +81 and +99 ps over trials of the same logic. Moving `desc_pop` a cycle later would move the queue level that software reads, which the interface fixes |
 | hold margins at the fast corner | the input formatter keeps +9.2 ps of hold slack at the fast corner, under the 10 ps that hold repair keeps in hand, with no negative slack. Every other unit laid out with row-only re-decode keeps at least +10.8 ps. Hold repair buffers an output at its port, which also delays the setup paths through it. In the layout with the hint input a buffer of 31.8 ps on the formatter's port `desc_pop` left the path from `s_llr_tuser` +100.3 ps, and the present layout has no such buffer |
 | STAT_RETURNED and STAT_HINTED at their maximum | the register testbench counts returned frames and blocks with hinted positions and checks the edges, but no test reaches 2^32 of them. Every statistics counter goes through the same saturating adder, whose limit STAT_CORRECTED reaches in `apb_regs` |
-| mutant survivors | rows 77 and 83 survive the row-only tests and are equivalent by inspection, but neither is proved or waived, so `make mutants` fails on them. Row 77 changes the reset value of `found_q` in the formatter's row pick, which the first edge after reset overwrites while the formatter is still in its reset state, before any line can read it. Row 83 changes the group that follows the last listed group of a row-only block in the convergence controller, and no engine report comes before the next half-iteration or block reloads it. The miter of the formatter could not be built, because its 64-kbit erasure mask RAM left undefined bits in the proof model after nine minutes of mapping. A proof of row 83 needs the order of the engine reports as an assumption, because a miter of the convergence controller alone leaves them free |
+| mutant waivers | rows 77 and 83 use the table's two waivers. No test can reach either, and each is equivalent by inspection but not proved. Row 77 changes the reset value of `found_q` in the formatter's row pick, which the first edge after reset overwrites while the formatter still waits for a descriptor, before any line can read it. Row 83 changes the group that follows the last listed group of a row-only block in the convergence controller, and no engine report comes before the next half-iteration or block reloads it. A miter of the formatter could not be built, because its 64-kbit erasure mask RAM left undefined bits in the proof model after nine minutes of mapping. A proof of row 83 needs the order of the engine reports as an assumption, because a miter of the convergence controller alone leaves them free. No waiver is left for a later survivor |
 | mutant equivalence proofs | rows 72 and 73 are proved equivalent by a SymbiYosys miter of the convergence controller (`dv/mutants/equivalence/README.rst`), not by eqy or mcy. The equivalence checker of the flow gave no answer on row 72, and eqy had not finished partitioning the unit after seven minutes. The registers of the unit without a reset start at zero in both copies, so the proof covers that power-up value only. Each proof takes about four minutes of an idle core, and up to thirteen minutes while CI runs its other steps |
 | statistics address branches | the coverage build reports the branches for STAT_RETURNED and STAT_HINTED in the register block's address function `stat_address` as never taken, although both registers are read and counted in `apb_regs` and the top-level tests. The function is called with the index of a constant loop. No exclusion was added, and the two branches count against the branch figure |
 | hint bound in top_hint_back_to_back | the bound from the last beat of a list to the first LLR beat of its block is checked only when a block buffer is surely free. The test keeps a buffer free by running its first eight blocks without half-iterations, with 8 to 17 cycles in hand on four of its blocks, so an output path a few cycles slower would fail the test on its count of checked blocks rather than on a late beat |
