@@ -127,8 +127,8 @@ requirements are given beside the result and are never adjusted to it.
 | cover points of the test plan, shortened modes, the return path, the hint input and row-only blocks included | all | 88 of 88 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight, block order on the decoded and the return output | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
 | mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 drawn on the lines of the return path and of the shortened encoder and formatter paths, 12 drawn on the lines of the hint input and 14 drawn on the lines changed for row-only blocks and the request structs. Rows 43, 44 and 53 left the table with their lines | at most two waived survivors | 80 of 84 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of the unit from reset), 2 waived (rows 77 and 83, see Known issues). A change that reaches an output is refuted by the same proof in every run | `make mutants` |
-| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +63 ps, and no failing path with ideal clocks (worst +104.3 ps, in the register block's descriptor checks). 1,487,150 cells, 302,992 flops, 321 macros | `make synth` |
-| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +956.4 ps (scheduler's read start to the convergence controller's row flags) | `make synth` |
+| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +63 ps. With ideal clocks two groups fail inside the register block (worst -211.0 ps, the interleave offset reduced modulo n_c', see Known issues), and every other path keeps at least +109.7 ps. 1,487,400 cells, 302,992 flops, 321 macros | `make synth` |
+| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +551.3 ps (scheduler's read start to the convergence controller's row flags) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short and top_encoder_framing pass with the same checks as on the RTL (2,394, 5,619, 23,639, 17,505 and 6,866 checks), and every control output, `s_hint_tready` among them, is known through and after reset | `make netlist-test`, `make netlist-x` |
 | layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all ten units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +97.5 ps (product encoder, WC), worst hold +9.2 ps (input formatter, BC), every routed netlist proved equal. The eight units that row-only re-decode and the array's request ports changed were laid out again, the iteration scheduler and the APB registers on the final RTL and the other six before the row-only bit of the block shape and minor version 4, which reach only the soft array's region checks among them. The engine and product encoder keep their layouts of the unchanged RTL | `make pnr` |
 | clean-clone CI run, eight cores | at most 30 minutes | 20 minutes (1,214 s), every step passed, with no other work on the machine. The mutants end last (1,029 s on a quarter of the cores, after the test inputs, of which the two equivalence proofs and their refuted check take up to 12 minutes), ahead of the proofs (998 s on half of the cores) and the coverage build and its tests (466 s and 434 s) | `.ci/run` |
@@ -164,7 +164,8 @@ short of what they could show.
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
 | layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
-| synthesis and layout of the latest RTL | the synthesis of vx_tpc, its netlist tests and the layout of the soft array ran on the RTL before the block shape of the region ports took the row-only bit and the ID register took minor version 4. These changes reach the soft array's region checks, which synthesis leaves out, one bit from the scheduler to the array and the ID value, and these runs were not repeated on them |
+| layout of the soft array on the latest RTL | the soft array was laid out on the RTL before the block shape of its region ports took the row-only bit. That bit reaches only the array's region checks, which synthesis leaves out, and the layout was not repeated. The synthesis of vx_tpc and its netlist tests ran on the final RTL |
+| register block's interleave reduction with ideal clocks | missed. The synthesis of vx_tpc on the final RTL reports -211.0 ps with ideal clocks from the decoder staging registers to the reduced interleave offset (`u_desc_checks.dec_offset_q`) and -64.4 ps to the reduced stride, a path of 27 cells through the column length and three compare-and-subtract steps. The layout estimate of the whole design is met, the register block laid out alone keeps +125.4 ps at WC, and a synthesis of the same register logic one run earlier kept +104.3 ps on this path, so the figure moves between runs. The reduction was not moved in the RTL. Because the staging registers are stable for two cycles before a push, the column length can be registered a cycle ahead of the reduction without moving any edge that software sees |
 | soft array checks of load and unload beats | the soft array checks every word that a load or unload beat requests against the row length, but it does not receive the column length, so the row of such a beat is checked against n_c' by the input unit's and against k_c' by the output unit's own assertions, not by the array |
 | odd row length at the zero-iteration exit | a fault in the extension lane of the load-time check of a line with an odd word count (mutant 40) is caught only by the random seeds (top_random_1 and top_random_4), because no directed test sends a clean shortened block of that shape with early termination on |
 | shortened blocks in the encoder's unit testbench | `tb_encoder` runs unshortened blocks only. Shortened encoding is checked at the top level (top_short_encoder, top_short_loop, top_short_r10, top_short_codes and the random seeds) |
