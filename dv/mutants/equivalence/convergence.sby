@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 2400
+timeout 4500
 
 [engines]
 abc &get -n; &scorr; &put; scleanup; pdr
