@@ -95,6 +95,8 @@ regression:
 # cores of a step that has ended go to the steps still running. The coverage
 # tests may take every core, because they take the most time and end last,
 # and each of their simulations is small.
+# The mutants get three eighths, so that their two equivalence proofs and
+# the refuted check start together and the rows follow on the first free core.
 CI_STEPS = model-test lint elab vectors coverage-build formal test coverage-tests mutants
 CI_DIR = $(BUILD)/ci
 CI_EIGHTHS_vectors = 4
@@ -102,7 +104,7 @@ CI_EIGHTHS_coverage-build = 6
 CI_EIGHTHS_coverage-tests = 8
 CI_EIGHTHS_formal = 4
 CI_EIGHTHS_test = 3
-CI_EIGHTHS_mutants = 2
+CI_EIGHTHS_mutants = 3
 ci_jobs = $(shell echo $$(( $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 > 0 ? $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 : 1 )))
 
 ci:
