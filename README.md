@@ -126,12 +126,12 @@ requirements are given beside the result and are never adjusted to it.
 | line and branch coverage of the RTL, Verilator | 90% | 98.4% of lines (779 of 792), 98.6% of branches (1,116 of 1,132) | `make coverage` |
 | cover points of the test plan, shortened modes, the return path, the hint input and row-only blocks included | all | 88 of 88 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight, block order on the decoded and the return output | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
-| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 drawn on the lines of the return path and of the shortened encoder and formatter paths, 12 drawn on the lines of the hint input and 14 drawn on the lines changed for row-only blocks and the request structs. Rows 43, 44 and 53 left the table with their lines | at most two waived survivors | 80 of 84 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of the unit from reset), 2 waived (rows 77 and 83, see Known issues). A change that reaches an output is refuted by the same proof in every run | `make mutants` |
+| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 drawn on the lines of the return path and of the shortened encoder and formatter paths, 12 drawn on the lines of the hint input and 14 drawn on the lines changed for row-only blocks and the request structs. Rows 43, 44 and 53 left the table with their lines | at most two waived survivors | 81 of 84 killed, 1 proved equivalent (row 72, the reset value of the convergence controller's hint framing flag, by an unbounded SymbiYosys proof of the unit from reset), 2 waived (rows 73 and 77, see Known issues), in the clean-clone run of `.ci/run` before the waivers, where row 73's proof timed out. A change that reaches an output is refuted by the same proof in every run | `make mutants` |
 | vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +63 ps. With ideal clocks two groups fail inside the register block (worst -211.0 ps, the interleave offset reduced modulo n_c', see Known issues), and every other path keeps at least +109.7 ps. 1,487,400 cells, 302,992 flops, 321 macros | `make synth` |
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +551.3 ps (scheduler's read start to the convergence controller's row flags) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short and top_encoder_framing pass with the same checks as on the RTL (2,394, 5,619, 23,639, 17,505 and 6,866 checks), and every control output, `s_hint_tready` among them, is known through and after reset | `make netlist-test`, `make netlist-x` |
 | layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all ten units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +97.5 ps (product encoder, WC), worst hold +9.2 ps (input formatter, BC), every routed netlist proved equal. The eight units that row-only re-decode and the array's request ports changed were laid out again, the iteration scheduler and the APB registers on the final RTL and the other six before the row-only bit of the block shape and minor version 4, which reach only the soft array's region checks among them. The engine and product encoder keep their layouts of the unchanged RTL | `make pnr` |
-| clean-clone CI run, eight cores | at most 30 minutes | 20 minutes (1,214 s), every step passed, with no other work on the machine. The mutants end last (1,029 s on a quarter of the cores, after the test inputs, of which the two equivalence proofs and their refuted check take up to 12 minutes), ahead of the proofs (998 s on half of the cores) and the coverage build and its tests (466 s and 434 s) | `.ci/run` |
+| clean-clone CI run, eight cores | at most 30 minutes | missed. The last clean-clone run took 60 minutes (3,578 s) with synthesis running beside it for its first minutes. Every step passed except the mutants (3,420 s), where the proof of row 73 timed out after 2,400 s. Row 73 has since been waived, the mutants take three eighths of the cores so that the proof of row 72 (38 minutes in that run) starts with the refuted check, and the run was not repeated. The other steps took 1,305 s (proofs), 688 s and 512 s (coverage build and tests) and 494 s (tests) | `.ci/run` |
 
 `syn/README.rst` has the synthesis and layout tables and
 `dv/model/results.rst` the model figures with the settings behind them.
@@ -172,8 +172,8 @@ short of what they could show.
 | input formatter's `desc_pop` in synthesis | missed. The path from `s_llr_tuser` to `desc_pop` keeps +91.3 ps by the synthesis estimate of the unit, against the 100 ps aimed at in synthesis, and +122.7 ps after layout (`make pnr`). It is one gate between a block port and a unit port, the stream inputs drive only that gate and one other, and the estimate moved between +81 and +99 ps over trials of the same logic. Moving `desc_pop` a cycle later would move the queue level that software reads, which the interface fixes |
 | hold margins at the fast corner | the input formatter keeps +9.2 ps of hold slack at the fast corner, under the 10 ps that hold repair keeps in hand, with no negative slack. Every other unit laid out with row-only re-decode keeps at least +10.8 ps. Hold repair buffers an output at its port, which also delays the setup paths through it. In the layout with the hint input a buffer of 31.8 ps on the formatter's port `desc_pop` left the path from `s_llr_tuser` +100.3 ps, and the present layout has no such buffer |
 | STAT_RETURNED and STAT_HINTED at their maximum | the register testbench counts returned frames and blocks with hinted positions and checks the edges, but no test reaches 2^32 of them. Every statistics counter goes through the same saturating adder, whose limit STAT_CORRECTED reaches in `apb_regs` |
-| mutant waivers | rows 77 and 83 use the table's two waivers. No test can reach either, and each is equivalent by inspection but not proved. Row 77 changes the reset value of `found_q` in the formatter's row pick, which the first edge after reset overwrites while the formatter still waits for a descriptor, before any line can read it. Row 83 changes the group that follows the last listed group of a row-only block in the convergence controller, and no engine report comes before the next half-iteration or block reloads it. A miter of the formatter could not be built, because its 64-kbit erasure mask RAM left undefined bits in the proof model after nine minutes of mapping. A proof of row 83 needs the order of the engine reports as an assumption, because a miter of the convergence controller alone leaves them free. No waiver is left for a later survivor |
-| mutant equivalence proofs | rows 72 and 73 are proved equivalent by a SymbiYosys miter of the convergence controller (`dv/mutants/equivalence/README.rst`), not by eqy or mcy. The equivalence checker of the flow gave no answer on row 72, and eqy had not finished partitioning the unit after seven minutes. The registers of the unit without a reset start at zero in both copies, so the proof covers that power-up value only. Each proof takes about four minutes of an idle core, and up to thirteen minutes while CI runs its other steps |
+| mutant waivers | rows 73 and 77 use the table's two waivers, and each survives its test. Row 73 changes the reset value of the convergence controller's hint mismatch flag. It is the twin of row 72, whose proof passes, but the same proof did not close within 2,400 s on the controller with row-only re-decode, so it is not proved. Row 77 changes the reset value of `found_q` in the formatter's row pick, which the first edge after reset overwrites while the formatter still waits for a descriptor, before any line can read it. A miter of the formatter could not be built, because its 64-kbit erasure mask RAM left undefined bits in the proof model after nine minutes of mapping. No waiver is left for a later survivor |
+| mutant equivalence proofs | row 72 is proved equivalent by a SymbiYosys miter of the convergence controller (`dv/mutants/equivalence/README.rst`), not by eqy or mcy. The equivalence checker of the flow gave no answer on row 72, and eqy had not finished partitioning the unit after seven minutes. The registers of the unit without a reset start at zero in both copies, so the proof covers that power-up value only. On the controller with row-only re-decode the proof took 38 minutes of a clean-clone CI run, against about four minutes of an idle core before, and it is now the longest part of CI. SymbiYosys is given 4,500 s |
 | statistics address branches | the coverage build reports the branches for STAT_RETURNED and STAT_HINTED in the register block's address function `stat_address` as never taken, although both registers are read and counted in `apb_regs` and the top-level tests. The function is called with the index of a constant loop. No exclusion was added, and the two branches count against the branch figure |
 | hint bound in top_hint_back_to_back | the bound from the last beat of a list to the first LLR beat of its block is checked only when a block buffer is surely free. The test keeps a buffer free by running its first eight blocks without half-iterations, with 8 to 17 cycles in hand on four of its blocks, so an output path a few cycles slower would fail the test on its count of checked blocks rather than on a late beat |
 | column work in row-only blocks | the load-time column syndromes and column erasure counts of the input formatter, and the convergence controller's column accumulators, keep running in a row-only block and their results are ignored. They take no engine clock enable, so the engine enable count is not affected, but they draw power that gating could save. The formatter also keeps its own copy of the row map (256 flops) beside the descriptor of the block it loads, because the pick follows the next descriptor before the current block's load has ended |
