@@ -57,7 +57,7 @@ package vx_pkg;
   localparam int unsigned QUEUE_LEVEL_W = 3;
   localparam int unsigned ENABLE_COUNT_W = 64;
   localparam int unsigned BLOCK_ENABLE_W = 32;
-  localparam int unsigned STATUS_BEATS = 11;
+  localparam int unsigned STATUS_BEATS = 12;
   localparam int unsigned AXIS_OUT_W = 64;
   localparam int unsigned AXIS_IN_W = NUM_BANKS * IN_LANE_W;
   localparam int unsigned AXIS_RET_W = AXIS_IN_W;
@@ -73,6 +73,17 @@ package vx_pkg;
   localparam int unsigned HINT_COUNT_W = 4;
   localparam int unsigned HINT_L_W = BLOCK_POS_W;
 
+  // third code dimension
+  localparam int unsigned MAX_PLANES = 64;
+  localparam int unsigned PLANE_W = $clog2(MAX_PLANES);
+  localparam int unsigned MAX_3D_N = 64;
+  localparam int unsigned BLOCK_POSITIONS = 1 << BLOCK_POS_W;
+  localparam int unsigned MAX_FLAT_ROWS = BLOCK_POSITIONS / (MAX_3D_N / 2);
+  localparam int unsigned FLAT_ROW_W = $clog2(MAX_FLAT_ROWS);
+  localparam int unsigned LINE_COUNT_W = FLAT_ROW_W + 1;
+  localparam int unsigned PLANE_STEP_W = 3;
+  localparam int unsigned STATUS_BEATS_2D = 11;
+
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic [REL_W-1:0] rel_t;
   typedef logic [METRIC_W-1:0] metric_t;
@@ -80,6 +91,9 @@ package vx_pkg;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
   typedef logic [SHORT_W-1:0] short_t;
+  typedef logic [PLANE_W-1:0] plane_t;
+  typedef logic [FLAT_ROW_W-1:0] flat_row_t;
+  typedef logic [LINE_COUNT_W-1:0] line_count_t;
 
   typedef enum logic [1:0] {
     CODE_N64 = 2'd0,
@@ -87,6 +101,13 @@ package vx_pkg;
     CODE_N256 = 2'd2,
     CODE_RESERVED = 2'd3
   } code_e;
+
+  // dimension of a half-iteration or of a region
+  typedef enum logic [1:0] {
+    DIM_ROW = 2'd0,
+    DIM_COLUMN = 2'd1,
+    DIM_DEPTH = 2'd2
+  } dim_e;
 
   // design configuration
   typedef struct packed {
@@ -106,7 +127,15 @@ package vx_pkg;
   };
 
   // decoder descriptor, as staged in DEC_DESC0..DEC_DESC4 and DEC_ROW_MAP0..DEC_ROW_MAP7
+  // The register block reduces stride and offset modulo n_c' on push. For a
+  // 3D block the plane fields hold their quotients by n_c', so that a flat
+  // row steps as a plane and a row with one carry.
   typedef struct packed {
+    logic depth_en;
+    code_e depth_code;
+    short_t depth_short;
+    logic [PLANE_STEP_W-1:0] offset_planes;
+    logic [PLANE_STEP_W-1:0] stride_planes;
     logic [MAX_N-1:0] row_map;
     logic row_only;
     logic [TRACK_W-1:0] tracks_minus_one;
@@ -133,6 +162,11 @@ package vx_pkg;
 
   // encoder descriptor, as staged in ENC_DESC0..ENC_DESC1
   typedef struct packed {
+    logic depth_en;
+    code_e depth_code;
+    short_t depth_short;
+    logic [PLANE_STEP_W-1:0] offset_planes;
+    logic [PLANE_STEP_W-1:0] stride_planes;
     short_t col_short;
     short_t row_short;
     tag_t tag;
@@ -143,7 +177,12 @@ package vx_pkg;
   } enc_desc_t;
 
   // status record of one decoded block
+  // For a 3D block the row and column maps hold the indices that fail in any
+  // plane, and the counts count rows (z, r), columns (z, c) and depth lines.
   typedef struct packed {
+    logic depth;
+    logic [MAX_PLANES-1:0] fail_plane_map;
+    line_count_t fail_depth_count;
     logic [MAX_N-1:0] fail_col_map;
     logic [MAX_N-1:0] fail_row_map;
     logic rows_valid;
@@ -152,8 +191,8 @@ package vx_pkg;
     logic hint_mismatch;
     logic hint_framing;
     logic [BLOCK_ENABLE_W-1:0] enable_cycles;
-    logic [COUNT_W-1:0] fail_col_count;
-    logic [COUNT_W-1:0] fail_row_count;
+    line_count_t fail_col_count;
+    line_count_t fail_row_count;
     logic [BLOCK_COUNT_W-1:0] erasure_count;
     logic [BLOCK_COUNT_W-1:0] corrected_bits;
     logic return_frame;
@@ -189,9 +228,15 @@ package vx_pkg;
   } engine_out_t;
 
   // region of 128 positions, one word of each bank
+  //   row: rows 16 group to 16 group + 15 of a plane, word step
+  //   column: rows 8 step to 8 step + 7 of a plane, words 2 group and 2 group + 1
+  //   depth: planes 8 plane to 8 plane + 7, rows 2 group and 2 group + 1, word step
+  // A 2D block has plane 0 and never a depth region.
   typedef struct packed {
+    logic depth;
     logic column;
-    logic [3:0] group;
+    plane_t plane;
+    logic [4:0] group;
     logic [4:0] step;
   } region_t;
 
@@ -202,13 +247,17 @@ package vx_pkg;
   typedef logic [BUFFER_W-1:0] buffer_t;
   typedef logic [NUM_EXT_COPIES-1:0] ext_copies_t;
 
-  // one beat of sixteen positions of a row, on the load, unload and return ports
+  // one beat of sixteen positions of a flat row, on the load, unload and
+  // return ports. The column code and plane select the plane rotation.
   typedef struct packed {
     logic valid;
     buffer_t buffer;
     code_e row_code;
     short_t row_short;
-    pos_t row;
+    code_e col_code;
+    short_t col_short;
+    plane_t plane;
+    flat_row_t row;
     logic [LINE_BEAT_W-1:0] beat;
   } line_req_t;
 
@@ -224,6 +273,9 @@ package vx_pkg;
 
   // block shape of the DECODE buffer, for the region ports
   typedef struct packed {
+    logic depth_en;
+    code_e depth_code;
+    short_t depth_short;
     logic row_only;
     buffer_t buffer;
     code_e row_code;
@@ -242,7 +294,18 @@ package vx_pkg;
   } bank_req_t;
 
   // what the input unit hands over with a loaded buffer
+  // For a 3D block the vectors hold projections over the planes (a row or
+  // column index that is not a codeword or is dead in any plane), and the
+  // load-time verdict is completed by the plane maps and the line counts.
   typedef struct packed {
+    logic [MAX_PLANES-1:0] fail_planes;
+    logic [MAX_PLANES-1:0] dead_planes;
+    line_count_t fail_rows;
+    line_count_t fail_cols;
+    line_count_t fail_depth;
+    line_count_t dead_row_count;
+    line_count_t dead_col_count;
+    line_count_t dead_depth_count;
     dec_desc_t desc;
     logic hint_framing;
     logic hint_mismatch;
@@ -331,17 +394,25 @@ package vx_pkg;
     beats[0][25] = status.hint_mismatch;
     beats[0][26] = status.row_only;
     beats[0][27] = status.rows_valid;
+    beats[0][28] = status.depth;
     beats[0][48:32] = status.corrected_bits;
     beats[1][16:0] = status.erasure_count;
-    beats[1][40:32] = status.fail_row_count;
-    beats[1][56:48] = status.fail_col_count;
+    beats[1][31:20] = status.fail_depth_count;
+    beats[1][43:32] = status.fail_row_count;
+    beats[1][59:48] = status.fail_col_count;
     beats[2][31:0] = status.enable_cycles;
     beats[2][48:32] = status.hinted_count;
     for (int unsigned b = 0; b < MapBeats; b++) begin
       beats[3+b] = status.fail_row_map[AXIS_OUT_W*b+:AXIS_OUT_W];
       beats[3+MapBeats+b] = status.fail_col_map[AXIS_OUT_W*b+:AXIS_OUT_W];
     end
+    beats[STATUS_BEATS_2D] = status.fail_plane_map;
     return beats;
+  endfunction
+
+  // number of status beats a block sends
+  function automatic int unsigned status_beat_count(logic depth);
+    return depth ? STATUS_BEATS : STATUS_BEATS_2D;
   endfunction
 
   // code tables
@@ -470,6 +541,30 @@ package vx_pkg;
   function automatic bank_addr_t word_addr(int unsigned row, int unsigned segment, code_e row_code,
                                            short_t row_short);
     return bank_addr_t'((row / NUM_BANKS) * line_words(row_code, row_short) + segment);
+  endfunction
+
+  // dimension of half-iteration h: rows and columns in turn, or rows,
+  // columns and depth lines in turn for a 3D block
+  function automatic dim_e half_dim(logic [HALF_ITER_W-1:0] half_index, logic depth_en);
+    if (!depth_en) begin
+      return half_index[0] ? DIM_COLUMN : DIM_ROW;
+    end
+    return dim_e'(int'(half_index) % 3);
+  endfunction
+
+  // plane rotation psi(z): 2z, or 2 (z div 2) when a 16-row group of flat rows
+  // can span planes 2k and 2k+1 (n_c' an odd multiple of 8), modulo 16
+  function automatic logic [3:0] plane_rotation(plane_t plane, code_e col_code, short_t col_short);
+    if (line_words(col_code, col_short) % 2 == 1) begin
+      return 4'({plane[PLANE_W-1:1], 1'b0});
+    end
+    return 4'({plane, 1'b0});
+  endfunction
+
+  // bank of word j of row r of plane z, at flat row R = z n_c' + r
+  function automatic logic [3:0] flat_word_bank(int unsigned flat_row, int unsigned segment,
+                                                logic [3:0] rotation);
+    return 4'((flat_row + 8 * segment + int'(rotation)) % NUM_BANKS);
   endfunction
 
   function automatic llr_t sat_llr(logic signed [9:0] value);

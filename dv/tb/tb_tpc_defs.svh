@@ -178,7 +178,7 @@
   localparam logic [31:0] ID_VALUE = 32'h5658_0104;
   localparam logic [31:0] CONFIG_VALUE = 32'h0000_0410;
   localparam int unsigned STAT_COUNT = 8;
-  localparam int unsigned LAST_STATUS_WORDS = 2 * STATUS_BEATS;
+  localparam int unsigned LAST_STATUS_WORDS = 2 * STATUS_BEATS_2D;
   localparam int unsigned STAT_ENABLE_LO = 6;
   localparam int unsigned STAT_ENABLE_HI = 7;
 

@@ -85,7 +85,7 @@
 
   // first status beat of a decoded block
   function automatic int unsigned status_start(int unsigned block);
-    return out_start(block) + out_count(block) - STATUS_BEATS;
+    return out_start(block) + out_count(block) - STATUS_BEATS_2D;
   endfunction
 
   // return frame of a block, and the llr beats of the next round and its channel in the loop

@@ -110,7 +110,7 @@ module vx_array_region_check (
   logic column_q;
   logic partial_q;
   logic [1:0] buffer_q;
-  logic [3:0] group_q;
+  logic [4:0] group_q;
   int unsigned row_words_q;
   code_e code_q;
   short_t short_q;

@@ -23,7 +23,7 @@ module vx_array_return_pass (
   // a pass request on its way to the write, with the row shape of its block
   typedef struct packed {
     logic       valid;
-    logic [3:0] group;
+    logic [4:0] group;
     logic [4:0] step;
     logic [1:0] read_copy;
     logic [1:0] buffer;
@@ -67,7 +67,9 @@ module vx_array_return_pass (
   bank_addr_t [NUM_BANKS-1:0] read_addr;
 
   assign read_region = '{
+          depth: 1'b0,
           column: 1'b0,
+          plane: '0,
           group: stage_q[READ_STAGE].group,
           step: stage_q[READ_STAGE].step
       };
@@ -128,7 +130,9 @@ module vx_array_return_pass (
   bank_addr_t [NUM_BANKS-1:0] write_addr;
 
   assign write_region = '{
+          depth: 1'b0,
           column: 1'b0,
+          plane: '0,
           group: stage_q[WRITE_STAGE].group,
           step: stage_q[WRITE_STAGE].step
       };

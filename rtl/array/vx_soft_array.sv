@@ -31,6 +31,7 @@ module vx_soft_array #(
   typedef bank_addr_t [NUM_BANKS-1:0] bank_addrs_t;
 
   // port registers
+  /* verilator lint_off UNUSEDSIGNAL */
   line_req_t                                  load_req_q;
   logic          [  NUM_BANKS-1:0][LLR_W-1:0] load_llr_q;
   logic          [  NUM_BANKS-1:0]            load_hard_q;
@@ -41,6 +42,7 @@ module vx_soft_array #(
   region_req_t                                pass_req_q;
   line_req_t                                  unload_req_q;
   line_req_t                                  return_req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   vx_array_port_regs port_regs (
       .clk(clk),
@@ -118,7 +120,7 @@ module vx_soft_array #(
 
   vx_array_beat_map load_map (
       .valid(load_req_q.valid),
-      .row(load_req_q.row),
+      .row(load_req_q.row[POS_W-1:0]),
       .beat(load_req_q.beat),
       .row_code(load_req_q.row_code),
       .row_short(load_req_q.row_short),
@@ -129,7 +131,7 @@ module vx_soft_array #(
 
   vx_array_beat_map unload_map (
       .valid(unload_req_q.valid),
-      .row(unload_req_q.row),
+      .row(unload_req_q.row[POS_W-1:0]),
       .beat(unload_req_q.beat),
       .row_code(unload_req_q.row_code),
       .row_short(unload_req_q.row_short),
@@ -140,7 +142,7 @@ module vx_soft_array #(
 
   vx_array_beat_map return_map (
       .valid(return_req_q.valid),
-      .row(return_req_q.row),
+      .row(return_req_q.row[POS_W-1:0]),
       .beat(return_req_q.beat),
       .row_code(return_req_q.row_code),
       .row_short(return_req_q.row_short),
@@ -553,7 +555,7 @@ module vx_soft_array #(
       .clk(clk),
       .rst_n(rst_n),
       .valid(load_req_q.valid),
-      .row(load_req_q.row),
+      .row(load_req_q.row[POS_W-1:0]),
       .beat(load_req_q.beat),
       .row_code(load_req_q.row_code),
       .row_short(load_req_q.row_short),
@@ -566,7 +568,7 @@ module vx_soft_array #(
       .clk(clk),
       .rst_n(rst_n),
       .valid(unload_req_q.valid),
-      .row(unload_req_q.row),
+      .row(unload_req_q.row[POS_W-1:0]),
       .beat(unload_req_q.beat),
       .row_code(unload_req_q.row_code),
       .row_short(unload_req_q.row_short),
@@ -579,7 +581,7 @@ module vx_soft_array #(
       .clk(clk),
       .rst_n(rst_n),
       .valid(return_req_q.valid),
-      .row(return_req_q.row),
+      .row(return_req_q.row[POS_W-1:0]),
       .beat(return_req_q.beat),
       .row_code(return_req_q.row_code),
       .row_short(return_req_q.row_short),

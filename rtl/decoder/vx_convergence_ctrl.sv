@@ -506,8 +506,8 @@ module vx_convergence_ctrl
               block_status.corrected_bits   <= corrected_sum;
               block_status.fail_row_map     <= fail_rows;
               block_status.fail_col_map     <= fail_cols;
-              block_status.fail_row_count   <= COUNT_W'(fail_row_count);
-              block_status.fail_col_count   <= COUNT_W'(fail_col_count);
+              block_status.fail_row_count   <= LINE_COUNT_W'(fail_row_count);
+              block_status.fail_col_count   <= LINE_COUNT_W'(fail_col_count);
               block_status.enable_cycles    <= '0;
               control_state                 <= CONTROL_DRAIN;
             end else begin
@@ -611,7 +611,7 @@ module vx_convergence_ctrl
   a_writes_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid |-> write_region.column == half_column
-      && write_region.group <= cross_last_group
+      && write_region.group <= 5'(cross_last_group)
       && WORDS_W'(write_region.step) < decoded_words)
   else
     $error(

@@ -84,7 +84,7 @@ module vx_convergence_syndrome
   logic                              write_last;
   logic                              write_half;
 
-  assign write_last = write_region.group == last_group;
+  assign write_last = write_region.group == 5'(last_group);
   assign write_half = write_last && last_half;
 
   always_ff @(posedge clk or negedge rst_n) begin

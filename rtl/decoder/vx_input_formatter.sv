@@ -361,7 +361,10 @@ module vx_input_formatter #(
           buffer: buffer_q,
           row_code: block_desc_q.row_code,
           row_short: block_desc_q.row_short,
-          row: array_row_q,
+          col_code: block_desc_q.col_code,
+          col_short: block_desc_q.col_short,
+          plane: '0,
+          row: FLAT_ROW_W'(array_row_q),
           beat: write_beat_q
       };
   assign array_load_llr = write_llr_q;
@@ -455,6 +458,14 @@ module vx_input_formatter #(
 
   assign load_done = checks_done;
   assign load_info.desc = block_desc_q;
+  assign load_info.fail_planes = '0;
+  assign load_info.dead_planes = '0;
+  assign load_info.fail_rows = '0;
+  assign load_info.fail_cols = '0;
+  assign load_info.fail_depth = '0;
+  assign load_info.dead_row_count = '0;
+  assign load_info.dead_col_count = '0;
+  assign load_info.dead_depth_count = '0;
   assign load_info.framing_error = framing_error_q;
   assign load_info.hint_framing = block_desc_q.hint_en && hint_framing;
   assign load_info.hint_mismatch = block_desc_q.hint_en && hint_mismatch;
@@ -625,7 +636,7 @@ module vx_input_formatter #(
   a_row_loaded_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       array_load_req.valid && write_line_first_q && !write_block_first_q
-      |-> !rows_loaded_q[array_load_req.row])
+      |-> !rows_loaded_q[array_load_req.row[POS_W-1:0]])
   else $error("vx_input_formatter: row %0d loaded twice", array_load_req.row);
 
   // a row-only block has one line for each listed row
@@ -653,7 +664,7 @@ module vx_input_formatter #(
 
   a_row_listed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_load_req.valid && block_desc_q.row_only |-> block_desc_q.row_map[array_load_req.row])
+      array_load_req.valid && block_desc_q.row_only |-> block_desc_q.row_map[array_load_req.row[POS_W-1:0]])
   else $error("vx_input_formatter: row %0d is not in the map", array_load_req.row);
 
   a_rows_in_order :

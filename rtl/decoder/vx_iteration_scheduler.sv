@@ -103,6 +103,9 @@ module vx_iteration_scheduler
   end
 
   assign decode_shape = '{
+          depth_en: block_info.desc.depth_en,
+          depth_code: block_info.desc.depth_code,
+          depth_short: block_info.desc.depth_short,
           row_only: block_info.desc.row_only,
           buffer: decode_buffer,
           row_code: block_info.desc.row_code,
@@ -332,8 +335,10 @@ module vx_iteration_scheduler
       .last_beat (pass_last)
   );
 
+  assign pass_region.depth  = 1'b0;
   assign pass_region.column = 1'b0;
-  assign pass_region.group  = pass_group;
+  assign pass_region.plane  = '0;
+  assign pass_region.group  = 5'(pass_group);
   assign pass_region.step   = pass_step;
 
   // Copy c holds the extrinsics of the last half-iteration of its dimension
@@ -531,7 +536,7 @@ module vx_iteration_scheduler
     end else if (half_start) begin
       groups_read <= '0;
     end else if (read_req.valid && read_req.region.step == '0) begin
-      groups_read[read_req.region.group] <= 1'b1;
+      groups_read[read_req.region.group[3:0]] <= 1'b1;
     end
   end
 
@@ -567,7 +572,7 @@ module vx_iteration_scheduler
 
   a_row_only_group_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_req.valid && read_req.region.step == '0 && desc.row_only |-> listed_groups[read_req.region.group]
+      read_req.valid && read_req.region.step == '0 && desc.row_only |-> listed_groups[read_req.region.group[3:0]]
       && (groups_read >> read_req.region.group) == '0)
   else $error("vx_iteration_scheduler: row group %0d visited out of order", read_req.region.group);
 

@@ -184,7 +184,7 @@ module vx_output_unit #(
         UNLOAD_STATUS: begin
           if (issue) begin
             status_index_q <= status_index_q + 1'b1;
-            if (status_index_q == STATUS_INDEX_W'(STATUS_BEATS - 1)) begin
+            if (status_index_q == STATUS_INDEX_W'(STATUS_BEATS_2D - 1)) begin
               state_q <= UNLOAD_DRAIN;
             end
           end
@@ -227,7 +227,10 @@ module vx_output_unit #(
           buffer: buffer_q,
           row_code: row_code_q,
           row_short: row_short_q,
-          row: row_q,
+          col_code: CODE_N64,
+          col_short: '0,
+          plane: '0,
+          row: FLAT_ROW_W'(row_q),
           beat: beat_q
       };
 
@@ -310,7 +313,7 @@ module vx_output_unit #(
           push_beat.data = status_beat[pack_token_q.status_index];
           // a block without data beats marks its first status beat
           push_beat.user = {1'b1, first_data_q};
-          push_beat.last = pack_token_q.status_index == STATUS_INDEX_W'(STATUS_BEATS - 1);
+          push_beat.last = pack_token_q.status_index == STATUS_INDEX_W'(STATUS_BEATS_2D - 1);
         end
       endcase
     end
@@ -530,7 +533,7 @@ module vx_output_unit #(
 
   always_ff @(posedge clk) begin
     if (array_unload_req.valid) begin
-      read_row_q  <= array_unload_req.row;
+      read_row_q  <= array_unload_req.row[POS_W-1:0];
       read_beat_q <= array_unload_req.beat;
     end
   end
@@ -576,18 +579,18 @@ module vx_output_unit #(
   a_read_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       array_unload_req.valid
-      |-> array_unload_req.row <= last_row && array_unload_req.beat <= last_beat);
+      |-> array_unload_req.row[POS_W-1:0] <= last_row && array_unload_req.beat <= last_beat);
 
   a_read_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_unload_req.valid |-> 32'(array_unload_req.row) < line_k(
+      array_unload_req.valid |-> 32'(array_unload_req.row[POS_W-1:0]) < line_k(
       col_code_seen, col_short_seen
   ) && 2 * 32'(array_unload_req.beat) < row_words && array_unload_req.row_code == row_code_seen &&
       array_unload_req.row_short == row_short_seen)
   else
     $error(
         "vx_output_unit: read of row %0d beat %0d outside the block",
-        array_unload_req.row,
+        array_unload_req.row[POS_W-1:0],
         array_unload_req.beat
     );
 
@@ -628,16 +631,16 @@ module vx_output_unit #(
 
   a_read_listed_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_unload_req.valid && row_only_seen |-> row_map_seen[array_unload_req.row])
-  else $error("vx_output_unit: read of unlisted row %0d", $sampled(array_unload_req.row));
+      array_unload_req.valid && row_only_seen |-> row_map_seen[array_unload_req.row[POS_W-1:0]])
+  else $error("vx_output_unit: read of unlisted row %0d", $sampled(array_unload_req.row[POS_W-1:0]));
 
   // rows in increasing order, and the beats of a row one after another
   a_read_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       array_unload_req.valid |-> ((array_unload_req.beat == '0)
-      ? !read_seen_q || array_unload_req.row > read_row_q
-      : read_seen_q && array_unload_req.row == read_row_q && array_unload_req.beat == read_beat_q + 1'b1))
-  else $error("vx_output_unit: row %0d read out of order", $sampled(array_unload_req.row));
+      ? !read_seen_q || array_unload_req.row[POS_W-1:0] > read_row_q
+      : read_seen_q && array_unload_req.row[POS_W-1:0] == read_row_q && array_unload_req.beat == read_beat_q + 1'b1))
+  else $error("vx_output_unit: row %0d read out of order", $sampled(array_unload_req.row[POS_W-1:0]));
 
   a_seek_only_row_only :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == UNLOAD_SEEK |-> row_only_q);

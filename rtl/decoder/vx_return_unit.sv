@@ -190,7 +190,10 @@ module vx_return_unit #(
           buffer: buffer_q,
           row_code: row_code_q,
           row_short: row_short_q,
-          row: row_q,
+          col_code: CODE_N64,
+          col_short: '0,
+          plane: '0,
+          row: FLAT_ROW_W'(row_q),
           beat: beat_q
       };
 
@@ -276,7 +279,7 @@ module vx_return_unit #(
           pushed_beats_q <= pushed_beats_q + 1;
         end
         if (array_return_req.valid && array_return_req.beat == '0) begin
-          rows_seen_q[array_return_req.row] <= 1'b1;
+          rows_seen_q[array_return_req.row[POS_W-1:0]] <= 1'b1;
         end
       end
     end
@@ -356,7 +359,7 @@ module vx_return_unit #(
 
   a_row_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_return_req.valid && array_return_req.beat == '0 |-> !rows_seen_q[array_return_req.row])
+      array_return_req.valid && array_return_req.beat == '0 |-> !rows_seen_q[array_return_req.row[POS_W-1:0]])
   else $error("vx_return_unit: row %0d read twice in one frame", array_return_req.row);
 
   a_every_row_read :

@@ -120,8 +120,10 @@ module vx_scheduler_regions
 
   assign read_req.valid = read_beat;
   assign read_first = read_active && read_step == '0;
+  assign read_req.region.depth = 1'b0;
   assign read_req.region.column = region_column;
-  assign read_req.region.group = read_group;
+  assign read_req.region.plane = '0;
+  assign read_req.region.group = 5'(read_group);
   assign read_req.region.step = read_step;
   assign read_req.ext_copies = read_ext_copies;
   assign read_req.lines = read_lines;
@@ -208,8 +210,10 @@ module vx_scheduler_regions
   end
 
   assign write_req.valid = write_beat;
+  assign write_req.region.depth = 1'b0;
   assign write_req.region.column = region_column;
-  assign write_req.region.group = write_group;
+  assign write_req.region.plane = '0;
+  assign write_req.region.group = 5'(write_group);
   assign write_req.region.step = write_step;
   assign write_req.ext_copies = write_ext_copies;
   assign write_req.lines = write_lines;

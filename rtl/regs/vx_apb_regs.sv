@@ -270,6 +270,11 @@ module vx_apb_regs #(
   assign enc_staged_col_short = enc_staging_q[0][29:25];
 
   assign dec_push_desc = '{
+          depth_en: 1'b0,
+          depth_code: vx_pkg::CODE_N64,
+          depth_short: '0,
+          offset_planes: '0,
+          stride_planes: '0,
           row_map: row_map_q,
           row_only: dec_staging_q[0][31],
           tracks_minus_one: dec_staging_q[2][28:24],
@@ -294,6 +299,11 @@ module vx_apb_regs #(
           row_code: vx_pkg::code_e'(dec_staging_q[0][1:0])
       };
   assign enc_push_desc = '{
+          depth_en: 1'b0,
+          depth_code: vx_pkg::CODE_N64,
+          depth_short: '0,
+          offset_planes: '0,
+          stride_planes: '0,
           col_short: enc_staged_col_short,
           row_short: enc_staging_q[0][24:20],
           tag: enc_staging_q[1][31:16],
