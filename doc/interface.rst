@@ -4,7 +4,9 @@ Interface
 Vauxite-TPC has one clock, one reset, an APB slave for descriptors, status
 and statistics, an interrupt output and six AXI4-Stream ports. The decoder
 takes channel LLRs on the LLR input and returns user data and a status record
-on the decoded output. The servo channel can mark stretches of tape as
+on the decoded output. A block is a two-dimensional product of a row code
+and a column code, or a three-dimensional one when its descriptor also
+selects a depth code. The servo channel can mark stretches of tape as
 erased on the hint input. Rows of a block that were written again on the
 tape can be sent alone as a row-only block, which is decoded by its row
 code. For a block that fails with the return enabled,
@@ -239,6 +241,69 @@ from the same rules: the LLR input has n_c' ceil(n_r'/16) beats, the user
 data ceil(k_r' k_c' / 64) beats and the encoder output n_c' ceil(n_r'/64)
 beats.
 
+Three-dimensional blocks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A descriptor with a depth code describes a block of n_d' planes, each an
+array of n_c' rows by n_r' columns, where n_d' is the length of the depth
+code after the depth shortening. Position (z, r, c) lies in row (z, r), in
+column (z, c) and in depth line (r, c) (see the decoding rules, section
+Third dimension). Planes 0 to k_d'-1, rows 0 to k_c'-1 and columns 0 to
+k_r'-1 hold the user data, which is k_d' k_c' k_r' bits.
+
+Row r of plane z is flat row R = z n_c' + r. The block crosses the channel
+as n_d' n_c' lines of n_r' positions, one for each flat row, and line i is
+flat row (offset + stride i) mod n_d' n_c' (see the decoding rules, section
+Interleave).
+
+A 3D block holds at most 65,536 positions, the size of one block buffer,
+and a push whose n_r' n_c' n_d' is larger is refused. Every dimension of an
+accepted 3D block therefore lies between 32 and 64. Its codes are (64,57),
+shortened by 0 to 4 units, and (128,120) shortened by 8 units to a length
+of 64, and the (256,239) code never takes part. Shapes are written
+n_r' x n_c' x n_d' below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - shape
+     - codes (rows, columns, depth)
+     - user bits
+     - LLR input beats
+     - user data beats
+     - encoder output beats
+   * - 40 x 40 x 40
+     - (64,57), each shortened by 3
+     - 35,937
+     - 4,800
+     - 562
+     - 1,600
+   * - 48 x 40 x 32
+     - (64,57), shortened by 2, 3 and 4
+     - 33,825
+     - 3,840
+     - 529
+     - 1,280
+   * - 32 x 32 x 64
+     - (64,57) shortened by 4, (64,57) shortened by 4, (128,120) shortened
+       by 8
+     - 35,000
+     - 4,096
+     - 547
+     - 2,048
+   * - 64 x 32 x 32
+     - (128,120) shortened by 8, (64,57) shortened by 4, (64,57) shortened
+       by 4
+     - 35,000
+     - 4,096
+     - 547
+     - 1,024
+
+In general the LLR input of a 3D block has n_d' n_c' ceil(n_r'/16) beats,
+the user data ceil(k_d' k_c' k_r' / 64) beats and the encoder output
+n_d' n_c' ceil(n_r'/64) beats. A descriptor without a depth code describes
+a 2D block, to which nothing in this subsection applies.
+
 Decoding rate
 -------------
 
@@ -310,12 +375,45 @@ with 10% stalls on both streams (top_throughput). A row-only block runs at
 most one row half-iteration, over the groups of sixteen rows that hold a
 listed row.
 
+A 3D block decodes rows, columns and depth lines in turn, and each
+half-iteration has the slot length and the number of slots of its own
+lines (see the decoding rules, section Engine enable count). The
+requirements set no rate for 3D blocks. The cycles per block of the shapes
+under Three-dimensional blocks are measured by `make test` (top_3d_rate) in
+the same way as for the shortened modes, at eight half-iterations with
+early termination off and the streams not limiting.
+
+.. list-table:: Cycles per block of 3D shapes
+   :header-rows: 1
+
+   * - shape
+     - user bits
+     - cycles per block, p = 3 (top_3d_rate)
+     - cycles per block, p = 5 (top_3d_rate)
+   * - 40 x 40 x 40
+     - 35,937
+     - not yet measured
+     - not yet measured
+   * - 48 x 40 x 32
+     - 33,825
+     - not yet measured
+     - not yet measured
+   * - 32 x 32 x 64
+     - 35,000
+     - not yet measured
+     - not yet measured
+   * - 64 x 32 x 32
+     - 35,000
+     - not yet measured
+     - not yet measured
+
 A failing block with the return enabled keeps the decoding buffer for its
 return pass, which takes one cycle for every 128 positions of the block
-(ceil(n_c'/16) n_r'/8 cycles) plus a fixed latency, before the next block
-starts decoding. A (256,239)-squared block at eight half-iterations with
-the return enabled and failing takes 5,943 cycles per block with random
-backpressure on every stream (top_return_throughput).
+(ceil(n_c'/16) n_r'/8 cycles for each plane, and a 2D block has one plane)
+plus a fixed latency, before the next block starts decoding. A
+(256,239)-squared block at eight half-iterations with the return enabled and
+failing takes 5,943 cycles per block with random backpressure on every
+stream (top_return_throughput).
 
 LLR input
 ---------
@@ -326,9 +424,10 @@ erasure flag and bits 6 to 0 are a signed soft value from -64 to 63, where a
 positive value means bit 0. The soft value is saturated to -31..31. An
 erased lane enters as 0 whatever its soft value, and is counted as an
 erasure. A line has ceil(n_r'/16) beats, every line starts on a new beat,
-and a block has n_c' lines (a row-only block has one line for each listed
-row). When n_r'/8 is odd, lanes 8 to 15 of the last beat of every line lie
-past the line and are ignored with their erasure flags. They are not stored, not counted as erasures and have no effect on
+and a block has n_c' lines (n_d' n_c' for a 3D block, and one for each
+listed row for a row-only block). When n_r'/8 is odd, lanes 8 to 15 of the
+last beat of every line lie past the line and are ignored with their erasure
+flags. They are not stored, not counted as erasures and have no effect on
 the block.
 
 `s_llr_tuser` marks the first beat of a block and `s_llr_tlast` its last.
@@ -353,8 +452,12 @@ checks finish. A block with fewer than d_r stuck columns (see the decoding
 rules, section Erasures and erasure overload) holds it low for 6 cycles. A
 block with at least d_r stuck columns takes a pass over its n_c' rows to
 find the dead rows and dead columns and holds it low for n_c' + 11 cycles,
-which is 267 cycles for a (256,239)-squared block. The input stays stalled for
-longer while the decoder queue is empty or no block buffer is free.
+which is 267 cycles for a (256,239)-squared block. A 3D block takes the pass
+when at least d_r columns and at least d_r depth lines are stuck. Its pass
+covers the n_d' n_c' flat rows and holds `s_llr_tready` low for
+n_d' n_c' + 11 cycles, and without the pass the hold is 6 cycles. The input
+stays stalled for longer while the decoder queue is empty or no block
+buffer is free.
 
 Framing
 ~~~~~~~
@@ -514,9 +617,15 @@ A block leaves in the order in which its first LLR beat arrived. It starts
 with ceil(k_r' k_c' / 64) data beats, which hold rows 0 to k_c'-1 and
 columns 0 to k_r'-1 of the decisions in row-major order. User bit u (row u
 div k_r', column u mod k_r') is bit u mod 64 of data beat u div 64, and the
-bits past the last user bit are zero. Eleven status beats follow.
-`m_dec_tuser[0]` marks the first beat of every block, `m_dec_tuser[1]`
-marks every status beat, and `m_dec_tlast` marks the last status beat.
+bits past the last user bit are zero. Eleven status beats follow, and twelve
+for a 3D block. `m_dec_tuser[0]` marks the first beat of every block,
+`m_dec_tuser[1]` marks every status beat, and `m_dec_tlast` marks the last
+status beat.
+
+A 3D block has ceil(k_d' k_c' k_r' / 64) data beats, which hold planes 0 to
+k_d'-1, rows 0 to k_c'-1 and columns 0 to k_r'-1 of the decisions, with the
+plane most significant and the column least. User bit
+u = (z k_c' + r) k_r' + c is position (z, r, c), packed in the same way.
 
 The data beats of a row-only block hold columns 0 to k_r'-1 of the
 decisions of its listed rows below k_c', in increasing row order and packed
@@ -562,16 +671,22 @@ has no data beat, so its first status beat carries `m_dec_tuser` = 3.
      - 27
      - rows valid
    * - 0
+     - 28
+     - third dimension, the block has a depth code
+   * - 0
      - 48:32
      - corrected-bit count
    * - 1
      - 16:0
      - erasure count
    * - 1
-     - 40:32
+     - 31:20
+     - failing depth-line count
+   * - 1
+     - 43:32
      - failing row count
    * - 1
-     - 56:48
+     - 59:48
      - failing column count
    * - 2
      - 31:0
@@ -585,10 +700,15 @@ has no data beat, so its first status beat carries `m_dec_tuser` = 3.
    * - 7 to 10
      - 63:0
      - failing column map, column c in bit c mod 64 of beat 7 + c div 64
+   * - 11
+     - 63:0
+     - failing plane map, plane z in bit z (3D blocks only)
 
-Bits not listed are zero. Rows and columns are numbered in the shortened
-block, and map bits at and above n_c' (rows) or n_r' (columns) are zero.
-The meaning of each field is given in the decoding rules, section Status.
+Bits not listed are zero, and a 2D block has a depth-line count of 0.
+Rows, columns and planes are numbered in the shortened block, and map bits
+at and above n_c' (rows), n_r' (columns) or n_d' (planes) are zero. Beat 11
+is sent by 3D blocks only. The meaning of each field is given in the
+decoding rules, sections Status and Status of a 3D block.
 
 Return output
 -------------
@@ -597,9 +717,9 @@ A block whose status record has the return frame bit set sends one frame on
 the return output. The bit is set when the block's descriptor enables the
 return and the block ends without success. Every other block sends no frame.
 
-The frame has the layout of a block on the LLR input. It holds n_c' lines of
-ceil(n_r'/16) beats in channel order, line i being row
-(offset + stride i) mod n_c' of the block, and every line starts on a new
+The frame has the layout of a block on the LLR input. It holds as many lines
+of ceil(n_r'/16) beats as the block has on that input (n_c', or n_d' n_c'
+for a 3D block), in the same channel order, and every line starts on a new
 beat. Lane k (bits 8k+7 to 8k) of beat b of a line holds the return value of
 position 16b+k of that row. Bits 6:0 of a lane are the value as a 7-bit
 two's complement number from -31 to 31 and bit 7, the erasure bit, is zero.
@@ -619,12 +739,13 @@ frame is held and, once the three buffers are full, the LLR input with
 Encoder input
 -------------
 
-User data is packed as on the decoded output, in ceil(k_r' k_c' / 64) beats
-with `s_enc_tuser` on the first and `s_enc_tlast` on the last. The encoder
-starts a block only at a beat with `s_enc_tuser` set and takes the next
-encoder descriptor at that beat. It holds `s_enc_tready` low while the
-encoder queue is empty or no transposition buffer is free. `s_enc_tready`
-is driven by a flop and rises in the cycle after a descriptor is queued.
+User data is packed as on the decoded output, in ceil(k_r' k_c' / 64) beats,
+or ceil(k_d' k_c' k_r' / 64) for a 3D block, with `s_enc_tuser` on the first
+and `s_enc_tlast` on the last. The encoder starts a block only at a beat
+with `s_enc_tuser` set and takes the next encoder descriptor at that beat.
+It holds `s_enc_tready` low while the encoder queue is empty or no
+transposition buffer is free. `s_enc_tready` is driven by a flop and rises
+in the cycle after a descriptor is queued.
 
 .. list-table:: Encoder framing
    :header-rows: 1
@@ -656,12 +777,16 @@ Encoder output
 --------------
 
 The coded block leaves as n_c' lines in channel order, line i being row
-(offset + stride i) mod n_c' of the codeword array. A line has
-ceil(n_r'/64) beats and every line starts on a new beat. Bit k of beat b of
-a line is position 64b+k, and the bits past position n_r'-1 of the last
-beat of a line are zero. `m_enc_tuser` marks the
-first beat of a block and `m_enc_tlast` the last. Blocks leave in the order
-in which they started.
+(offset + stride i) mod n_c' of the codeword array. A 3D block leaves as
+n_d' n_c' lines, line i being flat row (offset + stride i) mod n_d' n_c'.
+The encoder sends a 3D block once its row pass over the k_d' k_c' data
+rows, its column pass over every data plane and its depth pass over every
+depth line are complete (see the decoding rules, section Third dimension,
+for the codeword). A line has ceil(n_r'/64) beats and every line starts on
+a new beat. Bit k of beat b of a line is position 64b+k, and the bits past
+position n_r'-1 of the last beat of a line are zero. `m_enc_tuser` marks
+the first beat of a block and `m_enc_tlast` the last. Blocks leave in the
+order in which they started.
 
 Reset
 -----
@@ -809,8 +934,8 @@ and reads as 0.
      - DEC_ROW_MAP0 to DEC_ROW_MAP7
      - RW
      - decoder staging, row map of a row-only block
-   * - 0x100 to 0x154
-     - LAST_STATUS0 to LAST_STATUS21
+   * - 0x100 to 0x15C
+     - LAST_STATUS0 to LAST_STATUS23
      - RO
      - last status record
 
@@ -875,7 +1000,8 @@ Decoder descriptor
      - row-only enable, the block holds the rows of the row map only
    * - DEC_DESC1
      - 7:0
-     - interleave stride, coprime with n_c' (not used by a row-only block)
+     - interleave stride, coprime with the number of lines of the block (not
+       used by a row-only block)
    * - DEC_DESC1
      - 15:8
      - interleave offset (not used by a row-only block)
@@ -886,11 +1012,18 @@ Decoder descriptor
      - 9:0
      - pattern reduction threshold, in failing lines
    * - DEC_DESC2
+     - 14:10
+     - depth shortening, in units of eight positions, 0 to n_d/16 (ignored
+       without a depth code)
+   * - DEC_DESC2
      - 20:16
      - skip threshold, in reliability
    * - DEC_DESC2
      - 28:24
      - track count T minus 1, for T from 1 to 32
+   * - DEC_DESC2
+     - 31:30
+     - depth code (0 none, 1 (64,57), 2 (128,120), 3 (256,239))
    * - DEC_DESC3
      - 4h+3:4h
      - alpha of half-iteration h
@@ -930,14 +1063,21 @@ Encoder descriptor
      - 3:2
      - column code
    * - ENC_DESC0
+     - 14:10
+     - depth shortening, in units of eight positions, 0 to n_d/16 (ignored
+       without a depth code)
+   * - ENC_DESC0
      - 24:20
      - row shortening, in units of eight positions, 0 to n_r/16
    * - ENC_DESC0
      - 29:25
      - column shortening, in units of eight positions, 0 to n_c/16
+   * - ENC_DESC0
+     - 31:30
+     - depth code (0 none, 1 (64,57), 2 (128,120), 3 (256,239))
    * - ENC_DESC1
      - 7:0
-     - interleave stride, coprime with n_c'
+     - interleave stride, coprime with the number of lines of the block
    * - ENC_DESC1
      - 15:8
      - interleave offset
@@ -967,14 +1107,20 @@ a field is invalid:
 * more than eight half-iterations (decoder),
 * a row shortening above n_r/16 or a column shortening above n_c/16 of its
   code,
-* a stride that is not coprime with n_c', which is an even stride or one
-  divisible by an odd prime that divides n_c'/8 (for example stride 3 with
-  n_c' = 120, or stride 5 with n_c' = 200). The stride of a row-only
-  descriptor is not checked.
+* with a depth code, a depth shortening above n_d/16 of that code,
+* with a depth code, more than 65,536 positions (n_r' n_c' n_d'), which
+  refuses every 3D descriptor that uses the (256,239) code,
+* a stride that is not coprime with the number of lines of the block, which
+  is n_c' for a 2D block and n_d' n_c' for a 3D block. Such a stride is even
+  or divisible by an odd prime that divides n_c'/8 or, with a depth code,
+  n_d'/8 (for example stride 3 with n_c' = 120, stride 5 with n_c' = 200,
+  or stride 3 with n_d' = 48). The stride of a row-only descriptor is not
+  checked.
 
 A decoder descriptor with the row-only bit set is also refused when
 
 * its return enable is set,
+* it selects a depth code,
 * it allows more than one half-iteration,
 * its row map is empty, or
 * its row map lists a row at or above n_c'.
@@ -985,6 +1131,8 @@ whatever its row map holds.
 The interleave takes the stride and the offset modulo n_c', so any stride
 and offset up to 255 that pass these checks can be pushed. For example
 stride 131 and offset 250 with n_c' = 120 act as stride 11 and offset 10.
+A 3D block has at least 1,024 lines, so its stride and offset are used as
+pushed.
 
 A refused push sets ERROR.DEC_FULL or ERROR.ENC_FULL when the queue was
 full, and ERROR.DEC_INVALID or ERROR.ENC_INVALID when a field was invalid.
@@ -1056,9 +1204,10 @@ is set.
 
 Software reads the record starting at LAST_STATUS0. That read copies the
 whole record into a shadow and returns its first word, and reads of
-LAST_STATUS1 to LAST_STATUS21 return the shadow, so a record that is
+LAST_STATUS1 to LAST_STATUS23 return the shadow, so a record that is
 replaced during the reads cannot mix two blocks. A new block's record is
-seen at the next read of LAST_STATUS0.
+seen at the next read of LAST_STATUS0. LAST_STATUS22 and LAST_STATUS23 hold
+status beat 11 of a 3D block and are 0 after a 2D block.
 
 Concurrent requests
 -------------------
@@ -1087,6 +1236,11 @@ Concurrent requests
    * - a row-only block and the blocks before and after it
      - independent. A row-only block reads and writes only its listed rows,
        and a block of any other mode decodes as it would without it
+   * - a 3D block and the 2D blocks before and after it, on the decoder or
+       the encoder
+     - independent, with no drain between them. Each block decodes or
+       encodes as it would without the others, and blocks leave in the order
+       in which they started
    * - a read of the last status record while it is replaced
      - the shadow rule above decides. A read of LAST_STATUS0 in the cycle of
        the replacement returns the old record
