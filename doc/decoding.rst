@@ -9,8 +9,8 @@ registers and stream formats are in the interface chapter.
 Component codes
 ---------------
 
-Rows and columns use one of three extended BCH codes. The code of the rows
-and the code of the columns are chosen separately by the descriptor.
+Rows, columns and the depth lines of a 3D block use one of three extended
+BCH codes. The descriptor chooses the code of each dimension separately.
 
 .. list-table::
    :header-rows: 1
@@ -44,9 +44,10 @@ and the code of the columns are chosen separately by the descriptor.
      - GF(2^8)
      - x^8 + x^4 + x^3 + x^2 + 1
 
-Code field 3 is reserved. The primitive element alpha is the root x of the
-field polynomial. Field elements are m-bit vectors, bit i holding the
-coefficient of x^i.
+Code field 3 is reserved. The depth code field of a descriptor holds the
+code field plus one, and its value 0 selects no depth code. The primitive
+element alpha is the root x of the field polynomial. Field elements are
+m-bit vectors, bit i holding the coefficient of x^i.
 
 A line of length n has positions 0 to n-1. Positions 0 to k-1 hold data,
 positions k to n-2 hold the BCH parity and position n-1 holds the extension
@@ -65,11 +66,11 @@ zero and its parity is even.
 Shortened codes
 ---------------
 
-A descriptor can shorten the row code and the column code separately. A
-code shortened by s drops the first s data positions of its parent code.
-They are known zeros and are neither sent, stored nor decoded. The
-descriptor gives s in units of eight positions, from 0 to n/16 units, so s
-runs from 0 to n/2.
+A descriptor can shorten the row code, the column code and the depth code
+separately. A code shortened by s drops the first s data positions of its
+parent code. They are known zeros and are neither sent, stored nor decoded.
+The descriptor gives s in units of eight positions, from 0 to n/16 units,
+so s runs from 0 to n/2.
 
 .. list-table::
    :header-rows: 1
@@ -102,14 +103,57 @@ Every rule of this chapter that names n, k, a position or X(j) applies to a
 shortened line with n', k' and this map. Encoding, the syndromes, the
 extension parity, the least reliable positions and the changed sets are
 therefore formed over the n' positions of the line. The minimum distance d
-is that of the parent code, and so are d_r and d_c of the erasure overload
-rule. A shortening of 0 gives the parent code unchanged.
+is that of the parent code, and so are d_r, d_c and d_d of the erasure
+overload rules. A shortening of 0 gives the parent code unchanged.
 
 The block of a shortened descriptor is an array of n_c' rows by n_r'
 columns, where n_r' and n_c' are the shortened lengths of the row and the
 column code. Rows 0 to k_c'-1 and columns 0 to k_r'-1 hold the user data.
 Rows and columns are numbered in these shortened coordinates in every rule,
 map and count.
+
+Third dimension
+---------------
+
+A descriptor with a depth code describes a 3D block of n_d' planes, each an
+array of n_c' rows by n_r' columns, where n_d' and k_d' are the length and
+the dimension of the depth code after shortening. The interface chapter
+gives the limits of the shape (section Three-dimensional blocks). Every
+position lies on three lines, one of each dimension.
+
+.. list-table:: Lines through position (z, r, c)
+   :header-rows: 1
+
+   * - line
+     - code
+     - position of (z, r, c) in the line
+   * - row (z, r)
+     - row code
+     - c
+   * - column (z, c)
+     - column code
+     - r
+   * - depth line (r, c)
+     - depth code
+     - z
+
+A depth line therefore holds its data in planes 0 to k_d'-1, its BCH parity
+in planes k_d' to n_d'-2 and its extension bit in plane n_d'-1. Planes,
+rows and columns are numbered in shortened coordinates, and row (z, r) is
+flat row z n_c' + r. The minimum distance of the parent depth code is d_d.
+Every code of an accepted 3D block has d = 4.
+
+A 3D block is a codeword when every row, column and depth line is a
+codeword of its code. The encoder places the user data in planes below
+k_d', rows below k_c' and columns below k_r'. It encodes the data rows of
+every data plane, then every column of every data plane, and then every
+depth line (r, c) of the block. The three codes are linear and systematic,
+so this order gives the same codeword as any other.
+
+The rules of this chapter that name rows and columns apply to the rows
+(z, r) and columns (z, c) of a 3D block, and the rules for depth lines are
+given where they differ. A block without a depth code is a 2D block and
+follows every rule as written for two dimensions.
 
 Syndromes
 ---------
@@ -280,25 +324,30 @@ For every line the engine reports:
 Half-iterations
 ---------------
 
-Half-iteration 0 decodes rows, and half-iterations alternate between rows and
-columns. Half-iteration h uses entry h of the alpha and beta tables (bits
-4h+3 to 4h of the table word). Every position of the array is decoded in
-every half-iteration, because the lines of one dimension cover the array.
-The decisions of half-iteration h replace the stored decisions of every
-position, and its extrinsics become E of half-iteration h+1. The extrinsics
-of the last half-iteration that the descriptor allows are not stored, unless
-the descriptor enables the return, because the return frame may need them.
+Half-iteration 0 decodes rows. In a 2D block half-iterations alternate
+between rows and columns. In a 3D block they cycle through rows, columns
+and depth lines, so half-iteration h decodes rows when h mod 3 is 0,
+columns when it is 1 and depth lines when it is 2. Half-iteration h uses
+entry h of the alpha and beta tables (bits 4h+3 to 4h of the table word).
+Every position of the array is decoded in every half-iteration, because the
+lines of one dimension cover the array. The decisions of half-iteration h
+replace the stored decisions of every position, and its extrinsics become E
+of half-iteration h+1, whatever the dimension of h+1. The extrinsics of the
+last half-iteration that the descriptor allows are not stored, unless the
+descriptor enables the return, because the return frame may need them.
 
 Convergence
 -----------
 
-After half-iteration h, a row or column is valid when the decisions stored
-after h form a codeword of its code. The lines of the dimension just decoded
-are valid exactly when the engine reported a codeword. The lines of the
-other dimension are checked from their syndromes, which the convergence
-controller accumulates from the decisions as they are written. The block has
-converged when every row and every column is valid. The number of failing
-lines is the number of invalid rows plus the number of invalid columns.
+After half-iteration h, a row, column or depth line is valid when the
+decisions stored after h form a codeword of its code. The lines of the
+dimension just decoded are valid exactly when the engine reported a
+codeword. The lines of the other dimensions are checked from their
+syndromes, which the convergence controller accumulates from the decisions
+as they are written. The block has converged when every line of every
+dimension is valid. The number of failing lines is the number of invalid
+rows plus the number of invalid columns, plus the number of invalid depth
+lines in a 3D block.
 
 With early termination enabled, the block stops after the first
 half-iteration at which it has converged. Otherwise it runs the maximum
@@ -307,11 +356,11 @@ number of half-iterations of its descriptor.
 Zero-iteration exit
 -------------------
 
-During loading the formatter checks every row and every column of the
-channel hard decisions. When all are codewords and early termination is
-enabled, the block runs no half-iteration and leaves with the channel hard
-decisions. A block whose descriptor allows zero half-iterations leaves in
-the same way, whatever the check found.
+During loading the formatter checks every row, every column and every
+depth line of the channel hard decisions. When all are codewords and early
+termination is enabled, the block runs no half-iteration and leaves with
+the channel hard decisions. A block whose descriptor allows zero
+half-iterations leaves in the same way, whatever the check found.
 
 Pattern reduction
 -----------------
@@ -319,8 +368,9 @@ Pattern reduction
 With pattern reduction enabled, once the number of failing lines after a
 half-iteration is at or below the descriptor's reduction threshold, every
 later half-iteration of the block uses the reduced p instead of p. The rule
-counts both dimensions, so after a row half-iteration the failing columns
-keep reduction off even when every row decoded to a codeword.
+counts every dimension of the block, so after a row half-iteration the
+failing columns and depth lines keep reduction off even when every row
+decoded to a codeword.
 
 Erasure hints
 -------------
@@ -332,9 +382,11 @@ arrival order, was read from track i mod T, and its position j lies at
 
     L = (i div T) n_r' + j
 
-along that track, where T is the descriptor's track count. A record with
-track mask M and interval first to last erases position j of line i when
-bit (i mod T) of M is set and first <= L <= last. A record whose first L
+along that track, where T is the descriptor's track count. In a 3D block i
+runs over the n_d' n_c' lines of the frame, and L stays below 65,536
+because the block holds at most 65,536 positions. A record with track mask
+M and interval first to last erases position j of line i when bit (i mod T)
+of M is set and first <= L <= last. A record whose first L
 is above its last erases nothing, and mask bits at and above T have no
 effect. The lanes that the LLR input ignores (lanes 8 to 15 of the last
 beat of a line when n_r'/8 is odd) lie past the line and are never hinted.
@@ -391,6 +443,42 @@ overload.
 An overloaded block never reports success. In addition to the invalid
 lines, its failing maps mark the dead rows and the dead columns. Heavy rows
 and stuck columns that are not dead are not marked.
+
+Erasure overload of a 3D block
+------------------------------
+
+A 3D block peels its erasures over three dimensions, with d_r, d_c and d_d
+the minimum distances of the row, column and depth codes. Its check
+replaces the rule of the previous section.
+
+1. A row is heavy when it holds at least d_r erasures.
+2. A column is stuck when at least d_c of its erasures lie in heavy rows. A
+   depth line is stuck when at least d_d of its erasures lie in heavy rows.
+3. A row is dead when at least d_r of its erasures lie at positions whose
+   column and depth line are both stuck.
+4. A column is dead when at least d_c of its erasures lie in dead rows. A
+   depth line is dead when at least d_d of its erasures lie in dead rows.
+5. The block is in erasure overload when at least d_c d_d rows, at least
+   d_r d_d columns and at least d_r d_c depth lines are dead.
+
+A nonzero codeword of the block whose support lies in the erasures cannot
+be told apart from the all-zero decision. Every line through that support
+is dead, and the support meets at least d_c d_d rows, d_r d_d columns and
+d_r d_c depth lines, so the rule never misses such a codeword. With d = 4
+in every dimension, the thresholds of step 5 are 16 lines of each
+dimension.
+
+One fully erased plane makes its rows heavy and its columns stuck, but
+every depth line holds only one of its erasures, so no row is dead and the
+block is not in overload. The depth half-iteration resolves the plane. An
+erased box of four planes by four rows by four columns makes its 16 rows,
+16 columns and 16 depth lines dead and is an overload. Random erasures at
+about 2.5% of a 40 x 40 x 40 block leave about 28 lines of each dimension
+with four or more erasures. The heavy rows are then so sparse that a column
+or depth line is rarely stuck, and the block is normally not in overload.
+
+An overloaded 3D block never reports success, and its status reports the
+dead lines (section Status of a 3D block).
 
 Row-only re-decode
 ------------------
@@ -479,6 +567,10 @@ Status
        plus the dead rows and dead columns of an overloaded block
    * - fail_row_count, fail_col_count
      - the number of bits set in each map
+   * - fail_depth_count, fail_plane_map
+     - 0 (see Status of a 3D block)
+   * - depth
+     - the descriptor selects a depth code
    * - erasure_count, erasure_overload
      - as above
    * - framing_error
@@ -502,38 +594,81 @@ Status
      - every listed row of a row-only block is valid (section Row-only
        re-decode), 0 for other blocks
 
+Status of a 3D block
+--------------------
+
+A 3D block sets the depth bit of its status, and its failing lines are
+reported by the rules below instead of those of the failing maps and counts
+above. Every other field follows section Status. A line is failing when it
+is invalid after the last half-iteration or, after zero half-iterations,
+when it is not a codeword of the channel hard decisions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - rule
+   * - fail_row_count
+     - the number of failing rows (z, r)
+   * - fail_col_count
+     - the number of failing columns (z, c)
+   * - fail_depth_count
+     - the number of failing depth lines (r, c)
+   * - fail_row_map
+     - bit r is set when row (z, r) fails in some plane z
+   * - fail_col_map
+     - bit c is set when column (z, c) fails in some plane z
+   * - fail_plane_map
+     - bit z is set when plane z holds a failing row or a failing column
+
+A 3D block in erasure overload reports its dead lines in place of its
+failing lines. Its counts are the numbers of dead rows, dead columns and
+dead depth lines, its row and column maps are the projections of the dead
+rows and dead columns, and its plane map marks the planes that hold a dead
+row or a dead column. Its success bit is 0.
+
+The maps of a 3D block are projections, so they locate a failure only to
+within them. Failing rows (2, 5) and (9, 17) set row map bits 5 and 17 and
+plane map bits 2 and 9, which fit four rows, and the maps of eight failing
+rows fit up to 64. The maps are therefore diagnostic only. A failing 3D
+block is rewritten whole, and never as a row-only block, which is always
+2D.
+
 Return frame
 ------------
 
 A block whose return_frame status bit is set returns one value T for every
-position of its array. With H half-iterations run, T is formed from the
-extrinsics W of the last row half-iteration and the last column
-half-iteration:
+position of its array. With H half-iterations run, T is the sum of the
+extrinsics of the last two half-iterations run:
 
-    T(r, c) = sat(W_row(r, c) + W_col(r, c))
+    T = sat(W_(H-1) + W_(H-2))
 
-where sat saturates to -31..31, W_row is W of the last row half-iteration
-and W_col is W of the last column half-iteration among half-iterations 0 to
-H-1, each as defined under Extrinsic and Line skipping. A half-iteration
-that did not run contributes 0. After zero half-iterations every T is 0,
-after one T is W of half-iteration 0, and after H of two or more the two
-terms are W of half-iterations H-1 and H-2. No value of an earlier block or
-of an unwritten memory ever enters T. A block that succeeds returns
-nothing, whatever its return enable.
+where sat saturates to -31..31 and W_h is W of half-iteration h at the same
+position, as defined under Extrinsic and Line skipping. A half-iteration
+that did not run contributes 0, so after zero half-iterations every T is 0
+and after one T is W of half-iteration 0. After two or more half-iterations
+of a 2D block the two terms are the last row and the last column
+half-iteration. No value of an earlier
+block or of an unwritten memory ever enters T. A block that succeeds
+returns nothing, whatever its return enable.
 
-The frame carries T in channel order, with line i of the frame being row
-(offset + stride i) mod n_c' of the block, as on the LLR input.
+The frame carries T in channel order, with line i of the frame holding the
+row, or the flat row of a 3D block, that line i of the LLR input fills
+(section Interleave).
 
 Interleave
 ----------
 
 Line i of a block on a stream, counted from 0, is row
 (offset + stride i) mod n_c', where n_c' is the column code length after
-shortening. A row-only block has no interleave (section Row-only
-re-decode). The stride must be coprime with n_c', so every row is written
-once. For the parent lengths that means an odd stride. For a shortened
-n_c' the stride must also not be divisible by any odd prime that divides
-n_c'/8 (for example 3 for n_c' = 120, or 5 for n_c' = 200).
+shortening. Line i of a 3D block is flat row (offset + stride i) mod
+n_d' n_c', which is row (z, r) for flat row z n_c' + r. A row-only block
+has no interleave (section Row-only re-decode). The stride must be coprime
+with the number of lines (n_c', or n_d' n_c' in a 3D block), so every line
+is written once. For the parent lengths that means an odd stride. For a
+shortened n_c' the stride must also not be divisible by any odd prime that
+divides n_c'/8 (for example 3 for n_c' = 120, or 5 for n_c' = 200), and in
+a 3D block by none that divides n_d'/8.
 
 Engine enable count
 -------------------
@@ -600,3 +735,35 @@ g only when row 16g + e is listed, and its stages are not enabled for a slot
 in which it has no line. The count above applies with the slots numbered in
 this way. A map of every row gives the count of a row half-iteration of the
 whole block.
+
+A 3D block dispatches its lines as given in the table below, and the count
+above applies with these slots. Rows and columns are taken plane by plane,
+in groups g of sixteen lines of one plane, so no group crosses a plane.
+When n_c'/8 (rows) or n_r'/8 (columns) is odd, engines 8 to 15 have no line
+in the last slot of every plane. Depth lines are taken in groups (g, s) for
+g below n_c'/2 and s below n_r'/8, with g outer, and every engine has a
+line in every slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - half-iteration
+     - n'
+     - slots
+     - slot of the group
+     - line of engine e
+   * - rows
+     - n_r'
+     - n_d' ceil(n_c'/16)
+     - z ceil(n_c'/16) + g
+     - row (z, 16g + e), when 16g + e < n_c'
+   * - columns
+     - n_c'
+     - n_d' ceil(n_r'/16)
+     - z ceil(n_r'/16) + g
+     - column (z, 16g + e), when 16g + e < n_r'
+   * - depth lines
+     - n_d'
+     - (n_c'/2)(n_r'/8)
+     - g (n_r'/8) + s
+     - depth line (2g + e div 8, 8s + e mod 8)
