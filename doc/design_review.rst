@@ -228,10 +228,11 @@ Servo hints
 
 The plans for the servo hints, the row-only re-decode and a third code
 dimension were reviewed together in the same way before their design work,
-and the findings were numbered R13 to R18. The findings on the servo hints
-(R13, R14 and R17) are given here and those on the row-only re-decode (R15,
-R16 and R18) in the next section. None of these identifiers refers to a row
-of the tables above.
+and the findings were numbered R13 to R20. The findings on the servo hints
+(R13, R14 and R17) are given here, those on the row-only re-decode (R15,
+R16 and R18) in the next section and those on the third dimension (R19 and
+R20) in the section after it. None of these identifiers refers to a row of
+the tables above.
 
 .. list-table::
    :header-rows: 1
@@ -343,3 +344,44 @@ R15 and R16 here are not the R15 and R16 of the first table.
        top_row_zero_exit, top_row_skipping, top_row_mixed, top_row_reset,
        top_row_rewrite, top_row_refused and top_row_framing) and of
        top_random_5 and top_random_7, model test
+
+Third code dimension
+--------------------
+
+These rows are the findings of the same review on the third code
+dimension.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R19
+     - The 3D overload rule as first planned declared an overload on blocks
+       that decode. A 40 x 40 x 40 block with 2.5% random erasures has about
+       28 rows, 28 columns and 28 depth lines with at least four erasures,
+       past the thresholds of 16, although peeling resolves every erasure
+       (40 of 40 random blocks).
+     - high
+     - The peeling rule of 2D blocks is extended to three dimensions, with
+       heavy rows, stuck columns and depth lines, dead rows, dead columns
+       and dead depth lines, and the product thresholds on the dead lines.
+       It still flags every codeword hidden in the erasures (decoding rules,
+       Erasure overload of a 3D block).
+     - top_3d_erasures (40 x 40 x 40 blocks with about 2.5% random erasures
+       decode with no overload, an erased 4 x 4 x 4 box is an overload, and
+       one erased plane decodes), model test
+   * - R20
+     - The failing maps of a 3D block are projections over the planes.
+       Failing rows (2, 5) and (9, 17) leave four candidate rows, and eight
+       failing rows up to 64, so the maps cannot choose rows to rewrite.
+     - low
+     - The specification states that the maps of a 3D block are diagnostic
+       and that a failing 3D block is rewritten whole (decoding rules,
+       Status of a 3D block).
+     - top_3d_maps (status maps of failing 3D blocks checked against the
+       model)
