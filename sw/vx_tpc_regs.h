@@ -33,7 +33,7 @@
 #define VX_TPC_DEC_ROW_MAP_WORDS  8u
 #define VX_TPC_LAST_STATUS0       0x100u
 #define VX_TPC_LAST_STATUS(w)     (VX_TPC_LAST_STATUS0 + 4u * (unsigned)(w))
-#define VX_TPC_LAST_STATUS_WORDS  22u
+#define VX_TPC_LAST_STATUS_WORDS  24u
 
 #define VX_TPC_ID_VALUE           0x56580104u
 
@@ -56,9 +56,19 @@
 #define VX_TPC_CODE_128_120       1u
 #define VX_TPC_CODE_256_239       2u
 
+/* depth code field values, the code field plus one, 0 for a 2D block */
+#define VX_TPC_DEPTH_NONE         0u
+#define VX_TPC_DEPTH_64_57        1u
+#define VX_TPC_DEPTH_128_120      2u
+#define VX_TPC_DEPTH_256_239      3u
+#define VX_TPC_DEPTH_CODE(code)   ((unsigned)(code) + 1u)
+
 /* shortening fields count units of eight positions, up to n/16 of the parent code */
 #define VX_TPC_SHORT_UNIT         8u
 #define VX_TPC_SHORT_MAX(code)    (4u << (unsigned)(code))
+
+/* positions of a 3D block, n_r' n_c' n_d' */
+#define VX_TPC_MAX_POSITIONS      65536u
 
 /* DEC_DESC0 */
 #define VX_TPC_DEC_DESC0_ROW_CODE_SHIFT        0u
@@ -99,10 +109,14 @@
 /* DEC_DESC2 */
 #define VX_TPC_DEC_DESC2_REDUCE_THRESHOLD_SHIFT  0u
 #define VX_TPC_DEC_DESC2_REDUCE_THRESHOLD_MASK   0x000003FFu
+#define VX_TPC_DEC_DESC2_DEPTH_SHORT_SHIFT       10u
+#define VX_TPC_DEC_DESC2_DEPTH_SHORT_MASK        0x00007C00u
 #define VX_TPC_DEC_DESC2_SKIP_THRESHOLD_SHIFT    16u
 #define VX_TPC_DEC_DESC2_SKIP_THRESHOLD_MASK     0x001F0000u
 #define VX_TPC_DEC_DESC2_TRACKS_MINUS_ONE_SHIFT  24u
 #define VX_TPC_DEC_DESC2_TRACKS_MINUS_ONE_MASK   0x1F000000u
+#define VX_TPC_DEC_DESC2_DEPTH_CODE_SHIFT        30u
+#define VX_TPC_DEC_DESC2_DEPTH_CODE_MASK         0xC0000000u
 
 /* DEC_DESC3 (alpha) and DEC_DESC4 (beta), one 4-bit entry per half-iteration */
 #define VX_TPC_SCALE_SHIFT(h)     (4u * (unsigned)(h))
@@ -117,10 +131,14 @@
 #define VX_TPC_ENC_DESC0_ROW_CODE_MASK         0x00000003u
 #define VX_TPC_ENC_DESC0_COL_CODE_SHIFT        2u
 #define VX_TPC_ENC_DESC0_COL_CODE_MASK         0x0000000Cu
+#define VX_TPC_ENC_DESC0_DEPTH_SHORT_SHIFT     10u
+#define VX_TPC_ENC_DESC0_DEPTH_SHORT_MASK      0x00007C00u
 #define VX_TPC_ENC_DESC0_ROW_SHORT_SHIFT       20u
 #define VX_TPC_ENC_DESC0_ROW_SHORT_MASK        0x01F00000u
 #define VX_TPC_ENC_DESC0_COL_SHORT_SHIFT       25u
 #define VX_TPC_ENC_DESC0_COL_SHORT_MASK        0x3E000000u
+#define VX_TPC_ENC_DESC0_DEPTH_CODE_SHIFT      30u
+#define VX_TPC_ENC_DESC0_DEPTH_CODE_MASK       0xC0000000u
 
 /* QUEUE_LEVEL */
 #define VX_TPC_QUEUE_LEVEL_DEC_SHIFT           0u
@@ -166,14 +184,18 @@
 #define VX_TPC_STATUS0_ROW_ONLY_MASK           0x04000000u
 #define VX_TPC_STATUS0_ROWS_VALID_SHIFT        27u
 #define VX_TPC_STATUS0_ROWS_VALID_MASK         0x08000000u
+#define VX_TPC_STATUS0_DEPTH_SHIFT             28u
+#define VX_TPC_STATUS0_DEPTH_MASK              0x10000000u
 #define VX_TPC_STATUS1_CORRECTED_SHIFT         0u
 #define VX_TPC_STATUS1_CORRECTED_MASK          0x0001FFFFu
 #define VX_TPC_STATUS2_ERASURE_COUNT_SHIFT     0u
 #define VX_TPC_STATUS2_ERASURE_COUNT_MASK      0x0001FFFFu
+#define VX_TPC_STATUS2_FAIL_DEPTH_SHIFT        20u
+#define VX_TPC_STATUS2_FAIL_DEPTH_MASK         0xFFF00000u
 #define VX_TPC_STATUS3_FAIL_ROWS_SHIFT         0u
-#define VX_TPC_STATUS3_FAIL_ROWS_MASK          0x000001FFu
+#define VX_TPC_STATUS3_FAIL_ROWS_MASK          0x00000FFFu
 #define VX_TPC_STATUS3_FAIL_COLS_SHIFT         16u
-#define VX_TPC_STATUS3_FAIL_COLS_MASK          0x01FF0000u
+#define VX_TPC_STATUS3_FAIL_COLS_MASK          0x0FFF0000u
 #define VX_TPC_STATUS4_ENABLE_COUNT_SHIFT      0u
 #define VX_TPC_STATUS4_ENABLE_COUNT_MASK       0xFFFFFFFFu
 #define VX_TPC_STATUS5_HINTED_SHIFT            0u
@@ -181,6 +203,8 @@
 /* failing row r is bit r mod 32 of word 6 + r div 32, failing column c of word 14 + c div 32 */
 #define VX_TPC_STATUS_ROW_MAP_WORD(r)          (6u + (unsigned)(r) / 32u)
 #define VX_TPC_STATUS_COL_MAP_WORD(c)          (14u + (unsigned)(c) / 32u)
+/* failing plane z of a 3D block is bit z mod 32 of word 22 + z div 32 */
+#define VX_TPC_STATUS_PLANE_MAP_WORD(z)        (22u + (unsigned)(z) / 32u)
 #define VX_TPC_STATUS_MAP_BIT(i)               (1u << ((unsigned)(i) % 32u))
 
 #endif
