@@ -587,11 +587,12 @@ further down the tape and reads them back without the rest of their block.
 They are sent as a row-only block, whose descriptor sets the row-only bit
 and lists the rows in the row map (DEC_ROW_MAP0 to DEC_ROW_MAP7, see
 Decoder descriptor). The map numbers rows in the shortened block, as the
-failing row map of the status does, so the failing row map of a block can
-be pushed as the row map of its rewrite. The block is decoded by its row
-code alone, in at most one row half-iteration (see the decoding rules,
-section Row-only re-decode). No state is kept from the block whose rows were
-written again.
+failing row map of the status does, so the failing row map of a 2D block
+can be pushed as the row map of its rewrite (that of a 3D block cannot, see
+the decoding rules, section Status of a 3D block). The block is decoded by
+its row code alone, in at most one row half-iteration (see the decoding
+rules, section Row-only re-decode). No state is kept from the block whose
+rows were written again.
 
 A row-only block with m listed rows has m lines on the LLR input. Line i is
 the i-th listed row in increasing row order, and each line has
