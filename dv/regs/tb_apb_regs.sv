@@ -44,7 +44,7 @@ module tb_apb_regs;
   // a valid decoder descriptor: codes 2 and 1, 6 half-iterations, p 4, reduced p 3
   localparam logic [31:0] DEC0_VALID = 32'h0007_3461;
   localparam logic [31:0] DEC0_LAYOUT_MASK = 32'h3ff0_000f;
-  localparam logic [31:0] DEC2_STAGED = 32'hb70a_02f1;
+  localparam logic [31:0] DEC2_STAGED = 32'h370a_b2f1;
   localparam logic [31:0] DEC3_STAGED = 32'hffdb_9753;
   localparam logic [31:0] DEC4_STAGED = 32'h4433_2211;
 
@@ -334,7 +334,8 @@ module tb_apb_regs;
       beat = {
         15'd0,
         s.corrected_bits,
-        4'd0,
+        3'd0,
+        s.depth,
         s.rows_valid,
         s.row_only,
         s.hint_mismatch,
@@ -346,10 +347,11 @@ module tb_apb_regs;
         s.half_iters,
         s.tag
       };
-      1: beat = {7'd0, s.fail_col_count, 7'd0, s.fail_row_count, 15'd0, s.erasure_count};
+      1: beat = {4'd0, s.fail_col_count, 4'd0, s.fail_row_count, s.fail_depth_count, 3'd0, s.erasure_count};
       2: beat = {15'd0, s.hinted_count, s.enable_cycles};
       3, 4, 5, 6: beat = s.fail_row_map[64*(b-3)+:64];
-      default: beat = s.fail_col_map[64*(b-7)+:64];
+      7, 8, 9, 10: beat = s.fail_col_map[64*(b-7)+:64];
+      default: beat = s.fail_plane_map;
     endcase
     return (index % 2 == 1) ? beat[63:32] : beat[31:0];
   endfunction
@@ -366,8 +368,11 @@ module tb_apb_regs;
     s.return_frame = 1'($urandom);
     s.corrected_bits = 17'($urandom);
     s.erasure_count = 17'($urandom);
-    s.fail_row_count = 9'($urandom);
-    s.fail_col_count = 9'($urandom);
+    s.depth = !s.row_only && 1'($urandom);
+    s.fail_row_count = s.depth ? 12'($urandom) : 12'($urandom_range(256));
+    s.fail_col_count = s.depth ? 12'($urandom) : 12'($urandom_range(256));
+    s.fail_depth_count = s.depth ? 12'($urandom) : '0;
+    s.fail_plane_map = s.depth ? {$urandom, $urandom} : '0;
     s.enable_cycles = $urandom;
     s.hint_framing = 1'($urandom);
     s.hint_mismatch = 1'($urandom);
@@ -469,11 +474,17 @@ module tb_apb_regs;
     return 1'b0;
   endfunction
 
+  // the testbench's copy of the depth fields of DEC_DESC2
+  logic [31:0] staged_dec2 = DEC2_STAGED;
+
   function automatic logic dec_refused(logic [31:0] desc0, logic [31:0] desc1);
     if (desc0[10:8] < 3 || desc0[10:8] > 5) return 1'b1;
     if (desc0[14:12] < 3 || desc0[14:12] > desc0[10:8]) return 1'b1;
     if (desc0[7:4] > 8) return 1'b1;
-    if (!desc0[31]) return layout_refused(desc0, desc1);
+    if (desc0[31] && staged_dec2[31:30] != 2'd0) return 1'b1;
+    if (!desc0[31]) return layout_refused(desc0, desc1) || depth_refused(
+        desc0, desc1, staged_dec2[31:30], staged_dec2[14:10]
+    );
     if (shape_refused(desc0)) return 1'b1;
     return row_only_refused(desc0, staged_row_map);
   endfunction
@@ -502,6 +513,11 @@ module tb_apb_regs;
     desc.tracks_minus_one = DEC2_STAGED[28:24];
     desc.alpha_table = DEC3_STAGED;
     desc.beta_table = DEC4_STAGED;
+    desc.depth_en = 1'b0;
+    desc.depth_code = vx_pkg::code_e'(2'd3);
+    desc.depth_short = DEC2_STAGED[14:10];
+    desc.stride_planes = '0;
+    desc.offset_planes = '0;
     return desc;
   endfunction
 
@@ -514,7 +530,28 @@ module tb_apb_regs;
     desc.stride = 8'(desc1[7:0] % block_rows(desc0));
     desc.offset = 8'(desc1[15:8] % block_rows(desc0));
     desc.tag = desc1[31:16];
+    desc.depth_en = 1'b0;
+    desc.depth_code = vx_pkg::code_e'(2'd3);
+    desc.depth_short = desc0[14:10];
+    desc.stride_planes = '0;
+    desc.offset_planes = '0;
     return desc;
+  endfunction
+
+  // A depth code field of 0 selects no third dimension. A 3D block holds at
+  // most 65,536 positions, and its stride is coprime with n_c' and n_d'.
+  function automatic logic depth_refused(logic [31:0] desc0, logic [31:0] desc1,
+                                         logic [1:0] depth_field, logic [4:0] depth_short);
+    int unsigned depth_length;
+    int unsigned rows;
+    int unsigned columns;
+    if (depth_field == 2'd0) return 1'b0;
+    if (depth_short > code_length(depth_field - 2'd1) / 16) return 1'b1;
+    depth_length = code_length(depth_field - 2'd1) - 8 * int'(depth_short);
+    rows = block_rows(desc0);
+    columns = code_length(desc0[1:0]) - 8 * int'(desc0[24:20]);
+    if (columns * rows * depth_length > 65536) return 1'b1;
+    return common_divisor(desc1[7:0], depth_length) != 1;
   endfunction
 
   function automatic logic [31:0] with_layout(logic [31:0] base, int unsigned row_code,
@@ -764,6 +801,11 @@ module tb_apb_regs;
     write_reg(DEC_DESC4, 32'h1234_5678);
     dec_push_expect(DEC0_VALID, 32'hbeef_2a07, 32'h0, "valid");
     expected_desc = '{
+        depth_en: 1'b0,
+        depth_code: vx_pkg::code_e'(2'd3),
+        depth_short: 5'd0,
+        offset_planes: '0,
+        stride_planes: '0,
         row_map: staged_row_map,
         row_only: 1'b0,
         tracks_minus_one: 5'd0,
@@ -855,7 +897,8 @@ module tb_apb_regs;
     check_push_edge("encoder push", 1'b1, done_cycle, 3'd0, 3'd1);
     read_check(QUEUE_LEVEL, 32'h100);
     check("queued encoder descriptor",
-          32'(enc_head == vx_pkg::enc_desc_t'({5'd0, 5'd0, 16'h1234, 8'h05, 8'h03, 2'd2, 2'd1})),
+          32'(enc_head == vx_pkg::enc_desc_t'({1'b0, 2'd3, 5'd0, 3'd0, 3'd0, 5'd0, 5'd0, 16'h1234, 8'h05, 8'h03,
+                                               2'd2, 2'd1})),
           32'd1);
     write_reg(ENC_DESC0, 32'h0000_0003);
     write_reg(ENC_PUSH, 32'h0);
@@ -970,8 +1013,9 @@ module tb_apb_regs;
       endcase
       desc0 = DEC0_VALID | {1'b0, 1'(i % 2), 30'd0};
       desc1 = {16'($urandom), 8'($urandom), 8'h07};
-      desc2 = ($urandom & ~32'h1f00_0000) | {3'd0, tracks, 24'd0};
+      desc2 = ($urandom & ~32'hdf00_0000) | {3'd0, tracks, 24'd0};
       expected_desc = dec_expected(desc0, desc1);
+      expected_desc.depth_short = desc2[14:10];
       expected_desc.reduce_threshold = desc2[9:0];
       expected_desc.skip_threshold = desc2[20:16];
       expected_desc.tracks_minus_one = tracks;
@@ -1184,7 +1228,7 @@ module tb_apb_regs;
               ),
               shortening
           );
-          desc0[31:30] = 2'($urandom);
+          desc0[31:30] = (encoder == 1) ? 2'd0 : 2'($urandom);
           if (encoder == 0) desc0[19] = 1'($urandom);
           if (encoder == 0 && desc0[31]) begin
             desc0[19]  = 1'b0;
@@ -1202,6 +1246,103 @@ module tb_apb_regs;
     drain = 1'b0;
     read_check(QUEUE_LEVEL, 32'h0);
     read_check(ERROR, 32'h0);
+
+    // third dimension: random shapes on both queues, each push against the
+    // size limit, the depth shortening and the stride rule, and the queued
+    // depth fields and plane quotients of every accepted push
+    for (int unsigned encoder = 0; encoder < 2; encoder++) begin
+      int unsigned accepted;
+      int unsigned refused;
+      accepted = 0;
+      refused  = 0;
+      for (int unsigned i = 0; i < 400; i++) begin
+        logic [31:0] desc0;
+        logic [31:0] desc1;
+        logic [31:0] desc2;
+        logic [1:0] depth_field;
+        logic [4:0] depth_short;
+        logic expect_refused;
+        int unsigned row_code;
+        int unsigned col_code;
+        int unsigned rows;
+        int unsigned push_cycle;
+        // mostly shapes of 32 to 48 positions a side, which fit the limit
+        // about half of the time, and otherwise any code and shortening
+        row_code = $urandom_range(0, 3) == 0 ? $urandom_range(0, 2) : 0;
+        col_code = $urandom_range(0, 3) == 0 ? $urandom_range(0, 2) : 0;
+        depth_field = $urandom_range(0, 7) == 0 ? 2'($urandom_range(0, 3)) : 2'd1;
+        depth_short = (depth_field == 2'd1 && $urandom_range(0, 3) != 0) ? 5'($urandom_range(2, 4))
+            : 5'($urandom_range(0, 17));
+        desc0 = with_layout(
+            (encoder == 1) ? 32'h0 : DEC0_VALID,
+            row_code,
+            col_code,
+            (row_code == 0) ? $urandom_range(2, 4) : $urandom_range(0, 17),
+            (col_code == 0) ? $urandom_range(2, 4) : $urandom_range(0, 17)
+        );
+        desc1 = {16'($urandom), 8'($urandom), 8'($urandom) | 8'($urandom_range(0, 7) != 0)};
+        desc2 = {depth_field, DEC2_STAGED[29:15], depth_short, DEC2_STAGED[9:0]};
+        if (encoder == 1) begin
+          desc0[31:30] = depth_field;
+          desc0[14:10] = depth_short;
+        end
+        expect_refused = layout_refused(desc0, desc1) || depth_refused(
+            desc0, desc1, depth_field, depth_short
+        );
+        if (encoder == 0) begin
+          write_reg(DEC_DESC2, desc2);
+          staged_dec2 = desc2;
+          expect_refused = expect_refused || dec_refused(desc0, desc1);
+        end
+        write_reg((encoder == 1) ? ENC_DESC0 : DEC_DESC0, desc0);
+        write_reg((encoder == 1) ? ENC_DESC1 : DEC_DESC1, desc1);
+        write_reg((encoder == 1) ? ENC_PUSH : DEC_PUSH, 32'h0);
+        push_cycle = done_cycle;
+        check_push_edge("3D push", encoder[0], push_cycle, 3'd0, 3'(!expect_refused));
+        read_check(ERROR, expect_refused ? (encoder == 1 ? ERR_ENC_INVALID : ERR_DEC_INVALID) : 32'h0);
+        rows = block_rows(desc0);
+        if (expect_refused) begin
+          refused++;
+          write_reg(ERROR, (encoder == 1) ? ERR_ENC_INVALID : ERR_DEC_INVALID);
+        end else if (encoder == 1) begin
+          vx_pkg::enc_desc_t expected;
+          accepted++;
+          expected = enc_expected(desc0, desc1);
+          expected.depth_en = depth_field != 2'd0;
+          expected.depth_code = vx_pkg::code_e'(depth_field - 2'd1);
+          expected.stride_planes = (depth_field != 2'd0) ? 3'(desc1[7:0] / rows) : '0;
+          expected.offset_planes = (depth_field != 2'd0) ? 3'(desc1[15:8] / rows) : '0;
+          check($sformatf("queued 3D encoder descriptor %h %h", desc0, desc1), 32'(enc_head == expected),
+                32'd1);
+        end else begin
+          vx_pkg::dec_desc_t expected;
+          accepted++;
+          expected = dec_expected(desc0, desc1);
+          expected.depth_en = depth_field != 2'd0;
+          expected.depth_code = vx_pkg::code_e'(depth_field - 2'd1);
+          expected.depth_short = depth_short;
+          expected.stride_planes = (depth_field != 2'd0) ? 3'(desc1[7:0] / rows) : '0;
+          expected.offset_planes = (depth_field != 2'd0) ? 3'(desc1[15:8] / rows) : '0;
+          check($sformatf("queued 3D decoder descriptor %h %h %h", desc0, desc1, desc2),
+                32'(dec_head == expected), 32'd1);
+        end
+        drain_queues();
+      end
+      check($sformatf("3D pushes accepted on queue %0d", encoder), 32'(accepted > 50), 32'd1);
+      check($sformatf("3D pushes refused on queue %0d", encoder), 32'(refused > 50), 32'd1);
+      $display("checked 3D pushes on queue %0d: %0d accepted, %0d refused", encoder, accepted, refused);
+    end
+
+    // a row-only descriptor with a depth code is refused, and without it taken
+    write_row_map(random_rows(0, 32));
+    staged_dec2 = {2'd1, DEC2_STAGED[29:15], 5'd4, DEC2_STAGED[9:0]};
+    write_reg(DEC_DESC2, staged_dec2);
+    push_case(1'b0, with_layout(DEC0_ROW_ONLY, 0, 0, 4, 4), 32'h0000_0003, 1'b1,
+              "row-only with a depth code");
+    staged_dec2 = DEC2_STAGED;
+    write_reg(DEC_DESC2, staged_dec2);
+    push_case(1'b0, with_layout(DEC0_ROW_ONLY, 0, 0, 4, 4), 32'h0000_0003, 1'b0,
+              "row-only without a depth code");
 
     // write-one-to-clear, and a set in the cycle of the clear
     write_reg(ERROR, 32'hffff_ffff);
@@ -1261,11 +1402,11 @@ module tb_apb_regs;
     status_b = random_status();
     status_b.hinted_count = '0;
     pulse_status(status_b);
-    for (int unsigned w = 1; w < 22; w++) begin
+    for (int unsigned w = 1; w < 24; w++) begin
       read_check(LAST_STATUS0 + 12'(4 * w), record_word(status_a, w));
     end
     read_check(LAST_STATUS0, record_word(status_b, 0));
-    for (int unsigned w = 1; w < 22; w++) begin
+    for (int unsigned w = 1; w < 24; w++) begin
       read_check(LAST_STATUS0 + 12'(4 * w), record_word(status_b, w));
     end
     status_c = random_status();
@@ -1320,7 +1461,7 @@ module tb_apb_regs;
         5: address = 12'h058;
         6: address = 12'h088;
         7: address = 12'h0FC;
-        8: address = 12'h158;
+        8: address = 12'h160;
         default: address = 12'hFFC;
       endcase
       transfer(1'b0, address, 32'h0, data, error);
@@ -1412,7 +1553,7 @@ module tb_apb_regs;
       if (hint_status.hinted_count != 0) hinted_expected++;
       read_check(STAT_HINTED, hinted_expected);
       read_check(STAT_DEC_BLOCKS, blocks_expected);
-      for (int unsigned w = 0; w < 22; w++) begin
+      for (int unsigned w = 0; w < 24; w++) begin
         read_check(LAST_STATUS0 + 12'(4 * w), record_word(hint_status, w));
       end
     end
@@ -1429,7 +1570,7 @@ module tb_apb_regs;
       blocks_expected++;
       if (i == 2) hinted_expected++;
       read_check(LAST_STATUS0, (i == 0) ? 32'h0100_0000 : (i == 1) ? 32'h0200_0000 : 32'h0);
-      for (int unsigned w = 1; w < 22; w++) begin
+      for (int unsigned w = 1; w < 24; w++) begin
         read_check(LAST_STATUS0 + 12'(4 * w), (i == 2 && w == 5) ? 32'h0001_ffff : 32'h0);
       end
       read_check(STAT_HINTED, hinted_expected);
@@ -1555,7 +1696,7 @@ module tb_apb_regs;
     read_check(STAT_ENABLE_HI, 32'h0);
     read_check(STAT_RETURNED, 32'h0);
     read_check(STAT_HINTED, 32'h0);
-    for (int unsigned w = 0; w < 22; w++) read_check(LAST_STATUS0 + 12'(4 * w), 32'h0);
+    for (int unsigned w = 0; w < 24; w++) read_check(LAST_STATUS0 + 12'(4 * w), 32'h0);
     for (int unsigned w = 0; w < 8; w++) read_check(DEC_ROW_MAP0 + 12'(4 * w), 32'h0);
     check("irq after reset", 32'(irq), 32'd0);
 

@@ -138,6 +138,12 @@ module vx_apb_regs #(
   logic [vx_pkg::POS_W-1:0] dec_offset;
   logic [vx_pkg::POS_W-1:0] enc_stride;
   logic [vx_pkg::POS_W-1:0] enc_offset;
+  logic [1:0] dec_staged_depth;
+  logic [1:0] enc_staged_depth;
+  logic [vx_pkg::PLANE_STEP_W-1:0] dec_stride_planes;
+  logic [vx_pkg::PLANE_STEP_W-1:0] dec_offset_planes;
+  logic [vx_pkg::PLANE_STEP_W-1:0] enc_stride_planes;
+  logic [vx_pkg::PLANE_STEP_W-1:0] enc_offset_planes;
   logic [ERROR_W-1:0] error_set;
   logic [ERROR_W-1:0] error_clear;
   logic [IRQ_W-1:0] irq_set;
@@ -269,12 +275,17 @@ module vx_apb_regs #(
   assign enc_staged_col_code = vx_pkg::code_e'(enc_staging_q[0][3:2]);
   assign enc_staged_col_short = enc_staging_q[0][29:25];
 
+  // A depth code field of 0 selects no third dimension, and codes 1 to 3
+  // are the row and column codes plus one.
+  assign dec_staged_depth = dec_staging_q[2][31:30];
+  assign enc_staged_depth = enc_staging_q[0][31:30];
+
   assign dec_push_desc = '{
-          depth_en: 1'b0,
-          depth_code: vx_pkg::CODE_N64,
-          depth_short: '0,
-          offset_planes: '0,
-          stride_planes: '0,
+          depth_en: dec_staged_depth != '0,
+          depth_code: vx_pkg::code_e'(dec_staged_depth - 2'd1),
+          depth_short: dec_staging_q[2][14:10],
+          offset_planes: dec_offset_planes,
+          stride_planes: dec_stride_planes,
           row_map: row_map_q,
           row_only: dec_staging_q[0][31],
           tracks_minus_one: dec_staging_q[2][28:24],
@@ -299,11 +310,11 @@ module vx_apb_regs #(
           row_code: vx_pkg::code_e'(dec_staging_q[0][1:0])
       };
   assign enc_push_desc = '{
-          depth_en: 1'b0,
-          depth_code: vx_pkg::CODE_N64,
-          depth_short: '0,
-          offset_planes: '0,
-          stride_planes: '0,
+          depth_en: enc_staged_depth != '0,
+          depth_code: vx_pkg::code_e'(enc_staged_depth - 2'd1),
+          depth_short: enc_staging_q[0][14:10],
+          offset_planes: enc_offset_planes,
+          stride_planes: enc_stride_planes,
           col_short: enc_staged_col_short,
           row_short: enc_staging_q[0][24:20],
           tag: enc_staging_q[1][31:16],
@@ -328,7 +339,11 @@ module vx_apb_regs #(
       .dec_stride(dec_stride),
       .dec_offset(dec_offset),
       .enc_stride(enc_stride),
-      .enc_offset(enc_offset)
+      .enc_offset(enc_offset),
+      .dec_stride_planes(dec_stride_planes),
+      .dec_offset_planes(dec_offset_planes),
+      .enc_stride_planes(enc_stride_planes),
+      .enc_offset_planes(enc_offset_planes)
   );
 
   assign dec_push_write = write_access && (word == ADDR_DEC_PUSH);
@@ -564,6 +579,20 @@ module vx_apb_regs #(
       {dec_push_desc.row_map, dec_push_desc.col_code, dec_push_desc.col_short}
   ))
   else $error("vx_apb_regs: row map or column shape changed in the cycle before a push");
+
+  // so is the size check of a 3D block
+  dec_shape_staged_before_push :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_push_write |-> $stable(
+      {dec_push_desc.row_code, dec_push_desc.row_short, dec_staged_depth, dec_push_desc.depth_short}
+  ))
+  else $error("vx_apb_regs: decoder shape changed in the cycle before a push");
+
+  enc_shape_staged_before_push :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_push_write |-> $stable(
+      {enc_push_desc.row_code, enc_push_desc.row_short, enc_push_desc.col_code,
+       enc_push_desc.col_short, enc_staged_depth, enc_push_desc.depth_short}
+  ))
+  else $error("vx_apb_regs: encoder shape changed in the cycle before a push");
 
   dec_staging_held :
   assert property (@(posedge clk) disable iff (!rst_n) dec_push |-> $stable(dec_push_desc))
