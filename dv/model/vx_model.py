@@ -1,7 +1,9 @@
 """Bit-exact transaction-level model of the Vauxite-TPC decoder and encoder.
 
 Array conventions: a block is an (n_c, n_r) array in row order, element
-[row, column]. Bit values are uint8 0/1, soft values are plain ints.
+[row, column], and a block with a depth code an (n_d, n_c, n_r) array,
+element [plane, row, column]. Bit values are uint8 0/1, soft values are
+plain ints.
 Maps of failing lines are Python ints, bit i standing for line i.
 """
 
@@ -45,6 +47,10 @@ STATUS_BEATS = 11
 OUT_BEAT_BITS = 64
 IN_LANES = 16
 SHORT_UNIT = 8
+
+# third dimension
+MAX_POSITIONS = 1 << 16
+DEPTH_CODES = {1: 0, 2: 1, 3: 2}
 
 # row map of a row-only block
 MAX_ROWS = 256
@@ -622,6 +628,8 @@ DESCRIPTOR_OPTIONS = {
     "tracks_minus_one": 0,
     "row_only": 0,
     "row_map": 0,
+    "depth_code": 0,
+    "depth_short": 0,
 }
 
 
@@ -631,6 +639,18 @@ def row_code_of(desc):
 
 def col_code_of(desc):
     return _code(desc["col_code"], desc.get("col_short", 0))
+
+
+def is_3d(desc):
+    """The descriptor has a depth code (register field not 0)."""
+    return int(desc.get("depth_code", 0)) != 0
+
+
+def depth_code_of(desc):
+    """The shortened depth code of a 3D descriptor, None for a 2D one."""
+    if not is_3d(desc):
+        return None
+    return _code(DEPTH_CODES[int(desc["depth_code"])], desc.get("depth_short", 0))
 
 
 @dataclass
@@ -902,6 +922,8 @@ def row_only_refusals(desc):
     code, shortening = int(desc["col_code"]), int(desc.get("col_short", 0))
     if code in CODES and 0 <= shortening <= CODES[code].short_max and row_map >> line_n(code, shortening):
         reasons.append("row_map_range")
+    if is_3d(desc):
+        reasons.append("row_only_depth")
     return reasons
 
 
@@ -1135,6 +1157,20 @@ def push_refusals(desc, decoder=True):
             reasons.append(dimension + "_short")
         else:
             codes[dimension] = CODES[code].shortened(shortening)
+
+    # the depth shortening is ignored without a depth code
+    depth = int(desc.get("depth_code", 0))
+    if depth:
+        shortening = int(desc.get("depth_short", 0))
+        if depth not in DEPTH_CODES:
+            reasons.append("depth_code")
+        elif not 0 <= shortening <= CODES[DEPTH_CODES[depth]].short_max:
+            reasons.append("depth_short")
+        else:
+            codes["depth"] = CODES[DEPTH_CODES[depth]].shortened(shortening)
+        if len(codes) == 3 and codes["row"].n * codes["col"].n * codes["depth"].n > MAX_POSITIONS:
+            reasons.append("block_size")
+
     if decoder:
         p = int(desc["p"])
         if not 3 <= p <= MAX_LRP:
@@ -1148,10 +1184,12 @@ def push_refusals(desc, decoder=True):
     if decoder and is_row_only(desc):
         return reasons + row_only_refusals(desc)
 
-    # without a valid column code only the odd stride can be checked
+    # without valid codes only the odd stride and the valid lengths can be checked
     stride = int(desc["stride"])
-    n_c = codes["col"].n if "col" in codes else 2
-    if math.gcd(stride, n_c) != 1:
+    lines = codes["col"].n if "col" in codes else 2
+    if "depth" in codes:
+        lines *= codes["depth"].n
+    if math.gcd(stride, lines) != 1:
         reasons.append("stride")
     return reasons
 
@@ -1175,9 +1213,27 @@ DEC_DESC_LAYOUT = (
     (1, "offset", 8, 8),
     (1, "tag", 16, 16),
     (2, "reduce_threshold", 0, 10),
+    (2, "depth_short", 10, 5),
     (2, "skip_threshold", 16, 5),
     (2, "tracks_minus_one", 24, 5),
+    (2, "depth_code", 30, 2),
 )
+
+# ENC_DESC0 and ENC_DESC1: register, field, lowest bit, width
+ENC_DESC_LAYOUT = (
+    (0, "row_code", 0, 2),
+    (0, "col_code", 2, 2),
+    (0, "depth_short", 10, 5),
+    (0, "row_short", 20, 5),
+    (0, "col_short", 25, 5),
+    (0, "depth_code", 30, 2),
+    (1, "stride", 0, 8),
+    (1, "offset", 8, 8),
+    (1, "tag", 16, 16),
+)
+
+# encoder descriptor fields that may be left out
+ENC_DESCRIPTOR_OPTIONS = {"row_short": 0, "col_short": 0, "depth_code": 0, "depth_short": 0, "tag": 0}
 
 
 def dec_descriptor_registers(desc):
@@ -1191,6 +1247,16 @@ def dec_descriptor_registers(desc):
         for h, value in enumerate(desc[name]):
             assert 0 <= int(value) < 16 and h < MAX_HALF_ITERS, name
             registers[register] |= int(value) << (4 * h)
+    return registers
+
+
+def enc_descriptor_registers(enc_desc):
+    """ENC_DESC0 and ENC_DESC1 for an encoder descriptor."""
+    registers = [0] * 2
+    for register, name, low, width in ENC_DESC_LAYOUT:
+        value = int(enc_desc[name] if name not in ENC_DESCRIPTOR_OPTIONS else enc_desc.get(name, ENC_DESCRIPTOR_OPTIONS[name]))
+        assert 0 <= value < 1 << width, name
+        registers[register] |= value << low
     return registers
 
 
