@@ -33,17 +33,25 @@ STATUS_LAYOUT = (
     ("hint_mismatch", 0, 25, 1),
     ("row_only", 0, 26, 1),
     ("rows_valid", 0, 27, 1),
+    ("third_dimension", 0, 28, 1),
     ("corrected_bits", 0, 32, 17),
     ("erasure_count", 1, 0, 17),
-    ("fail_row_count", 1, 32, 9),
-    ("fail_col_count", 1, 48, 9),
+    ("fail_depth_count", 1, 20, 12),
+    ("fail_row_count", 1, 32, 12),
+    ("fail_col_count", 1, 48, 12),
     ("enable_cycles", 2, 0, 32),
     ("hinted_count", 2, 32, 17),
     ("fail_row_map", 3, 0, 256),
     ("fail_col_map", 7, 0, 256),
+    ("fail_plane_map", 11, 0, 64),
 )
 STATUS_FIELDS = tuple(name for name, _, _, _ in STATUS_LAYOUT)
 STATUS_BEATS = 11
+STATUS_BEATS_3D = 12
+LAST_STATUS_REGISTERS = 2 * STATUS_BEATS_3D
+
+# a 2D status record may leave these out
+STATUS_OPTIONS = ("third_dimension", "fail_depth_count", "fail_plane_map")
 OUT_BEAT_BITS = 64
 IN_LANES = 16
 SHORT_UNIT = 8
@@ -653,6 +661,137 @@ def depth_code_of(desc):
     return _code(DEPTH_CODES[int(desc["depth_code"])], desc.get("depth_short", 0))
 
 
+def block_shape(desc):
+    """(n_d', n_c', n_r') of a 3D descriptor, (n_c', n_r') of a 2D one."""
+    shape = (col_code_of(desc).n, row_code_of(desc).n)
+    return (depth_code_of(desc).n,) + shape if is_3d(desc) else shape
+
+
+def user_shape(desc):
+    """(k_d', k_c', k_r') of a 3D descriptor, (k_c', k_r') of a 2D one."""
+    shape = (col_code_of(desc).k, row_code_of(desc).k)
+    return (depth_code_of(desc).k,) + shape if is_3d(desc) else shape
+
+
+def flat_row_count(desc):
+    """Rows of the array, n_d' n_c' for a 3D descriptor. Flat row z n_c' + r
+    is row r of plane z."""
+    shape = block_shape(desc)
+    return shape[0] * shape[1] if len(shape) == 3 else shape[0]
+
+
+def user_bit_count(desc):
+    return int(np.prod(user_shape(desc)))
+
+
+# lines of a 3D block
+
+DIMENSIONS = ("row", "col", "depth")
+
+
+def half_dimension(h, three=True):
+    """Dimension of half-iteration h."""
+    return DIMENSIONS[h % 3] if three else DIMENSIONS[h % 2]
+
+
+def lines_of(array, dimension):
+    """(L, n') lines of one dimension of an (n_d, n_c, n_r) array, in line
+    order: row (z, r) is line z n_c + r, column (z, c) line z n_r + c and
+    depth line (r, c) line r n_r + c. Position j is the column, the row and
+    the plane index."""
+    array = np.asarray(array)
+    n_d, n_c, n_r = array.shape
+    if dimension == "row":
+        return array.reshape(n_d * n_c, n_r)
+    if dimension == "col":
+        return array.transpose(0, 2, 1).reshape(n_d * n_r, n_c)
+    assert dimension == "depth"
+    return array.transpose(1, 2, 0).reshape(n_c * n_r, n_d)
+
+
+def array_of_lines(lines, dimension, shape):
+    """The (n_d, n_c, n_r) array of lines in line order, inverse of lines_of."""
+    lines = np.asarray(lines)
+    n_d, n_c, n_r = shape
+    if dimension == "row":
+        array = lines.reshape(n_d, n_c, n_r)
+    elif dimension == "col":
+        array = lines.reshape(n_d, n_r, n_c).transpose(0, 2, 1)
+    else:
+        assert dimension == "depth"
+        array = lines.reshape(n_c, n_r, n_d).transpose(2, 0, 1)
+    return np.ascontiguousarray(array)
+
+
+@dataclass
+class Dispatch:
+    """The lines of one dimension of a 3D block in the order of their
+    dispatch to the engines. line holds the line index (as in lines_of),
+    coordinates the (z, r), (z, c) or (r, c) pair, slot and engine the
+    slot and engine that take the line."""
+
+    dimension: str
+    line: np.ndarray
+    coordinates: np.ndarray
+    slot: np.ndarray
+    engine: np.ndarray
+    slots: int
+
+
+def dispatch_lines(shape, dimension):
+    """Dispatch of the lines of one dimension of an (n_d, n_c, n_r) block.
+    Rows and columns go in plane-major groups of sixteen that never cross a
+    plane, the last group of a plane holding eight lines when the lines of a
+    plane are an odd multiple of eight. Depth line (2 group + e div 8,
+    8 step + e mod 8) goes to engine e in slot (group, step), group outer."""
+    n_d, n_c, n_r = shape
+    if dimension in ("row", "col"):
+        per_plane = n_c if dimension == "row" else n_r
+        groups = -(-per_plane // NUM_ENGINES)
+        plane, index = np.divmod(np.arange(n_d * per_plane), per_plane)
+        slot = plane * groups + index // NUM_ENGINES
+        engine = index % NUM_ENGINES
+        line = np.arange(n_d * per_plane)
+        coordinates = np.stack([plane, index], axis=1)
+        return Dispatch(dimension, line, coordinates, slot, engine, n_d * groups)
+
+    assert dimension == "depth" and n_c % 2 == 0 and n_r % LANES == 0
+    steps = n_r // LANES
+    slots = (n_c // 2) * steps
+    slot = np.repeat(np.arange(slots), NUM_ENGINES)
+    engine = np.tile(np.arange(NUM_ENGINES), slots)
+    group, step = np.divmod(slot, steps)
+    row = 2 * group + engine // LANES
+    column = LANES * step + engine % LANES
+    return Dispatch(dimension, row * n_r + column, np.stack([row, column], axis=1), slot, engine, slots)
+
+
+def slot_enable_cycles(present, working, n, p):
+    """Enable count of one half-iteration from (slots, 16) arrays of the
+    engines that hold a line and of those that also run stages B and C."""
+    slot = max(n // LANES, 1 << p)
+    window_a, window_b, window_c, window_d = stage_windows(n, p)
+    total = 0
+    for engine in range(NUM_ENGINES):
+        total += stage_enable_cycles(present[:, engine], slot, window_a)
+        total += stage_enable_cycles(working[:, engine], slot, window_b)
+        total += stage_enable_cycles(working[:, engine], slot, window_c)
+        total += stage_enable_cycles(present[:, engine], slot, window_d)
+    return total
+
+
+def dispatch_enable_cycles(dispatch, n, p, skipped):
+    """Enable count of a 3D half-iteration, skipped given per line in
+    dispatch order and n being the length of the half-iteration's lines."""
+    skipped = np.asarray(skipped, dtype=bool)
+    assert skipped.shape == dispatch.slot.shape
+    present = np.zeros((dispatch.slots, NUM_ENGINES), dtype=bool)
+    working = np.zeros((dispatch.slots, NUM_ENGINES), dtype=bool)
+    present[dispatch.slot, dispatch.engine] = True
+    working[dispatch.slot, dispatch.engine] = ~skipped
+    return slot_enable_cycles(present, working, n, p)
+
+
 @dataclass
 class HalfIteration:
     index: int
@@ -705,6 +844,12 @@ class BlockResult:
     row_only: bool = False
     rows_valid: bool = False
     listed: Optional[np.ndarray] = None
+    third_dimension: bool = False
+    fail_depth_count: int = 0
+    fail_plane_map: int = 0
+    stuck_depth: Optional[np.ndarray] = None
+    dead_depth: Optional[np.ndarray] = None
+    load_depth_valid: Optional[np.ndarray] = None
 
     def status(self):
         return {name: int(getattr(self, name)) for name in STATUS_FIELDS}
@@ -1123,7 +1268,8 @@ def encode_block(user_bits, enc_desc):
 
 
 def interleave_rows(desc, n_c):
-    """Row of every line on a stream, in stream order."""
+    """Row of every line on a stream, in stream order. For a 3D block n_c is
+    the number of flat rows n_d' n_c'."""
     stride, offset = int(desc["stride"]) % n_c, int(desc["offset"]) % n_c
     assert math.gcd(stride, n_c) == 1
     return [(offset + stride * i) % n_c for i in range(n_c)]
@@ -1134,7 +1280,7 @@ def frame_rows(desc, n_c=None):
     in increasing order for a row-only block, the interleave otherwise."""
     if is_row_only(desc):
         return listed_rows(desc)
-    return interleave_rows(desc, col_code_of(desc).n if n_c is None else n_c)
+    return interleave_rows(desc, flat_row_count(desc) if n_c is None else n_c)
 
 
 def queued_interleave(desc):
@@ -1287,17 +1433,19 @@ def llr_stream_beats(soft, erased, desc, filler=None):
     Every line starts on a new beat. When n_r/8 is odd, lanes 8 to 15 of the
     last beat of each line carry filler (raw lane bytes, (n_c, 8) in row
     order, zero when None), which the formatter ignores. A row-only block
-    sends its listed rows only."""
+    sends its listed rows only. A 3D block is given as (n_d, n_c, n_r) and
+    its filler as (n_d, n_c, 8), and its lines are flat rows."""
     soft = np.asarray(soft, dtype=np.int64)
-    erased = np.asarray(erased, dtype=bool)
-    n_c, n_r = soft.shape
+    n_r = soft.shape[-1]
+    soft = soft.reshape(-1, n_r)
+    erased = np.asarray(erased, dtype=bool).reshape(soft.shape)
     assert np.all((soft >= -64) & (soft <= 63))
-    order = frame_rows(desc, n_c)
+    order = frame_rows(desc, soft.shape[0])
     line_lanes = IN_LANES * llr_beats_per_line(n_r)
     lanes = np.zeros((len(order), line_lanes), dtype=np.uint8)
     lanes[:, :n_r] = (soft[order] & 0x7F) | np.where(erased[order], 0x80, 0)
     if filler is not None and line_lanes > n_r:
-        lanes[:, n_r:] = np.asarray(filler, dtype=np.uint8)[order]
+        lanes[:, n_r:] = np.asarray(filler, dtype=np.uint8).reshape(soft.shape[0], -1)[order]
     raw = lanes.tobytes()
     count = lanes.size // IN_LANES
     beats = []
@@ -1351,7 +1499,7 @@ def _take_block(beats, expected):
 def _formatter_lanes(beats, desc):
     """llr, erased, framing_error, received and flagged of one block, the
     arrays in row order."""
-    n_r, n_c = row_code_of(desc).n, col_code_of(desc).n
+    n_r, n_c = row_code_of(desc).n, flat_row_count(desc)
     line_lanes = IN_LANES * llr_beats_per_line(n_r)
     order = np.array(frame_rows(desc, n_c), dtype=np.int64)
     lines = order.size
@@ -1383,7 +1531,8 @@ def _formatter_lanes(beats, desc):
     erased[order] = np.where(received, stream_flag, True)
     arrived[order] = received
     flags[order] = stream_flag & received
-    return llr, erased, framing_error, arrived, flags
+    shape = block_shape(desc)
+    return llr.reshape(shape), erased.reshape(shape), framing_error, arrived.reshape(shape), flags.reshape(shape)
 
 
 def llr_block_from_beats(beats, desc):
@@ -1509,10 +1658,10 @@ class HintInput:
 
 
 def hint_erasures(records, desc):
-    """Positions erased by hint records, (n_c', n_r') in row order. Line i
-    counts the lines of the block on the LLR input, the listed rows of a
-    row-only block."""
-    n_r, n_c = row_code_of(desc).n, col_code_of(desc).n
+    """Positions erased by hint records, (n_c', n_r') in row order or
+    (n_d', n_c', n_r') for a 3D block. Line i counts the lines of the block on
+    the LLR input, the listed rows of a row-only block."""
+    n_r, n_c = row_code_of(desc).n, flat_row_count(desc)
     tracks = int(desc.get("tracks_minus_one", 0)) + 1
     assert 1 <= tracks <= MAX_TRACKS
     order = frame_rows(desc, n_c)
@@ -1525,7 +1674,7 @@ def hint_erasures(records, desc):
         hinted |= selected & (along >= int(first)) & (along <= int(last))
     erased = np.zeros((n_c, n_r), dtype=bool)
     erased[order] = hinted
-    return erased
+    return erased.reshape(block_shape(desc))
 
 
 def formatter_view(beats, desc, hints=None):
@@ -1553,8 +1702,11 @@ def user_beat_count(row_code, col_code, row_short=0, col_short=0):
 
 
 def decoded_data_beats(desc):
-    """Data beats of a decoder block, k_r' bits for each of its rows below k_c'."""
+    """Data beats of a decoder block, k_r' bits for each of its rows below
+    k_c', in each plane below k_d' for a 3D block."""
     k_r, k_c = row_code_of(desc).k, col_code_of(desc).k
+    if is_3d(desc):
+        return (user_bit_count(desc) + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS
     rows = sum(1 for row in listed_rows(desc) if row < k_c) if is_row_only(desc) else k_c
     return (rows * k_r + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS
 
@@ -1578,12 +1730,22 @@ def unpack_bits(words, count, width=OUT_BEAT_BITS):
     return np.unpackbits(np.frombuffer(raw, dtype=np.uint8), bitorder="little")[:count].copy()
 
 
+def status_beat_count(status):
+    """Beats of a status record, twelve for a 3D block."""
+    return STATUS_BEATS_3D if int(status.get("third_dimension", 0)) else STATUS_BEATS
+
+
 def status_words(status):
-    """The eleven 64-bit status beats of a status record."""
-    words = [0] * STATUS_BEATS
+    """The 64-bit status beats of a status record, eleven for a 2D block and
+    twelve for a 3D block, whose beat 11 is the plane map."""
+    beats = status_beat_count(status)
+    words = [0] * beats
     for name, beat, low, width in STATUS_LAYOUT:
-        value = int(status[name])
+        value = int(status.get(name, 0) if name in STATUS_OPTIONS else status[name])
         assert 0 <= value < (1 << width), name
+        if beat >= beats:
+            assert value == 0, name
+            continue
         for chunk in range((width + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS):
             part = (value >> (OUT_BEAT_BITS * chunk)) & ((1 << OUT_BEAT_BITS) - 1)
             words[beat + chunk] |= part << low
@@ -1591,22 +1753,33 @@ def status_words(status):
 
 
 def status_from_words(words):
+    """The status record of eleven or twelve beats, the plane map being 0
+    without a twelfth."""
     status = {}
     for name, beat, low, width in STATUS_LAYOUT:
         value = 0
         for chunk in range((width + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS):
-            value |= (int(words[beat + chunk]) >> low) << (OUT_BEAT_BITS * chunk)
+            if beat + chunk < len(words):
+                value |= (int(words[beat + chunk]) >> low) << (OUT_BEAT_BITS * chunk)
         status[name] = value & ((1 << width) - 1)
     return status
 
 
 def last_status_registers(status):
-    """LAST_STATUS0 to LAST_STATUS21 for a status record."""
+    """LAST_STATUS0 to LAST_STATUS21 for a 2D status record, to LAST_STATUS23
+    for a 3D one."""
     registers = []
     for word in status_words(status):
         registers.append(word & 0xFFFFFFFF)
         registers.append(word >> 32)
     return registers
+
+
+def last_status_range(status):
+    """LAST_STATUS0 to LAST_STATUS23 after a block, 22 and 23 being 0 after a
+    2D block."""
+    registers = last_status_registers(status)
+    return registers + [0] * (LAST_STATUS_REGISTERS - len(registers))
 
 
 def decoded_output_beats(result):
@@ -1617,7 +1790,7 @@ def decoded_output_beats(result):
     words = pack_bits(user_bits)
     beats = [_beat(word, 1 if i == 0 else 0, 0) for i, word in enumerate(words)]
     status = status_words(status)
-    beats += [_beat(word, 2, i == STATUS_BEATS - 1) for i, word in enumerate(status)]
+    beats += [_beat(word, 2, i == len(status) - 1) for i, word in enumerate(status)]
 
     # a block without data beats marks its first status beat as its first beat
     beats[0]["tuser"] |= 1
@@ -1625,6 +1798,7 @@ def decoded_output_beats(result):
 
 
 def encoder_input_beats(user_bits):
+    """Encoder input beats of (k_c', k_r') or (k_d', k_c', k_r') user bits."""
     words = pack_bits(user_bits)
     return [_beat(word, i == 0, i == len(words) - 1) for i, word in enumerate(words)]
 
@@ -1632,22 +1806,21 @@ def encoder_input_beats(user_bits):
 def encoder_user_bits_from_beats(beats, enc_desc):
     """Encoder view of one block: (user_bits, framing_error). Missing user
     bits are zero."""
-    row_code = row_code_of(enc_desc)
-    col_code = col_code_of(enc_desc)
-    count = row_code.k * col_code.k
+    count = user_bit_count(enc_desc)
     expected = (count + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS
     taken, framing_error = _take_block(beats, expected)
     words = [beat["tdata"] for beat in taken]
     words += [0] * (expected - len(words))
-    bits = unpack_bits(words, count).reshape(col_code.k, row_code.k)
+    bits = unpack_bits(words, count).reshape(user_shape(enc_desc))
     return bits, framing_error
 
 
 def encoder_output_beats(codeword, enc_desc):
     """Coded lines in channel order, bit k of beat b of a line being
-    position 64b+k."""
+    position 64b+k. The lines of a 3D block are its flat rows."""
     codeword = np.asarray(codeword, dtype=np.uint8)
-    n_c, n_r = codeword.shape
+    codeword = codeword.reshape(-1, codeword.shape[-1])
+    n_c = codeword.shape[0]
     beats = []
     for row in interleave_rows(enc_desc, n_c):
         beats.extend(_beat(word, 0, 0) for word in pack_bits(codeword[row]))
