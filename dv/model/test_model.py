@@ -1919,6 +1919,74 @@ class RowOnly(unittest.TestCase):
         self.assertEqual(model.decoded_data_beats(desc), model.user_beat_count(0, 1, 1, 3))
 
 
+# third dimension
+
+# (n_d, n_c, n_r): row code, column code, depth code field, row, column and depth shortening
+SHAPES_3D = {
+    (40, 40, 40): (0, 0, 1, 3, 3, 3),
+    (48, 40, 32): (0, 0, 1, 4, 3, 2),
+    (32, 32, 64): (1, 0, 1, 8, 4, 4),
+    (64, 32, 32): (0, 0, 2, 4, 4, 8),
+}
+
+
+def desc_3d(shape, **fields):
+    """Decoder descriptor of a block of SHAPES_3D."""
+    row_code, col_code, depth_code, row_short, col_short, depth_short = SHAPES_3D[shape]
+    desc = block_desc(col_code, row_code=row_code, row_short=row_short, col_short=col_short, depth_code=depth_code, depth_short=depth_short, stride=1)
+    desc.update(fields)
+    return desc
+
+
+def enc_desc_3d(shape, **fields):
+    desc = desc_3d(shape)
+    enc = {name: desc[name] for name in ("row_code", "col_code", "row_short", "col_short", "depth_code", "depth_short", "stride", "offset")}
+    enc.update(fields)
+    return enc
+
+
+def random_block_3d(shape, rng):
+    enc = enc_desc_3d(shape)
+    user = rng.integers(0, 2, model.user_shape(enc)).astype(np.uint8)
+    return user, model.encode_block(user, enc)
+
+
+def codes_3d(desc):
+    return {"row": model.row_code_of(desc), "col": model.col_code_of(desc), "depth": model.depth_code_of(desc)}
+
+
+@unittest.skipIf(galois is None, "galois is required")
+class ThirdDimensionCodes(unittest.TestCase):
+    def test_every_line_a_codeword(self):
+        rng = np.random.default_rng(60)
+        for shape in SHAPES_3D:
+            desc = desc_3d(shape)
+            user, word = random_block_3d(shape, rng)
+            self.assertEqual(word.shape, shape)
+            self.assertTrue(np.array_equal(word[: user.shape[0], : user.shape[1], : user.shape[2]], user))
+            for dimension, code in codes_3d(desc).items():
+                lines = model.lines_of(word, dimension)
+                _, bch = bch_of(code.field_code)
+                self.assertEqual(lines.shape[1], code.n)
+                self.assertFalse(np.asarray(bch.detect(galois.GF2(lines[:, : code.n - 1]))).any(), (shape, dimension))
+                self.assertTrue(np.all(lines.sum(axis=1) % 2 == 0), (shape, dimension))
+
+    def test_depth_lines_hard_decode(self):
+        rng = np.random.default_rng(61)
+        for shape in SHAPES_3D:
+            desc = desc_3d(shape)
+            _, word = random_block_3d(shape, rng)
+            code = model.depth_code_of(desc)
+            _, bch = bch_of(code.field_code)
+            lines = model.lines_of(word, "depth")
+            received = lines ^ shortened_errors(rng, code.n, 1, lines.shape[0])
+            ours, ok = model.hard_decode_lines(received, code)
+            theirs = np.array(bch.decode(galois.GF2(received[:, : code.n - 1])), dtype=np.uint8)
+            self.assertTrue(ok.all(), shape)
+            self.assertTrue(np.array_equal(ours, lines), shape)
+            self.assertTrue(np.array_equal(theirs, lines[:, : code.k]), shape)
+
+
 def main():
     suite = unittest.defaultTestLoader.loadTestsFromModule(sys.modules[__name__])
     result = unittest.TextTestRunner(verbosity=2).run(suite)

@@ -1254,14 +1254,34 @@ def baseline_descriptor(desc):
 
 
 def encode_block(user_bits, enc_desc):
-    """Product encoding of a (k_c, k_r) array of user bits into (n_c, n_r)."""
+    """Product encoding of a (k_c, k_r) array of user bits into (n_c, n_r),
+    or of (k_d, k_c, k_r) into (n_d, n_c, n_r) for a 3D descriptor."""
     row_code = row_code_of(enc_desc)
     col_code = col_code_of(enc_desc)
     user_bits = np.asarray(user_bits, dtype=np.uint8)
+    if is_3d(enc_desc):
+        return _encode_block_3d(user_bits, enc_desc)
     assert user_bits.shape == (col_code.k, row_code.k)
     rows = encode_lines(user_bits, row_code)
     block = encode_lines(rows.T, col_code).T
     return np.ascontiguousarray(block)
+
+
+def _encode_block_3d(user_bits, enc_desc):
+    refused = push_refusals(enc_desc, decoder=False)
+    if refused:
+        raise ValueError("a push of this descriptor is refused: " + ", ".join(refused))
+    row_code, col_code, depth_code = row_code_of(enc_desc), col_code_of(enc_desc), depth_code_of(enc_desc)
+    k_d, k_c, k_r = user_shape(enc_desc)
+    n_d, n_c, n_r = block_shape(enc_desc)
+    assert user_bits.shape == (k_d, k_c, k_r)
+
+    # rows of the data planes, then their columns, then every depth line
+    rows = encode_lines(user_bits.reshape(k_d * k_c, k_r), row_code).reshape(k_d, k_c, n_r)
+    columns = encode_lines(rows.transpose(0, 2, 1).reshape(k_d * n_r, k_c), col_code)
+    planes = columns.reshape(k_d, n_r, n_c).transpose(0, 2, 1)
+    depth = encode_lines(planes.transpose(1, 2, 0).reshape(n_c * n_r, k_d), depth_code)
+    return array_of_lines(depth, "depth", (n_d, n_c, n_r))
 
 
 # stream formats
