@@ -811,6 +811,8 @@ class HalfIteration:
     failing: int
     enable_cycles: int
     lines: Optional[list] = None
+    depth_valid: Optional[np.ndarray] = None
+    dispatch: Optional[Dispatch] = None
 
 
 @dataclass
@@ -899,7 +901,8 @@ def decode_block(llr, erased, desc, details=False):
     erased positions 0. desc holds the dec_desc_t fields and the load results
     framing_error, hint_framing, hint_mismatch and hinted_count, which are 0
     when absent. Hinted positions must already be erased in erased. A
-    row-only descriptor reads only the rows of its map."""
+    row-only descriptor reads only the rows of its map. A 3D descriptor takes
+    (n_d, n_c, n_r) arrays."""
     missing = [name for name in DEFAULT_DESCRIPTOR if name not in desc]
     if missing:
         raise KeyError("descriptor fields missing: " + ", ".join(missing))
@@ -907,6 +910,8 @@ def decode_block(llr, erased, desc, details=False):
     col_code = col_code_of(desc)
     llr = np.asarray(llr, dtype=np.int64)
     erased = np.asarray(erased, dtype=bool)
+    if is_3d(desc):
+        return _decode_block_3d(llr, erased, desc, details)
     assert llr.shape == (col_code.n, row_code.n)
     assert np.all(np.abs(llr) <= LLR_MAX) and np.all(llr[erased] == 0)
     if is_row_only(desc):
@@ -1038,6 +1043,194 @@ def decode_block(llr, erased, desc, details=False):
         hint_framing=bool(desc.get("hint_framing", False)),
         hint_mismatch=bool(desc.get("hint_mismatch", False)),
         hinted_count=hinted_count,
+    )
+
+
+# 3D block decoding
+
+
+@dataclass
+class ErasureState:
+    """Lines of the 3D peeling rule. Rows and columns are indexed (z, r) and
+    (z, c), depth lines (r, c)."""
+
+    heavy_rows: np.ndarray
+    stuck_cols: np.ndarray
+    stuck_depth: np.ndarray
+    dead_rows: np.ndarray
+    dead_cols: np.ndarray
+    dead_depth: np.ndarray
+    overload: bool
+
+
+def erasure_state_3d(erased, row_code, col_code, depth_code):
+    """The erasure overload rule of a 3D block with the parent distances."""
+    d_r, d_c, d_d = _code(row_code).d, _code(col_code).d, _code(depth_code).d
+    erased = np.asarray(erased, dtype=bool)
+    heavy = erased.sum(axis=2) >= d_r
+    in_heavy = erased & heavy[:, :, None]
+    stuck_cols = in_heavy.sum(axis=1) >= d_c
+    stuck_depth = in_heavy.sum(axis=0) >= d_d
+    both_stuck = stuck_cols[:, None, :] & stuck_depth[None, :, :]
+    dead = (erased & both_stuck).sum(axis=2) >= d_r
+    in_dead = erased & dead[:, :, None]
+    dead_columns = in_dead.sum(axis=1) >= d_c
+    dead_depth = in_dead.sum(axis=0) >= d_d
+    overload = int(dead.sum()) >= d_c * d_d and int(dead_columns.sum()) >= d_r * d_d and int(dead_depth.sum()) >= d_r * d_c
+    return ErasureState(heavy, stuck_cols, stuck_depth, dead, dead_columns, dead_depth, bool(overload))
+
+
+def block_validity(decisions, codes):
+    """Codeword flags of every line of a 3D block: rows (n_d, n_c), columns
+    (n_d, n_r) and depth lines (n_c, n_r)."""
+    n_d, n_c, n_r = decisions.shape
+    shapes = {"row": (n_d, n_c), "col": (n_d, n_r), "depth": (n_c, n_r)}
+    return {dimension: is_codeword_lines(lines_of(decisions, dimension), codes[dimension]).reshape(shapes[dimension]) for dimension in DIMENSIONS}
+
+
+def _decode_block_3d(llr, erased, desc, details):
+    refused = push_refusals(desc)
+    if refused:
+        raise ValueError("a push of this descriptor is refused: " + ", ".join(refused))
+    codes = {"row": row_code_of(desc), "col": col_code_of(desc), "depth": depth_code_of(desc)}
+    shape = block_shape(desc)
+    llr = np.asarray(llr, dtype=np.int64)
+    erased = np.asarray(erased, dtype=bool)
+    assert llr.shape == shape and erased.shape == shape
+    assert np.all(np.abs(llr) <= LLR_MAX) and np.all(llr[erased] == 0)
+    max_half_iters = int(desc["max_half_iters"])
+    assert 0 <= max_half_iters <= MAX_HALF_ITERS
+    early_term = bool(desc["early_term_en"])
+    return_en = bool(desc.get("return_en", 0))
+    hinted_count = int(desc.get("hinted_count", 0))
+    assert 0 <= hinted_count <= int(erased.sum())
+
+    # loading
+    channel_hard = (llr < 0).astype(np.uint8)
+    state = erasure_state_3d(erased, codes["row"], codes["col"], codes["depth"])
+    valid = block_validity(channel_hard, codes)
+    load_valid = valid
+    converged = all(bool(flags.all()) for flags in valid.values())
+
+    decisions = channel_hard.copy()
+    ext = np.zeros_like(llr)
+    halves = []
+    enable_cycles = 0
+    reduced = False
+    last_diff = None
+
+    if max_half_iters > 0 and not (early_term and converged):
+        for h in range(max_half_iters):
+            p = int(desc["reduced_p"]) if reduced else int(desc["p"])
+            alpha = int(desc["alpha_table"][h])
+            beta = int(desc["beta_table"][h])
+            dimension = half_dimension(h)
+            code = codes[dimension]
+            dispatch = dispatch_lines(shape, dimension)
+            batch = decode_lines(
+                lines_of(llr, dimension)[dispatch.line],
+                lines_of(ext, dimension)[dispatch.line],
+                code,
+                p,
+                skip_en=bool(desc["skip_en"]),
+                skip_threshold=int(desc["skip_threshold"]),
+                alpha=alpha,
+                beta=beta,
+                first_half=(h == 0),
+            )
+
+            def to_array(values):
+                lines = np.empty_like(values)
+                lines[dispatch.line] = values
+                return array_of_lines(lines, dimension, shape)
+
+            decisions = to_array(batch.decision)
+            new_ext = to_array(batch.ext)
+            ext_stored = h < max_half_iters - 1 or return_en
+            if ext_stored:
+                ext = new_ext
+
+            # convergence over the three dimensions
+            valid = block_validity(decisions, codes)
+            assert np.array_equal(valid[dimension].ravel()[dispatch.line], batch.codeword)
+            failing = sum(int((~flags).sum()) for flags in valid.values())
+            converged = failing == 0
+
+            cycles = dispatch_enable_cycles(dispatch, code.n, p, batch.skipped)
+            enable_cycles += cycles
+            last_diff = batch.diff_count
+            halves.append(
+                HalfIteration(
+                    index=h,
+                    dimension=dimension,
+                    p=p,
+                    alpha=alpha,
+                    beta=beta,
+                    decisions=decisions.copy(),
+                    extrinsics=new_ext.copy(),
+                    ext_stored=ext_stored,
+                    codeword=batch.codeword.copy(),
+                    skip_eligible=batch.skip_eligible.copy(),
+                    skipped=batch.skipped.copy(),
+                    diff_count=batch.diff_count.copy(),
+                    row_valid=valid["row"].copy(),
+                    col_valid=valid["col"].copy(),
+                    failing=failing,
+                    enable_cycles=cycles,
+                    lines=[line_result(batch, i) for i in range(dispatch.line.size)] if details else None,
+                    depth_valid=valid["depth"].copy(),
+                    dispatch=dispatch,
+                )
+            )
+
+            if desc["reduce_en"] and failing <= int(desc["reduce_threshold"]):
+                reduced = True
+            if early_term and converged:
+                break
+
+    # status, with the dead lines in place of the failing ones in overload
+    if state.overload:
+        fail_rows, fail_cols, fail_depth = state.dead_rows, state.dead_cols, state.dead_depth
+    else:
+        fail_rows, fail_cols, fail_depth = ~valid["row"], ~valid["col"], ~valid["depth"]
+    corrected = int(last_diff.sum()) if last_diff is not None else 0
+    assert corrected == int((decisions != channel_hard).sum())
+    success = bool(converged and not state.overload)
+    returned = return_en and not success
+    k_d, k_c, k_r = user_shape(desc)
+    return BlockResult(
+        tag=int(desc["tag"]),
+        half_iters=len(halves),
+        success=success,
+        erasure_overload=state.overload,
+        framing_error=bool(desc.get("framing_error", False)),
+        corrected_bits=corrected,
+        erasure_count=int(erased.sum()),
+        fail_row_count=int(fail_rows.sum()),
+        fail_col_count=int(fail_cols.sum()),
+        fail_row_map=bits_to_int(fail_rows.any(axis=0)),
+        fail_col_map=bits_to_int(fail_cols.any(axis=0)),
+        enable_cycles=enable_cycles,
+        decisions=decisions,
+        user_bits=decisions[:k_d, :k_c, :k_r].copy(),
+        halves=halves,
+        heavy_rows=state.heavy_rows,
+        stuck_cols=state.stuck_cols,
+        dead_rows=state.dead_rows,
+        dead_cols=state.dead_cols,
+        load_row_valid=load_valid["row"],
+        load_col_valid=load_valid["col"],
+        return_frame=returned,
+        return_values=return_values(halves, shape) if returned else None,
+        hint_framing=bool(desc.get("hint_framing", False)),
+        hint_mismatch=bool(desc.get("hint_mismatch", False)),
+        hinted_count=hinted_count,
+        third_dimension=True,
+        fail_depth_count=int(fail_depth.sum()),
+        fail_plane_map=bits_to_int(fail_rows.any(axis=1) | fail_cols.any(axis=1)),
+        stuck_depth=state.stuck_depth,
+        dead_depth=state.dead_depth,
+        load_depth_valid=load_valid["depth"],
     )
 
 
@@ -1234,14 +1427,13 @@ def counts_failed(result):
 
 
 def return_values(halves, shape):
-    """T of a return frame, (n_c', n_r') in row order: the extrinsics of the
-    last row and the last column half-iteration run, added and saturated. A
-    dimension without a half-iteration adds 0."""
+    """T of a return frame in row order: the extrinsics of the last two
+    half-iterations run, added and saturated, which for a 2D block are the
+    last row and the last column half-iteration. A half-iteration that did
+    not run adds 0."""
     total = np.zeros(shape, dtype=np.int64)
-    for dimension in ("row", "col"):
-        run = [half for half in halves if half.dimension == dimension]
-        if run:
-            total += run[-1].extrinsics
+    for half in halves[-2:]:
+        total += half.extrinsics
     return saturate(total)
 
 
