@@ -1987,6 +1987,576 @@ class ThirdDimensionCodes(unittest.TestCase):
             self.assertTrue(np.array_equal(theirs, lines[:, : code.k]), shape)
 
 
+def noisy_block_3d(shape, rng, sigma, scale=6):
+    user, word = random_block_3d(shape, rng)
+    received = 1.0 - 2.0 * word + sigma * rng.standard_normal(word.shape)
+    return user, word, np.clip(np.rint(scale * received), -31, 31).astype(np.int64)
+
+
+def galois_validity(bits, desc):
+    """Codeword flags of rows (n_d, n_c), columns (n_d, n_r) and depth lines
+    (n_c, n_r) of a hard 3D block, from galois and the extension parity."""
+    n_d, n_c, n_r = bits.shape
+    lines = {
+        "row": (bits.reshape(n_d * n_c, n_r), (n_d, n_c)),
+        "col": (np.swapaxes(bits, 1, 2).reshape(n_d * n_r, n_c), (n_d, n_r)),
+        "depth": (np.moveaxis(bits, 0, 2).reshape(n_c * n_r, n_d), (n_c, n_r)),
+    }
+    fields = {"row": desc["row_code"], "col": desc["col_code"], "depth": desc["depth_code"] - 1}
+    valid = {}
+    for dimension, (words, shape) in lines.items():
+        n = words.shape[1]
+        _, bch = bch_of(fields[dimension])
+        detected = np.asarray(bch.detect(galois.GF2(words[:, : n - 1])))
+        valid[dimension] = (~detected & (words.sum(axis=1) % 2 == 0)).reshape(shape)
+    return valid
+
+
+def bit_map(flags):
+    return sum(1 << int(i) for i in np.flatnonzero(flags))
+
+
+def contract_slots(shape, dimension):
+    """The lines of each slot, engine by engine, None for an idle engine."""
+    n_d, n_c, n_r = shape
+    slots = []
+    if dimension == "depth":
+        for group in range(n_c // 2):
+            for step in range(n_r // 8):
+                slots.append([(2 * group + e // 8, 8 * step + e % 8) for e in range(16)])
+        return slots
+    per_plane = n_c if dimension == "row" else n_r
+    for z in range(n_d):
+        for group in range(-(-per_plane // 16)):
+            slots.append([(z, 16 * group + e) if 16 * group + e < per_plane else None for e in range(16)])
+    return slots
+
+
+def marked_enable_cycles_3d(shape, dimension, p, skipped):
+    """Enable count of a 3D half-iteration by marking cycles, skipped being a
+    dict from line coordinates to the skip flag."""
+    n = {"row": shape[2], "col": shape[1], "depth": shape[0]}[dimension]
+    slot = max(n // 8, 1 << p)
+    windows = {"A": n // 8 + 5, "B": (1 << p) + 11, "C": max((1 << p) + 2, n // 8 + 1), "D": n // 8 + 5}
+    slots = contract_slots(shape, dimension)
+    total = 0
+    for engine in range(16):
+        for number, stage in enumerate("ABCD"):
+            enabled = set()
+            for k, lines in enumerate(slots):
+                line = lines[engine]
+                if line is None or (stage in "BC" and skipped[line]):
+                    continue
+                begin = number * (slot + 16) + k * slot
+                enabled.update(range(begin, begin + windows[stage]))
+            total += len(enabled)
+    return total
+
+
+def peeling_by_loops(erased, d_r, d_c, d_d):
+    """The 3D overload rule taken one line at a time."""
+    n_d, n_c, n_r = erased.shape
+    heavy = {(z, r) for z in range(n_d) for r in range(n_c) if erased[z, r, :].sum() >= d_r}
+    stuck_cols = {(z, c) for z in range(n_d) for c in range(n_r) if sum(erased[z, r, c] for r in range(n_c) if (z, r) in heavy) >= d_c}
+    stuck_depth = {(r, c) for r in range(n_c) for c in range(n_r) if sum(erased[z, r, c] for z in range(n_d) if (z, r) in heavy) >= d_d}
+    dead_rows = set()
+    for z, r in heavy:
+        if sum(erased[z, r, c] for c in range(n_r) if (z, c) in stuck_cols and (r, c) in stuck_depth) >= d_r:
+            dead_rows.add((z, r))
+    dead_cols = {(z, c) for z in range(n_d) for c in range(n_r) if sum(erased[z, r, c] for r in range(n_c) if (z, r) in dead_rows) >= d_c}
+    dead_depth = {(r, c) for r in range(n_c) for c in range(n_r) if sum(erased[z, r, c] for z in range(n_d) if (z, r) in dead_rows) >= d_d}
+    overload = len(dead_rows) >= d_c * d_d and len(dead_cols) >= d_r * d_d and len(dead_depth) >= d_r * d_c
+    return dead_rows, dead_cols, dead_depth, overload
+
+
+def cells_of(flags):
+    return {tuple(int(v) for v in index) for index in np.argwhere(flags)}
+
+
+def weight_four_support(code):
+    """Positions of a weight-4 codeword of a t=1 code, three below n-1 and
+    the extension."""
+    for i in range(code.n - 1):
+        for j in range(i + 1, code.n - 1):
+            k = int(code.position_of[int(code.element[i]) ^ int(code.element[j])])
+            if k > j:
+                return [i, j, k, code.n - 1]
+    raise AssertionError("no weight-4 codeword")
+
+
+def lanes_of_frame(beats, lines, n_r):
+    """Lane bytes of a frame, (lines, n_r) in stream order."""
+    per_line = -(-n_r // 16)
+    assert len(beats) == lines * per_line
+    lanes = np.zeros((lines, n_r), dtype=np.int64)
+    for line in range(lines):
+        for position in range(n_r):
+            lanes[line, position] = (beats[line * per_line + position // 16]["tdata"] >> (8 * (position % 16))) & 0xFF
+    return lanes
+
+
+class ThirdDimension(unittest.TestCase):
+    def test_refusals(self):
+        accepted = desc_3d((40, 40, 40))
+        self.assertEqual(model.push_refusals(accepted), [])
+        self.assertEqual(model.block_shape(accepted), (40, 40, 40))
+        self.assertEqual(model.user_shape(accepted), (33, 33, 33))
+        self.assertEqual(model.user_bit_count(accepted), 35937)
+        for stride, refused in ((3, False), (7, False), (2, True), (5, True), (15, True), (25, True), (255, True), (253, False)):
+            self.assertEqual(model.push_refusals(dict(accepted, stride=stride)), ["stride"] if refused else [], stride)
+
+        # 48 planes and 40 rows: n_d'/8 = 6 and n_c'/8 = 5
+        shape = desc_3d((48, 40, 32))
+        self.assertEqual([stride for stride in range(1, 40, 2) if not model.push_refusals(dict(shape, stride=stride))], [1, 7, 11, 13, 17, 19, 23, 29, 31, 37])
+
+        # size: 64 x 32 x 32 holds exactly 65,536 positions
+        self.assertEqual(model.push_refusals(desc_3d((64, 32, 32))), [])
+        self.assertEqual(model.push_refusals(desc_3d((64, 32, 32), col_short=0)), ["block_size"])
+        self.assertEqual(model.push_refusals(desc_3d((32, 32, 64), depth_code=2, depth_short=0)), ["block_size"])
+        for shortening in range(17):
+            self.assertIn("block_size", model.push_refusals(desc_3d((40, 40, 40), depth_code=3, depth_short=shortening)))
+
+        # depth shortening in range only with a depth code
+        self.assertEqual(model.push_refusals(desc_3d((40, 40, 40), depth_short=5)), ["depth_short"])
+        self.assertEqual(model.push_refusals(desc_3d((40, 40, 40), depth_code=0, depth_short=31)), [])
+        self.assertEqual(model.push_refusals(desc_3d((40, 40, 40), depth_code=4)), ["depth_code"])
+
+        # row-only with a depth code
+        row_only = desc_3d((40, 40, 40), row_only=1, row_map=3, max_half_iters=1)
+        self.assertEqual(model.push_refusals(row_only), ["row_only_depth"])
+        self.assertEqual(model.row_only_refusals(row_only), ["row_only_depth"])
+        with self.assertRaises(ValueError):
+            model.decode_block(np.zeros((40, 40, 40), dtype=np.int64), np.zeros((40, 40, 40), dtype=bool), row_only)
+
+        # the encoder takes the size, shortening and stride rules
+        enc = enc_desc_3d((48, 40, 32))
+        self.assertEqual(model.push_refusals(enc, decoder=False), [])
+        self.assertEqual(model.push_refusals(dict(enc, stride=3), decoder=False), ["stride"])
+        self.assertEqual(model.push_refusals(dict(enc, depth_short=5), decoder=False), ["depth_short"])
+        self.assertEqual(model.push_refusals(dict(enc, depth_short=5, stride=5), decoder=False), ["depth_short", "stride"])
+        self.assertEqual(model.push_refusals(dict(enc, depth_code=2, depth_short=0), decoder=False), ["block_size"])
+        with self.assertRaises(ValueError):
+            model.encode_block(np.zeros((44, 33, 25), dtype=np.uint8), dict(enc, stride=3))
+        with self.assertRaises(ValueError):
+            model.decode_block(np.zeros((48, 40, 32), dtype=np.int64), np.zeros((48, 40, 32), dtype=bool), desc_3d((48, 40, 32), stride=5))
+
+    def test_registers(self):
+        desc = desc_3d((64, 32, 32), reduce_threshold=1023, skip_threshold=31, tracks_minus_one=31)
+        registers = model.dec_descriptor_registers(desc)
+        self.assertEqual((registers[2] >> 30, (registers[2] >> 10) & 0x1F), (2, 8))
+        self.assertEqual(registers[2] & 0x3FF, 1023)
+        self.assertEqual(registers[2] & ~((3 << 30) | (0x1F << 10)), model.dec_descriptor_registers(dict(desc, depth_code=0, depth_short=0))[2])
+        enc = enc_desc_3d((40, 40, 40), stride=7, offset=200, tag=0xBEEF)
+        self.assertEqual(model.enc_descriptor_registers(enc), [1 << 30 | 3 << 25 | 3 << 20 | 3 << 10, 7 | 200 << 8 | 0xBEEF << 16])
+        self.assertEqual(model.enc_descriptor_registers(dict(enc, depth_code=0, depth_short=0))[0], 3 << 25 | 3 << 20)
+
+    def test_dispatch_order(self):
+        for shape in SHAPES_3D:
+            n_d, n_c, n_r = shape
+            expected_slots = {"row": n_d * -(-n_c // 16), "col": n_d * -(-n_r // 16), "depth": (n_c // 2) * (n_r // 8)}
+            for dimension in model.DIMENSIONS:
+                dispatch = model.dispatch_lines(shape, dimension)
+                slots = contract_slots(shape, dimension)
+                self.assertEqual(dispatch.slots, expected_slots[dimension])
+                self.assertEqual(len(slots), dispatch.slots)
+                order = [(k, e, line) for k, lines in enumerate(slots) for e, line in enumerate(lines) if line is not None]
+                self.assertEqual([(int(k), int(e)) for k, e in zip(dispatch.slot, dispatch.engine)], [(k, e) for k, e, _ in order])
+                self.assertEqual([tuple(int(v) for v in pair) for pair in dispatch.coordinates], [line for _, _, line in order])
+                second = n_c if dimension == "row" else n_r
+                self.assertEqual(list(dispatch.line), [a * second + b for a, b in dispatch.coordinates] if dimension != "depth" else [r * n_r + c for r, c in dispatch.coordinates])
+                self.assertEqual(sorted(dispatch.line), list(range({"row": n_d * n_c, "col": n_d * n_r, "depth": n_c * n_r}[dimension])))
+
+        # 40 rows a plane: the third group of each plane holds eight rows
+        dispatch = model.dispatch_lines((40, 40, 40), "row")
+        self.assertEqual(dispatch.slots, 120)
+        self.assertEqual(int((dispatch.slot == 2).sum()), 8)
+        self.assertEqual(int(dispatch.slot[40]), 3)
+
+    def test_round_trips(self):
+        rng = np.random.default_rng(62)
+        for shape in SHAPES_3D:
+            for p in (3, 5):
+                user, word, llr = noisy_block_3d(shape, rng, 0.5)
+                desc = desc_3d(shape, p=p, reduced_p=3)
+                result = model.decode_block(llr, np.zeros(shape, dtype=bool), desc)
+                label = (shape, p)
+                self.assertTrue(result.success, label)
+                self.assertGreater(result.half_iters, 0, label)
+                self.assertTrue(np.array_equal(result.decisions, word), label)
+                self.assertTrue(np.array_equal(result.user_bits, user), label)
+                self.assertEqual(result.corrected_bits, int(((llr < 0) != word).sum()), label)
+                self.assertEqual([half.dimension for half in result.halves], [("row", "col", "depth")[h % 3] for h in range(result.half_iters)])
+                self.assertEqual((result.third_dimension, result.fail_depth_count, result.fail_plane_map), (True, 0, 0))
+                beats = model.decoded_output_beats(result)
+                data = model.decoded_data_beats(desc)
+                self.assertEqual(data, -(-user.size // 64))
+                self.assertEqual(len(beats), data + 12)
+                bits = model.unpack_bits([b["tdata"] for b in beats[:data]], user.size)
+                self.assertTrue(np.array_equal(bits, user.ravel()), label)
+
+    def test_streams_end_to_end(self):
+        rng = np.random.default_rng(63)
+        for shape, stride, offset in (((40, 40, 40), 3, 77), ((48, 40, 32), 13, 255), ((32, 32, 64), 1, 0)):
+            enc = enc_desc_3d(shape, stride=stride, offset=offset, tag=0x3D)
+            desc = desc_3d(shape, stride=stride, offset=offset)
+            n_d, n_c, n_r = shape
+            user = rng.integers(0, 2, model.user_shape(enc)).astype(np.uint8)
+
+            # encoder input and output
+            inputs = model.encoder_input_beats(user)
+            self.assertEqual(len(inputs), -(-user.size // 64))
+            taken, framing = model.encoder_user_bits_from_beats(inputs, enc)
+            self.assertFalse(framing)
+            self.assertTrue(np.array_equal(taken, user))
+            word = model.encode_block(taken, enc)
+            out = model.encoder_output_beats(word, enc)
+            per_line = -(-n_r // 64)
+            self.assertEqual(len(out), n_d * n_c * per_line)
+            self.assertEqual((out[0]["tuser"], out[-1]["tlast"]), (1, 1))
+            received = np.zeros(word.shape, dtype=np.uint8)
+            for line in range(n_d * n_c):
+                flat = (offset + stride * line) % (n_d * n_c)
+                received[flat // n_c, flat % n_c] = model.unpack_bits([b["tdata"] for b in out[line * per_line : (line + 1) * per_line]], n_r)
+            self.assertTrue(np.array_equal(received, word), shape)
+
+            # channel, LLR input and decoder
+            soft = np.clip(np.rint(6 * (1.0 - 2.0 * received + 0.5 * rng.standard_normal(shape))), -64, 63).astype(np.int64)
+            erased = rng.random(shape) < 0.01
+            filler = rng.integers(0, 256, (n_d, n_c, 8)).astype(np.uint8)
+            beats = model.llr_stream_beats(soft, erased, desc, filler=filler)
+            lanes = lanes_of_frame(beats, n_d * n_c, n_r)
+            for line in (0, 1, n_d * n_c - 1):
+                flat = (offset + stride * line) % (n_d * n_c)
+                z, r = divmod(flat, n_c)
+                self.assertTrue(np.array_equal(lanes[line], (soft[z, r] & 0x7F) | np.where(erased[z, r], 0x80, 0)))
+            view = model.formatter_view(beats, desc)
+            self.assertFalse(view["framing_error"])
+            self.assertTrue(np.array_equal(view["erased"], erased))
+            self.assertTrue(np.array_equal(view["llr"], np.where(erased, 0, np.clip(soft, -31, 31))))
+            result = model.decode_block(view["llr"], view["erased"], dict(desc, framing_error=view["framing_error"]))
+            self.assertTrue(result.success, shape)
+            decoded = model.decoded_output_beats(result)
+            data = model.decoded_data_beats(desc)
+            self.assertTrue(np.array_equal(model.unpack_bits([b["tdata"] for b in decoded[:data]], user.size).reshape(user.shape), user))
+
+            # a short frame leaves the rest erased
+            cut = [dict(b) for b in beats[:100]]
+            cut[-1]["tlast"] = 1
+            view = model.formatter_view(cut, desc)
+            self.assertTrue(view["framing_error"])
+            lines_in = -(-100 // -(-n_r // 16))
+            missing = [(offset + stride * line) % (n_d * n_c) for line in range(lines_in, n_d * n_c)]
+            self.assertTrue(view["erased"].reshape(-1, n_r)[missing].all())
+
+    def test_return_frames(self):
+        rng = np.random.default_rng(64)
+        shape = (40, 40, 40)
+        _, word, llr = noisy_block_3d(shape, rng, 0.95)
+        desc = desc_3d(shape, early_term_en=0, return_en=1, stride=7, offset=5, alpha_table=[12, 14, 15, 15, 15, 15, 15, 15], beta_table=[6, 7, 8, 8, 9, 9, 10, 10])
+        erased = np.zeros(shape, dtype=bool)
+        full = model.decode_block(llr, erased, dict(desc, max_half_iters=8))
+        self.assertFalse(full.success)
+        extrinsics = [half.extrinsics for half in full.halves]
+        for limit in (0, 1, 2, 3, 4, 8):
+            result = model.decode_block(llr, erased, dict(desc, max_half_iters=limit))
+            self.assertEqual((result.half_iters, result.return_frame), (limit, True))
+            expected = np.zeros(shape, dtype=np.int64)
+            for h in range(max(0, limit - 2), limit):
+                expected += extrinsics[h]
+            expected = np.clip(expected, -31, 31)
+            self.assertTrue(np.array_equal(result.return_values, expected), limit)
+            beats = model.return_beats(result, desc)
+            lanes = lanes_of_frame(beats, 1600, 40)
+            values = np.where(lanes & 0x40, lanes - 128, lanes)
+            flat = [(5 + 7 * line) % 1600 for line in range(1600)]
+            self.assertTrue(np.array_equal(values, expected.reshape(1600, 40)[flat]), limit)
+            self.assertFalse((lanes & 0x80).any())
+        self.assertGreater(int((np.abs(extrinsics[6] + extrinsics[7]) > 31).sum()), 0)
+
+        # no frame on success
+        _, _, clean = noisy_block_3d(shape, rng, 0.4)
+        done = model.decode_block(clean, erased, dict(desc, early_term_en=1))
+        self.assertTrue(done.success and not done.return_frame)
+        self.assertEqual(model.return_beats(done, desc), [])
+
+    def test_clean_block_zero_iterations(self):
+        rng = np.random.default_rng(65)
+        for shape in SHAPES_3D:
+            _, word = random_block_3d(shape, rng)
+            llr = codeword_soft(word, 20)
+            erased = np.zeros(shape, dtype=bool)
+            result = model.decode_block(llr, erased, desc_3d(shape))
+            self.assertEqual((result.half_iters, result.success, result.enable_cycles, result.corrected_bits), (0, True, 0, 0))
+            self.assertTrue(np.array_equal(result.decisions, word))
+            words = model.status_words(result.status())
+            self.assertEqual(len(words), 12)
+            self.assertEqual((words[0] >> 28) & 1, 1)
+            self.assertEqual((words[1] >> 20, words[11]), (0, 0))
+
+            # one error anywhere leaves the zero-iteration exit
+            flipped = llr.copy()
+            flipped[1, 2, 3] = -flipped[1, 2, 3]
+            one = model.decode_block(flipped, erased, desc_3d(shape))
+            self.assertTrue(one.success)
+            self.assertGreater(one.half_iters, 0)
+            self.assertEqual(one.corrected_bits, 1)
+
+    def test_load_check_status(self):
+        rng = np.random.default_rng(66)
+        shape = (48, 40, 32)
+        _, word = random_block_3d(shape, rng)
+        llr = codeword_soft(word, 10)
+        for z, r, c in ((0, 0, 0), (5, 7, 9), (5, 8, 9), (47, 39, 31), (20, 3, 30)):
+            llr[z, r, c] = -llr[z, r, c]
+        result = model.decode_block(llr, np.zeros(shape, dtype=bool), desc_3d(shape, max_half_iters=0))
+        self.assertEqual(result.half_iters, 0)
+        self.assertFalse(result.success)
+        valid = galois_validity((llr < 0).astype(np.uint8), desc_3d(shape))
+        self.assertEqual((result.fail_row_count, result.fail_col_count, result.fail_depth_count), (5, 4, 5))
+        self.check_status(result, valid)
+
+    def check_status(self, result, valid):
+        fail_rows, fail_cols, fail_depth = ~valid["row"], ~valid["col"], ~valid["depth"]
+        self.assertEqual(result.fail_row_count, int(fail_rows.sum()))
+        self.assertEqual(result.fail_col_count, int(fail_cols.sum()))
+        self.assertEqual(result.fail_depth_count, int(fail_depth.sum()))
+        self.assertEqual(result.fail_row_map, bit_map(fail_rows.any(axis=0)))
+        self.assertEqual(result.fail_col_map, bit_map(fail_cols.any(axis=0)))
+        self.assertEqual(result.fail_plane_map, bit_map(fail_rows.any(axis=1) | fail_cols.any(axis=1)))
+
+        # beats and registers
+        words = model.status_words(result.status())
+        self.assertEqual(len(words), 12)
+        self.assertEqual((words[0] >> 28) & 1, 1)
+        self.assertEqual((words[1] >> 20) & 0xFFF, result.fail_depth_count)
+        self.assertEqual((words[1] >> 32) & 0xFFF, result.fail_row_count)
+        self.assertEqual((words[1] >> 48) & 0xFFF, result.fail_col_count)
+        self.assertEqual(words[3] | words[4] << 64, result.fail_row_map)
+        self.assertEqual(words[7] | words[8] << 64, result.fail_col_map)
+        self.assertEqual(words[11], result.fail_plane_map)
+        self.assertEqual(model.status_from_words(words), result.status())
+        registers = model.last_status_registers(result.status())
+        self.assertEqual(len(registers), 24)
+        self.assertEqual((registers[22], registers[23]), (result.fail_plane_map & 0xFFFFFFFF, result.fail_plane_map >> 32))
+        self.assertEqual(model.last_status_range(result.status()), registers)
+        beats = model.decoded_output_beats(result)
+        self.assertEqual([b["tuser"] for b in beats[-12:]], [2] * 12)
+        self.assertEqual([b["tlast"] for b in beats], [0] * (len(beats) - 1) + [1])
+        self.assertEqual([b["tdata"] for b in beats[-12:]], words)
+
+    def test_failing_status_maps(self):
+        rng = np.random.default_rng(67)
+        for shape in ((40, 40, 40), (64, 32, 32)):
+            _, word, llr = noisy_block_3d(shape, rng, 0.9)
+            result = model.decode_block(llr, np.zeros(shape, dtype=bool), desc_3d(shape))
+            self.assertFalse(result.success or result.erasure_overload)
+            self.assertGreater(result.fail_row_count + result.fail_col_count + result.fail_depth_count, 0)
+            self.check_status(result, galois_validity(result.decisions, desc_3d(shape)))
+
+    def test_half_iterations(self):
+        rng = np.random.default_rng(68)
+        shape = (32, 32, 64)
+        _, word, llr = noisy_block_3d(shape, rng, 0.6)
+        desc = desc_3d(shape, p=5, reduced_p=3, reduce_threshold=500, skip_threshold=6)
+        result = model.decode_block(llr, np.zeros(shape, dtype=bool), desc, details=True)
+        self.assertGreaterEqual(result.half_iters, 4)
+        codes = codes_3d(desc)
+        previous = np.zeros(shape, dtype=np.int64)
+        reduced = False
+        for half in result.halves:
+            h = half.index
+            dimension = ("row", "col", "depth")[h % 3]
+            self.assertEqual(half.dimension, dimension)
+            self.assertEqual(half.p, 3 if reduced else 5)
+
+            # the lines by hand in their natural order, reading the extrinsics of h-1
+            n_d, n_c, n_r = shape
+            views = {
+                "row": lambda a: a.reshape(n_d * n_c, n_r),
+                "col": lambda a: np.swapaxes(a, 1, 2).reshape(n_d * n_r, n_c),
+                "depth": lambda a: np.moveaxis(a, 0, 2).reshape(n_c * n_r, n_d),
+            }
+            view = views[dimension]
+            batch = model.decode_lines(view(llr), view(previous), codes[dimension], half.p, skip_en=True, skip_threshold=6, alpha=desc["alpha_table"][h], beta=desc["beta_table"][h], first_half=(h == 0))
+            self.assertTrue(np.array_equal(view(half.decisions), batch.decision), h)
+            self.assertTrue(np.array_equal(view(half.extrinsics), batch.ext), h)
+            line = half.dispatch.line
+            for name in ("codeword", "skip_eligible", "skipped", "diff_count"):
+                self.assertTrue(np.array_equal(getattr(half, name), getattr(batch, name)[line]), (h, name))
+            self.assertEqual([entry.decision.tolist() for entry in half.lines[:20]], batch.decision[line[:20]].tolist())
+
+            # validity, reduction and the enable count
+            valid = galois_validity(half.decisions, desc)
+            self.assertTrue(np.array_equal(half.row_valid, valid["row"]))
+            self.assertTrue(np.array_equal(half.col_valid, valid["col"]))
+            self.assertTrue(np.array_equal(half.depth_valid, valid["depth"]))
+            failing = sum(int((~flags).sum()) for flags in valid.values())
+            self.assertEqual(half.failing, failing)
+            skipped = {tuple(int(v) for v in pair): bool(flag) for pair, flag in zip(half.dispatch.coordinates, half.skipped)}
+            self.assertEqual(half.enable_cycles, marked_enable_cycles_3d(shape, dimension, half.p, skipped), h)
+            reduced = reduced or failing <= 500
+            previous = half.extrinsics
+        self.assertTrue(any(half.skipped.any() for half in result.halves))
+        self.assertTrue(any(half.p == 3 for half in result.halves))
+        self.assertTrue(result.success)
+        self.assertEqual(result.enable_cycles, sum(half.enable_cycles for half in result.halves))
+
+    def test_enable_count_half_groups(self):
+        # 40 rows and 40 columns a plane leave engines 8 to 15 idle in every third slot
+        rng = np.random.default_rng(69)
+        shape = (40, 40, 40)
+        for dimension in model.DIMENSIONS:
+            dispatch = model.dispatch_lines(shape, dimension)
+            for density in (0.0, 0.5, 1.0):
+                skipped = rng.random(dispatch.line.size) < density
+                by_line = {tuple(int(v) for v in pair): bool(flag) for pair, flag in zip(dispatch.coordinates, skipped)}
+                for p in (3, 5):
+                    self.assertEqual(model.dispatch_enable_cycles(dispatch, 40, p, skipped), marked_enable_cycles_3d(shape, dimension, p, by_line), (dimension, density, p))
+
+    def test_r19_scattered_erasures(self):
+        rng = np.random.default_rng(70)
+        shape = (40, 40, 40)
+        desc = desc_3d(shape)
+        codes = codes_3d(desc)
+        for block in range(40):
+            _, word = random_block_3d(shape, rng)
+            erased = rng.random(shape) < 0.025
+            llr = np.where(erased, 0, codeword_soft(word, 12))
+            state = model.erasure_state_3d(erased, codes["row"], codes["col"], codes["depth"])
+            self.assertFalse(state.overload, block)
+            self.assertGreater(int(state.heavy_rows.sum()), 0)
+            result = model.decode_block(llr, erased, desc)
+            self.assertTrue(result.success and not result.erasure_overload, block)
+            self.assertTrue(np.array_equal(result.decisions, word), block)
+
+    def test_r19_erased_box(self):
+        rng = np.random.default_rng(71)
+        shape = (40, 40, 40)
+        desc = desc_3d(shape)
+        _, word = random_block_3d(shape, rng)
+        erased = np.zeros(shape, dtype=bool)
+        erased[10:14, 20:24, 30:34] = True
+        llr = np.where(erased, 0, codeword_soft(word, 12))
+        result = model.decode_block(llr, erased, desc)
+        self.assertTrue(result.erasure_overload)
+        self.assertFalse(result.success)
+        self.assertEqual((result.fail_row_count, result.fail_col_count, result.fail_depth_count), (16, 16, 16))
+        self.assertEqual((result.fail_row_map, result.fail_col_map, result.fail_plane_map), (0xF << 20, 0xF << 30, 0xF << 10))
+        self.assertEqual(cells_of(result.dead_rows), {(z, r) for z in range(10, 14) for r in range(20, 24)})
+        self.assertEqual(cells_of(result.dead_depth), {(r, c) for r in range(20, 24) for c in range(30, 34)})
+
+        # the all-zero block is a codeword at load, so it leaves at once and reports the dead lines
+        zero = model.decode_block(np.where(erased, 0, 12), erased, desc)
+        self.assertEqual((zero.half_iters, zero.success, zero.erasure_overload), (0, False, True))
+        self.assertEqual((zero.fail_row_count, zero.fail_col_count, zero.fail_depth_count, zero.fail_plane_map), (16, 16, 16, 0xF << 10))
+
+        # a box one plane thinner has three erasures in every column
+        thin = erased.copy()
+        thin[13] = False
+        self.assertFalse(model.decode_block(np.where(thin, 0, codeword_soft(word, 12)), thin, desc).erasure_overload)
+
+    def test_r19_erased_plane(self):
+        rng = np.random.default_rng(72)
+        for shape in ((40, 40, 40), (64, 32, 32)):
+            desc = desc_3d(shape)
+            _, word = random_block_3d(shape, rng)
+            for name, index in (("plane", np.s_[7, :, :]), ("row slab", np.s_[:, 7, :]), ("column slab", np.s_[:, :, 7])):
+                erased = np.zeros(shape, dtype=bool)
+                erased[index] = True
+                llr = np.where(erased, 0, codeword_soft(word, 12))
+                result = model.decode_block(llr, erased, desc)
+                label = (shape, name)
+                self.assertFalse(result.erasure_overload, label)
+                self.assertTrue(result.success, label)
+                self.assertTrue(np.array_equal(result.decisions, word), label)
+
+    def test_hidden_codeword_is_overload(self):
+        shape = (40, 40, 40)
+        desc = desc_3d(shape)
+        codes = codes_3d(desc)
+        supports = {dimension: weight_four_support(code) for dimension, code in codes.items()}
+        erased = np.zeros(shape, dtype=bool)
+        erased[np.ix_(supports["depth"], supports["col"], supports["row"])] = True
+
+        # the product of three weight-4 lines is a codeword hidden in the erasures
+        hidden = erased.astype(np.uint8)
+        self.assertTrue(all(flags.all() for flags in galois_validity(hidden, desc).values()))
+        state = model.erasure_state_3d(erased, codes["row"], codes["col"], codes["depth"])
+        self.assertTrue(state.overload)
+        self.assertEqual((int(state.dead_rows.sum()), int(state.dead_cols.sum()), int(state.dead_depth.sum())), (16, 16, 16))
+
+    def test_peeling_rule(self):
+        rng = np.random.default_rng(73)
+        shape = (40, 40, 40)
+        codes = codes_3d(desc_3d(shape))
+        patterns = []
+        for density in (0.025, 0.08, 0.2):
+            patterns.append(rng.random(shape) < density)
+        box = np.zeros(shape, dtype=bool)
+        box[0:5, 3:7, 35:40] = True
+        patterns.append(box | (rng.random(shape) < 0.03))
+        staggered = np.zeros(shape, dtype=bool)
+        for k in range(6):
+            staggered[2 * k : 2 * k + 4, k : k + 4, 3 * k : 3 * k + 4] = True
+        patterns.append(staggered)
+        overloads = 0
+        for index, erased in enumerate(patterns):
+            state = model.erasure_state_3d(erased, codes["row"], codes["col"], codes["depth"])
+            dead_rows, dead_cols, dead_depth, overload = peeling_by_loops(erased, 4, 4, 4)
+            self.assertEqual(cells_of(state.dead_rows), dead_rows, index)
+            self.assertEqual(cells_of(state.dead_cols), dead_cols, index)
+            self.assertEqual(cells_of(state.dead_depth), dead_depth, index)
+            self.assertEqual(state.overload, overload, index)
+            overloads += overload
+        self.assertGreater(overloads, 0)
+        self.assertLess(overloads, len(patterns))
+
+    def test_hints(self):
+        shape = (32, 32, 64)
+        desc = desc_3d(shape, hint_en=1, tracks_minus_one=6, stride=9, offset=100)
+        records = [(0b1010011, 500, 4000), (1 << 6, 0, 0xFFFF), (0xFFFFFFFF, 9000, 9010)]
+        erased = model.hint_erasures(records, desc)
+        self.assertEqual(erased.shape, shape)
+        reference = scalar_hints(records, 1024, 64, 7, 9, 100).reshape(shape)
+        self.assertTrue(np.array_equal(erased, reference))
+        self.assertGreater(int(erased.sum()), 0)
+
+        soft = np.full(shape, 6, dtype=np.int64)
+        view = model.formatter_view(model.llr_stream_beats(soft, np.zeros(shape, dtype=bool), desc), desc, {"records": records})
+        self.assertTrue(np.array_equal(view["erased"], reference))
+        self.assertEqual(view["hinted_count"], int(reference.sum()))
+
+    def test_two_dimensions_unchanged(self):
+        rng = np.random.default_rng(74)
+        word, llr = noisy_block(rng, 0, 0.8)
+        erased = rng.random(word.shape) < 0.02
+        llr = np.where(erased, 0, llr)
+        plain = block_desc(0, return_en=1, stride=3, offset=5)
+        ignored = dict(plain, depth_code=0, depth_short=31)
+        a = model.decode_block(llr, erased, plain)
+        b = model.decode_block(llr, erased, ignored)
+        self.assertEqual(a.status(), b.status())
+        self.assertTrue(np.array_equal(a.decisions, b.decisions))
+        self.assertEqual(model.decoded_output_beats(a), model.decoded_output_beats(b))
+        self.assertEqual(model.return_beats(a, plain), model.return_beats(b, ignored))
+        self.assertEqual(model.push_refusals(ignored), [])
+        self.assertEqual(model.dec_descriptor_registers(plain), model.dec_descriptor_registers(dict(ignored, depth_short=0)))
+        self.assertEqual(model.block_shape(ignored), (64, 64))
+
+        status = a.status()
+        self.assertEqual((status["third_dimension"], status["fail_depth_count"], status["fail_plane_map"]), (0, 0, 0))
+        words = model.status_words(status)
+        self.assertEqual(len(words), 11)
+        self.assertEqual(model.decoded_output_beats(a)[-11]["tuser"], 2)
+        self.assertEqual((words[0] >> 28) & 1, 0)
+        self.assertEqual((words[1] >> 20) & 0xFFF, 0)
+        self.assertEqual(len(model.last_status_registers(status)), 22)
+        self.assertEqual(model.last_status_range(status)[22:], [0, 0])
+        legacy = {name: value for name, value in status.items() if name not in model.STATUS_OPTIONS}
+        self.assertEqual(model.status_words(legacy), words)
+        self.assertEqual(model.status_from_words(words), status)
+
+
 def main():
     suite = unittest.defaultTestLoader.loadTestsFromModule(sys.modules[__name__])
     result = unittest.TextTestRunner(verbosity=2).run(suite)
