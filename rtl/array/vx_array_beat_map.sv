@@ -1,18 +1,24 @@
 module vx_array_beat_map (
     input  logic                                       valid,
-    input  vx_pkg::pos_t                               row,
+    input  vx_pkg::flat_row_t                          row,
+    // only the parity of n_c'/8 and the low plane bits set the rotation
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  vx_pkg::plane_t                             plane,
     input  logic               [                  3:0] beat,
     input  vx_pkg::code_e                              row_code,
     input  vx_pkg::short_t                             row_short,
+    input  vx_pkg::code_e                              col_code,
+    input  vx_pkg::short_t                             col_short,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic               [vx_pkg::NUM_BANKS-1:0] bank_enable,
     output vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] bank_addr,
-    output logic                                       single_word
+    output logic                                       single_word,
+    output logic               [                  3:0] first_bank
 );
 
   import vx_pkg::*;
 
-  localparam int unsigned ROW_BLOCK_W = POS_W - 4;
-
+  localparam int unsigned ROW_BLOCK_W = FLAT_ROW_W - 4;
   localparam int unsigned SHAPES = 4 << SHORT_W;
 
   typedef logic [SHAPES-1:0][4:0] beat_table_t;
@@ -40,19 +46,26 @@ module vx_array_beat_map (
   vx_array_row_base row_base (
       .row_code(row_code),
       .row_short(row_short),
-      .row_block(row[POS_W-1-:ROW_BLOCK_W]),
+      .row_block(row[FLAT_ROW_W-1-:ROW_BLOCK_W]),
       .base(base)
   );
 
   // an odd word count leaves the last beat of a line with word 2b only
   assign single_word = {1'b0, beat} == SINGLE_BEAT[{row_code, row_short}];
 
-  // word 2b sits in bank r mod 16 and word 2b+1 in the bank eight further on
+  // Plane rotation, which pairs planes 2k and 2k+1 when n_c'/8 is odd.
+  // The column codes have an even n/8, so the shortening gives the parity.
+  logic [3:0] rotation;
+
+  assign rotation   = col_short[0] ? {plane[3:1], 1'b0} : {plane[2:0], 1'b0};
+  assign first_bank = row[3:0] + rotation;
+
+  // word 2b sits in the first bank and word 2b+1 in the bank eight further on
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic odd_word;
 
-    assign odd_word = (b >= NUM_BANKS / 2) ^ row[3];
-    assign bank_enable[b] = valid && (3'(b) == row[2:0]) && !(single_word && odd_word);
+    assign odd_word = (b >= NUM_BANKS / 2) ^ first_bank[3];
+    assign bank_enable[b] = valid && (3'(b) == first_bank[2:0]) && !(single_word && odd_word);
     assign bank_addr[b] = base + BANK_ADDR_W'({beat, odd_word});
   end
 

@@ -3,7 +3,9 @@ module vx_array_lane_select (
     input  logic                                                                rst_n,
     input  logic                                                                read_valid,
     input  logic                                                                read_column,
-    input  logic                                                                read_swap,
+    input  logic                                                                read_depth,
+    input  logic                                                                read_plane_pairs,
+    input  logic                [                       2:0]                    read_rotation,
     input  vx_pkg::ext_copies_t                                                 read_ext_copies,
     input  logic                [                       1:0]                    decode_buffer,
     input  logic                                                                unload_valid,
@@ -33,7 +35,9 @@ module vx_array_lane_select (
   // read return selects, one stage per bank register and RAM
   typedef struct packed {
     logic        column;
-    logic        swap;
+    logic        depth;
+    logic        plane_pairs;
+    logic [2:0]  rotation;
     ext_copies_t ext_copies;
     logic [1:0]  buffer;
   } read_select_t;
@@ -62,7 +66,9 @@ module vx_array_lane_select (
 
   assign read_select = '{
           column: read_column,
-          swap: read_swap,
+          depth: read_depth,
+          plane_pairs: read_plane_pairs,
+          rotation: read_rotation,
           ext_copies: read_ext_copies,
           buffer: decode_buffer
       };
@@ -149,7 +155,9 @@ module vx_array_lane_select (
       .LANE_W(LLR_W)
   ) llr_gather (
       .column(read_return_select.column),
-      .swap(read_return_select.swap),
+      .depth(read_return_select.depth),
+      .plane_pairs(read_return_select.plane_pairs),
+      .rotation(read_return_select.rotation),
       .bank_word(read_llr_words),
       .engine_word(read_llr_lanes)
   );
@@ -158,7 +166,9 @@ module vx_array_lane_select (
       .LANE_W(LLR_W)
   ) ext_gather (
       .column(read_return_select.column),
-      .swap(read_return_select.swap),
+      .depth(read_return_select.depth),
+      .plane_pairs(read_return_select.plane_pairs),
+      .rotation(read_return_select.rotation),
       .bank_word(read_ext_words),
       .engine_word(read_ext_lanes)
   );

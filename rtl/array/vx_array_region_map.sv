@@ -1,26 +1,69 @@
 module vx_array_region_map (
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  vx_pkg::region_t                            region,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  vx_pkg::code_e                              row_code,
-    input  vx_pkg::short_t                             row_short,
-    input  logic               [                  4:0] row_half_group,
-    input  logic               [                  4:0] column_half_group,
-    output logic               [vx_pkg::NUM_BANKS-1:0] bank_enable,
-    output vx_pkg::bank_addr_t [vx_pkg::NUM_BANKS-1:0] bank_addr
+    input  vx_pkg::region_t                                   region,
+    input  logic               [vx_pkg::NUM_ENGINES-1:0]      lines,
+    input  vx_pkg::code_e                                     row_code,
+    input  vx_pkg::short_t                                    row_short,
+    input  vx_pkg::code_e                                     col_code,
+    input  vx_pkg::short_t                                    col_short,
+    input  logic               [                    4:0]      row_half_group,
+    input  logic               [                    4:0]      column_half_group,
+    input  vx_pkg::bank_addr_t [                    7:0][1:0] depth_offset,
+    output logic               [  vx_pkg::NUM_BANKS-1:0]      bank_enable,
+    output vx_pkg::bank_addr_t [  vx_pkg::NUM_BANKS-1:0]      bank_addr,
+    output logic               [                    2:0]      rotation
 );
 
   import vx_pkg::*;
 
-  localparam int unsigned ROW_BLOCK_W = 4;
-  localparam int unsigned WORD_W = 5;
+  localparam int unsigned WORDS_W = 6;
+  localparam int unsigned PLANE_ROWS_W = PLANE_W + 3;
+  localparam int unsigned ROW_BLOCK_W = FLAT_ROW_W - 4;
 
-  logic [ROW_BLOCK_W-1:0] row_block;
-  bank_addr_t base;
-  logic half_group;
+  // Columns of a 3D block are 32 to 64 rows long (4 to 8 words), and a 2D
+  // block has plane 0, so z n_c'/8 needs only these multiples of the plane.
+  function automatic logic [PLANE_ROWS_W-1:0] plane_multiple(plane_t plane,
+                                                             logic [WORDS_W-1:0] words);
+    logic [PLANE_ROWS_W-1:0] single;
+    single = PLANE_ROWS_W'(plane);
+    case (words)
+      WORDS_W'(5): return (single << 2) + single;
+      WORDS_W'(6): return (single << 2) + (single << 1);
+      WORDS_W'(7): return (single << 3) - single;
+      WORDS_W'(8): return single << 3;
+      default: return single << 2;
+    endcase
+  endfunction
 
-  // a column region covers rows 8s to 8s+7, which lie in row block s/2
-  assign row_block = region.column ? ROW_BLOCK_W'(region.step >> 1) : ROW_BLOCK_W'(region.group);
+  // block shape
+  logic [WORDS_W-1:0] row_words;
+  logic [WORDS_W-1:0] plane_words;
+  logic               plane_pairs;
+
+  assign row_words   = WORDS_W'(line_words(row_code, row_short));
+  assign plane_words = WORDS_W'(line_words(col_code, col_short));
+  assign plane_pairs = plane_words[0];
+
+  // first flat row of the region, in units of eight rows
+  plane_t                        plane;
+  logic       [PLANE_ROWS_W-1:0] plane_rows;
+  logic       [PLANE_ROWS_W-1:0] region_rows;
+  logic       [ ROW_BLOCK_W-1:0] row_block;
+  bank_addr_t                    base;
+
+  assign plane = region.depth ? plane_t'({region.plane[2:0], 3'b000}) : region.plane;
+  assign plane_rows = plane_multiple(plane, plane_words);
+
+  always_comb begin
+    if (region.depth) begin
+      region_rows = plane_rows + PLANE_ROWS_W'({region.group[4:3], 1'b0});
+    end else if (region.column) begin
+      region_rows = plane_rows + PLANE_ROWS_W'(region.step);
+    end else begin
+      region_rows = plane_rows + PLANE_ROWS_W'({region.group, 1'b0});
+    end
+  end
+
+  assign row_block = ROW_BLOCK_W'(region_rows >> 1);
 
   vx_array_row_base row_base (
       .row_code(row_code),
@@ -29,19 +72,62 @@ module vx_array_region_map (
       .base(base)
   );
 
-  // Rows (row regions) or columns (column regions) past the block are left
-  // unrequested in the last group, because their words alias live words.
-  assign half_group = region.group == (region.column ? column_half_group : row_half_group);
+  // Bank of the first word of the region, in steps of two banks. Row and
+  // column regions start at flat row z n_c', which is 8 mod 16 on odd planes
+  // of paired planes. A depth region starts at plane 8t, whose rotation is
+  // 8t mod 16 with paired planes and 0 otherwise.
+  logic [3:0] first_bank;
+  logic [3:0] rotation_psi;
 
-  // the two halves of the banks hold words 2g and 2g+1 of a column region
+  assign rotation_psi = plane_pairs ? {region.plane[3:1], 1'b0} : {region.plane[2:0], 1'b0};
+
+  always_comb begin
+    if (region.depth) begin
+      first_bank = {region.group[2:0], 1'b0}
+          + {region.step[0] ^ (region.plane[0] & plane_pairs), 3'b000};
+    end else begin
+      first_bank = rotation_psi + {region.step[0] ^ plane_rows[0], 3'b000};
+    end
+  end
+
+  assign rotation = first_bank[3:1];
+
+  // Half-empty last groups leave eight banks unrequested, because the words
+  // past the block alias live words.
+  logic row_half;
+  logic column_half;
+
+  assign row_half    = region.group == row_half_group;
+  assign column_half = region.group == column_half_group;
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic [WORD_W-1:0] word;
-    logic odd_word;
+    logic [3:0] index;
+    logic [2:0] depth_plane;
+    bank_addr_t word;
+    bank_addr_t offset;
 
-    assign odd_word = (b >= NUM_BANKS / 2) ^ region.step[0];
-    assign word = region.column ? {region.group[3:0], odd_word} : region.step;
-    assign bank_addr[b] = base + BANK_ADDR_W'(word);
-    assign bank_enable[b] = !half_group || ((b >= NUM_BANKS / 2) == region.step[0]);
+    // place of the bank's word in the region
+    assign index = 4'(b) - first_bank;
+    assign depth_plane = plane_pairs ? {index[2:1], index[3]} : index[3:1];
+
+    always_comb begin
+      if (region.depth) begin
+        word = BANK_ADDR_W'(region.step);
+        offset = depth_offset[depth_plane][region.group[2]];
+        bank_enable[b] = 1'b1;
+      end else if (region.column) begin
+        word = BANK_ADDR_W'({region.group, index[3]});
+        offset = '0;
+        bank_enable[b] = !(column_half && index[3]);
+      end else begin
+        // rows 8 to 15 of a region on an odd plane lie in the next row block
+        word = BANK_ADDR_W'(region.step);
+        offset = plane_rows[0] && index[3] ? BANK_ADDR_W'(row_words) : '0;
+        bank_enable[b] = lines[index] && !(row_half && index[3]);
+      end
+    end
+
+    assign bank_addr[b] = base + word + offset;
   end
 
 endmodule

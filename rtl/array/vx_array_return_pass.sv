@@ -20,15 +20,21 @@ module vx_array_return_pass (
 
   typedef logic [NUM_BANKS-1:0][LANES-1:0][LLR_W-1:0] soft_words_t;
 
-  // a pass request on its way to the write, with the row shape of its block
+  // a pass request on its way to the write, with the shape of its block
   typedef struct packed {
     logic       valid;
+    plane_t     plane;
     logic [4:0] group;
     logic [4:0] step;
     logic [1:0] read_copy;
     logic [1:0] buffer;
     code_e      row_code;
     short_t     row_short;
+    code_e      col_code;
+    short_t     col_short;
+    logic       depth_en;
+    code_e      depth_code;
+    short_t     depth_short;
     logic [4:0] row_half_group;
   } pass_stage_t;
 
@@ -47,12 +53,18 @@ module vx_array_return_pass (
     end else begin
       stage_q[0] <= '{
           valid: request.valid,
+          plane: request.region.plane,
           group: request.region.group,
           step: request.region.step,
           read_copy: request.ext_copies,
           buffer: shape.buffer,
           row_code: shape.row_code,
           row_short: shape.row_short,
+          col_code: shape.col_code,
+          col_short: shape.col_short,
+          depth_en: shape.depth_en,
+          depth_code: shape.depth_code,
+          depth_short: shape.depth_short,
           row_half_group: row_half_group
       };
       for (int s = 1; s <= WRITE_STAGE; s++) begin
@@ -65,23 +77,33 @@ module vx_array_return_pass (
   region_t read_region;
   logic [NUM_BANKS-1:0] read_enable;
   bank_addr_t [NUM_BANKS-1:0] read_addr;
+  // the read and the write meet the same banks, so the lanes stay in place
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] read_rotation;
+  logic [2:0] write_rotation;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign read_region = '{
           depth: 1'b0,
           column: 1'b0,
-          plane: '0,
+          plane: stage_q[READ_STAGE].plane,
           group: stage_q[READ_STAGE].group,
           step: stage_q[READ_STAGE].step
       };
 
   vx_array_region_map read_map (
       .region(read_region),
+      .lines('1),
       .row_code(stage_q[READ_STAGE].row_code),
       .row_short(stage_q[READ_STAGE].row_short),
+      .col_code(stage_q[READ_STAGE].col_code),
+      .col_short(stage_q[READ_STAGE].col_short),
       .row_half_group(stage_q[READ_STAGE].row_half_group),
       .column_half_group(5'd31),
+      .depth_offset('0),
       .bank_enable(read_enable),
-      .bank_addr(read_addr)
+      .bank_addr(read_addr),
+      .rotation(read_rotation)
   );
 
   assign read_req = '{
@@ -132,19 +154,24 @@ module vx_array_return_pass (
   assign write_region = '{
           depth: 1'b0,
           column: 1'b0,
-          plane: '0,
+          plane: stage_q[WRITE_STAGE].plane,
           group: stage_q[WRITE_STAGE].group,
           step: stage_q[WRITE_STAGE].step
       };
 
   vx_array_region_map write_map (
       .region(write_region),
+      .lines('1),
       .row_code(stage_q[WRITE_STAGE].row_code),
       .row_short(stage_q[WRITE_STAGE].row_short),
+      .col_code(stage_q[WRITE_STAGE].col_code),
+      .col_short(stage_q[WRITE_STAGE].col_short),
       .row_half_group(stage_q[WRITE_STAGE].row_half_group),
       .column_half_group(5'd31),
+      .depth_offset('0),
       .bank_enable(write_enable),
-      .bank_addr(write_addr)
+      .bank_addr(write_addr),
+      .rotation(write_rotation)
   );
 
   assign write_req = '{
@@ -163,7 +190,8 @@ module vx_array_return_pass (
 
 `ifndef SYNTHESIS
   a_row_region :
-  assert property (@(posedge clk) disable iff (!rst_n) request.valid |-> !request.region.column);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request.valid |-> !request.region.column && !request.region.depth);
 
   a_stage_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -181,8 +209,11 @@ module vx_array_return_pass (
       .row_only(1'b0),
       .row_code(stage_q[READ_STAGE].row_code),
       .row_short(stage_q[READ_STAGE].row_short),
-      .col_code(shape.col_code),
-      .col_short(shape.col_short),
+      .col_code(stage_q[READ_STAGE].col_code),
+      .col_short(stage_q[READ_STAGE].col_short),
+      .depth_en(stage_q[READ_STAGE].depth_en),
+      .depth_code(stage_q[READ_STAGE].depth_code),
+      .depth_short(stage_q[READ_STAGE].depth_short),
       .bank_enable(read_enable),
       .bank_addr(read_addr)
   );
@@ -197,8 +228,11 @@ module vx_array_return_pass (
       .row_only(1'b0),
       .row_code(stage_q[WRITE_STAGE].row_code),
       .row_short(stage_q[WRITE_STAGE].row_short),
-      .col_code(shape.col_code),
-      .col_short(shape.col_short),
+      .col_code(stage_q[WRITE_STAGE].col_code),
+      .col_short(stage_q[WRITE_STAGE].col_short),
+      .depth_en(stage_q[WRITE_STAGE].depth_en),
+      .depth_code(stage_q[WRITE_STAGE].depth_code),
+      .depth_short(stage_q[WRITE_STAGE].depth_short),
       .bank_enable(write_enable),
       .bank_addr(write_addr)
   );

@@ -69,14 +69,19 @@ module vx_soft_array #(
       .return_req_q(return_req_q)
   );
 
-  // Half-empty groups of the decode port, from the block shape. The extra
-  // register keeps the shape decode off the request path. It is safe because
-  // the shape holds from block_start to the end of the block, and the first
-  // region reaches the port registers at least two cycles after the shape.
+  // Half-empty groups and depth offsets of the decode port, from the block
+  // shape. The extra register keeps the shape decode off the request path.
+  // It is safe because the shape holds from block_start to the end of the
+  // block, and the first region reaches the port registers at least two
+  // cycles after the shape.
+  typedef bank_addr_t [LANES-1:0][1:0] depth_offsets_t;
+
   logic [4:0] row_half_group;
   logic [4:0] column_half_group;
   logic [4:0] row_half_group_q;
   logic [4:0] column_half_group_q;
+  depth_offsets_t depth_offset;
+  depth_offsets_t depth_offset_q;
 
   vx_array_half_group row_half (
       .code(decode_shape_q.col_code),
@@ -90,103 +95,151 @@ module vx_soft_array #(
       .group(column_half_group)
   );
 
+  // Word offsets of planes 8t+k from plane 8t, for the depth regions. Plane
+  // 8t+k starts k n_c'/16 row blocks further on, and on an odd plane of
+  // paired planes half a block further, which carries into the next block
+  // for rows 8 to 15 of a block (entry 1).
+  localparam int unsigned ROW_BLOCK_W = FLAT_ROW_W - 4;
+
+  logic [ROW_BLOCK_W-1:0] plane_blocks;
+  bank_addr_t row_words;
+  bank_addr_t pair_offset;
+  bank_addr_t half_offset;
+
+  assign plane_blocks = ROW_BLOCK_W'(line_words(decode_shape_q.col_code, decode_shape_q.col_short));
+  assign row_words = BANK_ADDR_W'(line_words(decode_shape_q.row_code, decode_shape_q.row_short));
+
+  vx_array_row_base pair_base (
+      .row_code(decode_shape_q.row_code),
+      .row_short(decode_shape_q.row_short),
+      .row_block(plane_blocks),
+      .base(pair_offset)
+  );
+
+  vx_array_row_base half_base (
+      .row_code(decode_shape_q.row_code),
+      .row_short(decode_shape_q.row_short),
+      .row_block(plane_blocks >> 1),
+      .base(half_offset)
+  );
+
+  for (genvar k = 0; k < LANES; k++) begin : g_depth_offset
+    localparam int unsigned PAIRS = k / 2;
+    localparam bit ODD_PLANE = k % 2 == 1;
+
+    assign depth_offset[k][0] = BANK_ADDR_W'(PAIRS) * pair_offset + (ODD_PLANE ? half_offset : '0);
+    assign depth_offset[k][1] = depth_offset[k][0] + (ODD_PLANE && plane_blocks[0] ? row_words : '0);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_half_group_q    <= '1;
       column_half_group_q <= '1;
+      depth_offset_q      <= '0;
     end else begin
       row_half_group_q    <= row_half_group;
       column_half_group_q <= column_half_group;
+      depth_offset_q      <= depth_offset;
     end
   end
 
   // port addressing
-  bank_mask_t  load_enable;
-  bank_mask_t  load_odd;
-  bank_addrs_t load_addr;
-  logic        load_single;
-  bank_mask_t  unload_enable;
-  bank_addrs_t unload_addr;
-  logic        unload_single;
-  bank_mask_t  return_enable;
-  bank_addrs_t return_addr;
-  logic        return_single;
-  bank_mask_t  read_region_enable;
-  bank_mask_t  read_enable;
-  bank_addrs_t read_addr;
-  bank_mask_t  write_region_enable;
-  bank_mask_t  write_enable;
-  bank_addrs_t write_addr;
+  bank_mask_t        load_enable;
+  bank_mask_t        load_odd;
+  bank_addrs_t       load_addr;
+  logic              load_single;
+  // the load port needs only the half of the first bank
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [3:0] load_first_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bank_mask_t        unload_enable;
+  bank_addrs_t       unload_addr;
+  logic              unload_single;
+  logic        [3:0] unload_first_bank;
+  bank_mask_t        return_enable;
+  bank_addrs_t       return_addr;
+  logic              return_single;
+  logic        [3:0] return_first_bank;
+  bank_mask_t        read_enable;
+  bank_addrs_t       read_addr;
+  logic        [2:0] read_rotation;
+  bank_mask_t        write_enable;
+  bank_addrs_t       write_addr;
+  logic        [2:0] write_rotation;
 
   vx_array_beat_map load_map (
       .valid(load_req_q.valid),
-      .row(load_req_q.row[POS_W-1:0]),
+      .row(load_req_q.row),
+      .plane(load_req_q.plane),
       .beat(load_req_q.beat),
       .row_code(load_req_q.row_code),
       .row_short(load_req_q.row_short),
+      .col_code(load_req_q.col_code),
+      .col_short(load_req_q.col_short),
       .bank_enable(load_enable),
       .bank_addr(load_addr),
-      .single_word(load_single)
+      .single_word(load_single),
+      .first_bank(load_first_bank)
   );
 
   vx_array_beat_map unload_map (
       .valid(unload_req_q.valid),
-      .row(unload_req_q.row[POS_W-1:0]),
+      .row(unload_req_q.row),
+      .plane(unload_req_q.plane),
       .beat(unload_req_q.beat),
       .row_code(unload_req_q.row_code),
       .row_short(unload_req_q.row_short),
+      .col_code(unload_req_q.col_code),
+      .col_short(unload_req_q.col_short),
       .bank_enable(unload_enable),
       .bank_addr(unload_addr),
-      .single_word(unload_single)
+      .single_word(unload_single),
+      .first_bank(unload_first_bank)
   );
 
   vx_array_beat_map return_map (
       .valid(return_req_q.valid),
-      .row(return_req_q.row[POS_W-1:0]),
+      .row(return_req_q.row),
+      .plane(return_req_q.plane),
       .beat(return_req_q.beat),
       .row_code(return_req_q.row_code),
       .row_short(return_req_q.row_short),
+      .col_code(return_req_q.col_code),
+      .col_short(return_req_q.col_short),
       .bank_enable(return_enable),
       .bank_addr(return_addr),
-      .single_word(return_single)
+      .single_word(return_single),
+      .first_bank(return_first_bank)
   );
 
   vx_array_region_map read_map (
       .region(read_req_q.region),
+      .lines(read_req_q.lines),
       .row_code(decode_shape_q.row_code),
       .row_short(decode_shape_q.row_short),
+      .col_code(decode_shape_q.col_code),
+      .col_short(decode_shape_q.col_short),
       .row_half_group(row_half_group_q),
       .column_half_group(column_half_group_q),
-      .bank_enable(read_region_enable),
-      .bank_addr(read_addr)
+      .depth_offset(depth_offset_q),
+      .bank_enable(read_enable),
+      .bank_addr(read_addr),
+      .rotation(read_rotation)
   );
 
   vx_array_region_map write_map (
       .region(write_req_q.region),
+      .lines(write_req_q.lines),
       .row_code(decode_shape_q.row_code),
       .row_short(decode_shape_q.row_short),
+      .col_code(decode_shape_q.col_code),
+      .col_short(decode_shape_q.col_short),
       .row_half_group(row_half_group_q),
       .column_half_group(column_half_group_q),
-      .bank_enable(write_region_enable),
-      .bank_addr(write_addr)
-  );
-
-  // Only the banks of the engines with a line are requested. Engine e of a
-  // row region holds word s of row 16g+e, which lies in bank e on even steps
-  // and in bank e+8 mod 16 on odd steps. A column region has all its lines.
-  function automatic bank_mask_t line_banks(logic [NUM_ENGINES-1:0] lines, logic column,
-                                            logic odd_step);
-    if (column) begin
-      return '1;
-    end
-    return odd_step ? {lines[HALF-1:0], lines[NUM_BANKS-1:HALF]} : lines;
-  endfunction
-
-  assign read_enable = read_region_enable & line_banks(
-      read_req_q.lines, read_req_q.region.column, read_req_q.region.step[0]
-  );
-  assign write_enable = write_region_enable & line_banks(
-      write_req_q.lines, write_req_q.region.column, write_req_q.region.step[0]
+      .depth_offset(depth_offset_q),
+      .bank_enable(write_enable),
+      .bank_addr(write_addr),
+      .rotation(write_rotation)
   );
 
   // write words
@@ -198,7 +251,7 @@ module vx_soft_array #(
   bit_words_t   write_decision_words;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_load_word
-    assign load_odd[b] = (b >= HALF) ^ load_req_q.row[3];
+    assign load_odd[b] = (b >= HALF) ^ load_first_bank[3];
     assign load_llr_words[b] = load_odd[b] ? load_llr_q[LANES+:LANES] : load_llr_q[0+:LANES];
     assign load_hard_words[b] = load_odd[b] ? load_hard_q[LANES+:LANES] : load_hard_q[0+:LANES];
   end
@@ -212,7 +265,9 @@ module vx_soft_array #(
       .LANE_W(LLR_W)
   ) ext_scatter (
       .column(write_req_q.region.column),
-      .swap(write_req_q.region.step[0]),
+      .depth(write_req_q.region.depth),
+      .plane_pairs(decode_shape_q.col_short[0]),
+      .rotation(write_rotation),
       .engine_word(write_ext_lanes),
       .bank_word(write_ext_words)
   );
@@ -221,7 +276,9 @@ module vx_soft_array #(
       .LANE_W(1)
   ) decision_scatter (
       .column(write_req_q.region.column),
-      .swap(write_req_q.region.step[0]),
+      .depth(write_req_q.region.depth),
+      .plane_pairs(decode_shape_q.col_short[0]),
+      .rotation(write_rotation),
       .engine_word(write_decision_lanes),
       .bank_word(write_decision_words)
   );
@@ -319,16 +376,18 @@ module vx_soft_array #(
       .rst_n(rst_n),
       .read_valid(read_req_q.valid),
       .read_column(read_req_q.region.column),
-      .read_swap(read_req_q.region.step[0]),
+      .read_depth(read_req_q.region.depth),
+      .read_plane_pairs(decode_shape_q.col_short[0]),
+      .read_rotation(read_rotation),
       .read_ext_copies(read_req_q.ext_copies),
       .decode_buffer(decode_shape_q.buffer),
       .unload_valid(unload_req_q.valid),
       .unload_buffer(unload_req_q.buffer),
-      .unload_bank(unload_req_q.row[3:0]),
+      .unload_bank(unload_first_bank),
       .unload_single(unload_single),
       .return_valid(return_req_q.valid),
       .return_buffer(return_req_q.buffer),
-      .return_bank(return_req_q.row[3:0]),
+      .return_bank(return_first_bank),
       .return_single(return_single),
       .llr_response(llr_response),
       .decision_response(decision_response),
@@ -496,7 +555,8 @@ module vx_soft_array #(
 
   a_pass_args :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_req.valid |-> !pass_req.region.column && pass_req.ext_copies != 2'b10);
+      pass_req.valid |-> !pass_req.region.column && !pass_req.region.depth
+      && pass_req.ext_copies != 2'b10);
 
   a_decode_args :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -514,7 +574,8 @@ module vx_soft_array #(
   a_half_groups_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_req_q.valid || write_req_q.valid || pass_req_q.valid
-      |-> row_half_group_q == row_half_group && column_half_group_q == column_half_group)
+      |-> row_half_group_q == row_half_group && column_half_group_q == column_half_group
+      && depth_offset_q == depth_offset)
   else $error("vx_soft_array: region before the block shape reached the half-group registers");
 
   // region maps
@@ -530,6 +591,9 @@ module vx_soft_array #(
       .row_short(decode_shape_q.row_short),
       .col_code(decode_shape_q.col_code),
       .col_short(decode_shape_q.col_short),
+      .depth_en(decode_shape_q.depth_en),
+      .depth_code(decode_shape_q.depth_code),
+      .depth_short(decode_shape_q.depth_short),
       .bank_enable(read_enable),
       .bank_addr(read_addr)
   );
@@ -546,6 +610,9 @@ module vx_soft_array #(
       .row_short(decode_shape_q.row_short),
       .col_code(decode_shape_q.col_code),
       .col_short(decode_shape_q.col_short),
+      .depth_en(decode_shape_q.depth_en),
+      .depth_code(decode_shape_q.depth_code),
+      .depth_short(decode_shape_q.depth_short),
       .bank_enable(write_enable),
       .bank_addr(write_addr)
   );
@@ -555,10 +622,13 @@ module vx_soft_array #(
       .clk(clk),
       .rst_n(rst_n),
       .valid(load_req_q.valid),
-      .row(load_req_q.row[POS_W-1:0]),
+      .row(load_req_q.row),
+      .plane(load_req_q.plane),
       .beat(load_req_q.beat),
       .row_code(load_req_q.row_code),
       .row_short(load_req_q.row_short),
+      .col_code(load_req_q.col_code),
+      .col_short(load_req_q.col_short),
       .bank_enable(load_enable),
       .bank_addr(load_addr),
       .single_word(load_single)
@@ -568,10 +638,13 @@ module vx_soft_array #(
       .clk(clk),
       .rst_n(rst_n),
       .valid(unload_req_q.valid),
-      .row(unload_req_q.row[POS_W-1:0]),
+      .row(unload_req_q.row),
+      .plane(unload_req_q.plane),
       .beat(unload_req_q.beat),
       .row_code(unload_req_q.row_code),
       .row_short(unload_req_q.row_short),
+      .col_code(unload_req_q.col_code),
+      .col_short(unload_req_q.col_short),
       .bank_enable(unload_enable),
       .bank_addr(unload_addr),
       .single_word(unload_single)
@@ -581,10 +654,13 @@ module vx_soft_array #(
       .clk(clk),
       .rst_n(rst_n),
       .valid(return_req_q.valid),
-      .row(return_req_q.row[POS_W-1:0]),
+      .row(return_req_q.row),
+      .plane(return_req_q.plane),
       .beat(return_req_q.beat),
       .row_code(return_req_q.row_code),
       .row_short(return_req_q.row_short),
+      .col_code(return_req_q.col_code),
+      .col_short(return_req_q.col_short),
       .bank_enable(return_enable),
       .bank_addr(return_addr),
       .single_word(return_single)
