@@ -39,6 +39,9 @@ module vx_iteration_scheduler
 );
 
   localparam int unsigned LATENCY_W = 8;
+  localparam int unsigned STEP_W = 5;
+  localparam int unsigned GROUP_W = 4;
+  localparam int unsigned MAJOR_W = PLANE_W;
   localparam int unsigned NUM_GROUPS = MAX_N / NUM_ENGINES;
 
   // array ports
@@ -134,16 +137,22 @@ module vx_iteration_scheduler
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [      MAX_N-1:0] line_map;
   logic      [ NUM_GROUPS-1:0] listed_groups;
-  logic      [            4:0] listed_count;
+  logic      [      GROUP_W:0] listed_count;
   logic                        reduced;
   logic                        use_reduced;
-  logic                        half_column;
+  dim_e                        half_dimension;
+  dim_e                        next_dimension;
   code_e                       half_code;
   code_e                       cross_code;
   short_t                      half_short;
   short_t                      cross_short;
-  logic      [            8:0] cross_lines;
-  logic      [            4:0] cross_groups;
+  logic      [        POS_W:0] cross_lines;
+  logic      [      GROUP_W:0] cross_groups;
+  logic      [    MAJOR_W-1:0] plane_last;
+  logic      [    MAJOR_W-1:0] pair_last;
+  logic      [    GROUP_W-1:0] half_last_group;
+  logic      [    MAJOR_W-1:0] half_last_major;
+  logic                        half_group_half;
   logic      [        P_W-1:0] half_p;
   logic      [     SLOT_W-1:0] half_slot;
   logic      [  LATENCY_W-1:0] half_latency;
@@ -157,12 +166,52 @@ module vx_iteration_scheduler
   assign desc = block_info.desc;
   assign half_go = decode_state == DECODE_DECIDE && decision_valid && !decision_stop;
   assign use_reduced = reduced || decision_reduced;
-  assign half_column = half_count[0];
-  assign half_code = half_column ? desc.col_code : desc.row_code;
-  assign cross_code = half_column ? desc.row_code : desc.col_code;
-  assign half_short = half_column ? desc.col_short : desc.row_short;
-  assign cross_short = half_column ? desc.row_short : desc.col_short;
   assign half_p = use_reduced ? desc.reduced_p : desc.p;
+
+  // Dimensions run rows, columns, depth lines in turn, or rows and columns
+  // alone in a 2D block. A register follows the cycle, to keep the count of
+  // half-iterations out of the settings.
+  always_comb begin
+    unique case (half_dimension)
+      DIM_COLUMN: next_dimension = desc.depth_en ? DIM_DEPTH : DIM_ROW;
+      DIM_DEPTH: next_dimension = DIM_ROW;
+      default: next_dimension = DIM_COLUMN;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_dimension <= DIM_ROW;
+    end else if (block_begin) begin
+      half_dimension <= DIM_ROW;
+    end else if (half_end) begin
+      half_dimension <= next_dimension;
+    end
+  end
+
+  // code of the lines decoded and of the lines that cross them
+  always_comb begin
+    unique case (half_dimension)
+      DIM_COLUMN: begin
+        half_code   = desc.col_code;
+        half_short  = desc.col_short;
+        cross_code  = desc.row_code;
+        cross_short = desc.row_short;
+      end
+      DIM_DEPTH: begin
+        half_code   = desc.depth_code;
+        half_short  = desc.depth_short;
+        cross_code  = desc.row_code;
+        cross_short = desc.row_short;
+      end
+      default: begin
+        half_code   = desc.row_code;
+        half_short  = desc.row_short;
+        cross_code  = desc.col_code;
+        cross_short = desc.col_short;
+      end
+    endcase
+  end
 
   // Both slots are formed from the descriptor, and decision_reduced only
   // selects one of them, so the controller's port reaches the timing
@@ -174,9 +223,15 @@ module vx_iteration_scheduler
   assign half_slot = use_reduced ? reduced_slot : full_slot;
   assign half_latency = use_reduced ? reduced_latency : full_latency;
 
-  // groups of sixteen lines, rounded up
-  assign cross_lines = 9'(line_n(cross_code, cross_short));
-  assign cross_groups = 5'((cross_lines + 9'(CFG.num_engines - 1)) >> $clog2(CFG.num_engines));
+  // groups of sixteen lines of a plane, rounded up
+  assign cross_lines = (POS_W + 1)'(line_n(cross_code, cross_short));
+  assign cross_groups = (GROUP_W + 1)'((cross_lines + (POS_W + 1)'(CFG.num_engines - 1)) >> $clog2(
+      CFG.num_engines
+  ));
+
+  // planes, and row pairs of a depth half-iteration
+  assign plane_last = desc.depth_en ? MAJOR_W'(line_n(desc.depth_code, desc.depth_short) - 1) : '0;
+  assign pair_last = MAJOR_W'((line_n(desc.col_code, desc.col_short) >> 1) - 1);
 
   // A row-only block decodes the listed rows alone, and only the groups that
   // hold one. The map has no row at or past n_c', so it also leaves out the
@@ -187,35 +242,57 @@ module vx_iteration_scheduler
     assign listed_groups[g] = |desc.row_map[NUM_ENGINES*g+:NUM_ENGINES];
   end
 
-  assign listed_count = 5'($countones(listed_groups));
+  assign listed_count = (GROUP_W + 1)'($countones(listed_groups));
 
-  logic [4:0] last_cycle;
-  logic [4:0] last_step;
-  logic [3:0] last_group;
-  logic last_group_half;
+  // Depth slots take a row pair and a word, with every engine busy. Row and
+  // column slots take a group of a plane, half full at the end of every
+  // plane when the crossing lines are an odd multiple of eight.
+  always_comb begin
+    if (half_dimension == DIM_DEPTH) begin
+      half_last_group = GROUP_W'(line_words(desc.row_code, desc.row_short) - 1);
+      half_last_major = pair_last;
+      half_group_half = 1'b0;
+    end else if (desc.row_only) begin
+      half_last_group = GROUP_W'(listed_count - 1'b1);
+      half_last_major = '0;
+      half_group_half = 1'b0;
+    end else begin
+      half_last_group = GROUP_W'(cross_groups - 1'b1);
+      half_last_major = plane_last;
+      half_group_half = cross_short[0];
+    end
+  end
+
+  logic [   STEP_W-1:0] last_cycle;
+  logic [   STEP_W-1:0] last_step;
+  logic [  GROUP_W-1:0] last_group;
+  logic [  MAJOR_W-1:0] last_major;
+  logic                 last_group_half;
   logic [LATENCY_W-1:0] line_latency;
-  logic region_column;
+  dim_e                 region_dim;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_cycle       <= '0;
       last_step        <= '0;
       last_group       <= '0;
+      last_major       <= '0;
       last_group_half  <= 1'b0;
       line_latency     <= '0;
-      region_column    <= 1'b0;
+      region_dim       <= DIM_ROW;
       line_cfg         <= '0;
       read_ext_enable  <= 1'b0;
       read_ext_copy    <= 1'b0;
       write_ext_enable <= 1'b0;
       write_ext_copy   <= 1'b0;
     end else if (half_go) begin
-      last_cycle              <= 5'(half_slot - 1'b1);
-      last_step               <= 5'(line_words(half_code, half_short) - 1);
-      last_group              <= 4'((desc.row_only ? listed_count : cross_groups) - 1'b1);
-      last_group_half         <= cross_short[0] && !desc.row_only;
+      last_cycle              <= STEP_W'(half_slot - 1'b1);
+      last_step               <= STEP_W'(line_words(half_code, half_short) - 1);
+      last_group              <= half_last_group;
+      last_major              <= half_last_major;
+      last_group_half         <= half_group_half;
       line_latency            <= half_latency;
-      region_column           <= half_column;
+      region_dim              <= half_dimension;
       line_cfg.shortening     <= half_short;
       line_cfg.code           <= half_code;
       line_cfg.p              <= half_p;
@@ -225,9 +302,9 @@ module vx_iteration_scheduler
       line_cfg.beta           <= desc.beta_table[SCALE_W*half_count[2:0]+:SCALE_W];
       line_cfg.first_half     <= half_count == '0;
       read_ext_enable         <= half_count != '0;
-      read_ext_copy           <= !half_column;
+      read_ext_copy           <= !half_count[0];
       write_ext_enable        <= desc.return_en || half_count != desc.max_half_iters - 1'b1;
-      write_ext_copy          <= half_column;
+      write_ext_copy          <= half_count[0];
     end
   end
 
@@ -298,12 +375,14 @@ module vx_iteration_scheduler
 
   assign half_index = half_count;
 
-  // return pass, one row region per cycle over the block
-  logic [                   4:0] pass_last_step;
-  logic [                   3:0] pass_last_group;
+  // return pass, one row region per cycle over every plane of the block
+  logic [            STEP_W-1:0] pass_last_step;
+  logic [           GROUP_W-1:0] pass_last_group;
+  logic [           MAJOR_W-1:0] pass_last_plane;
   logic                          pass_active;
-  logic [                   3:0] pass_group;
-  logic [                   4:0] pass_step;
+  logic [           MAJOR_W-1:0] pass_plane;
+  logic [           GROUP_W-1:0] pass_group;
+  logic [            STEP_W-1:0] pass_step;
   logic                          pass_last;
   logic [ARRAY_PASS_LATENCY-1:0] pass_landing;
 
@@ -311,25 +390,33 @@ module vx_iteration_scheduler
     if (!rst_n) begin
       pass_last_step  <= '0;
       pass_last_group <= '0;
+      pass_last_plane <= '0;
     end else if (block_start) begin
-      pass_last_step <= 5'(line_words(desc.row_code, desc.row_short) - 1);
-      pass_last_group <= 4'(((line_n(
+      pass_last_step <= STEP_W'(line_words(desc.row_code, desc.row_short) - 1);
+      pass_last_group <= GROUP_W'(((line_n(
           desc.col_code, desc.col_short
       ) + CFG.num_engines - 1) >> $clog2(
           CFG.num_engines
       )) - 1);
+      pass_last_plane <= plane_last;
     end
   end
 
-  vx_scheduler_slot_counter u_pass_slots (
+  vx_scheduler_slot_counter #(
+      .STEP_W (STEP_W),
+      .GROUP_W(GROUP_W),
+      .MAJOR_W(MAJOR_W)
+  ) u_pass_slots (
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (pass_go),
       .last_cycle(pass_last_step),
       .last_step (pass_last_step),
       .last_group(pass_last_group),
+      .last_major(pass_last_plane),
       .active    (pass_active),
       .beat_valid(pass_valid),
+      .major     (pass_plane),
       .group     (pass_group),
       .step      (pass_step),
       .last_beat (pass_last)
@@ -337,7 +424,7 @@ module vx_iteration_scheduler
 
   assign pass_region.depth  = 1'b0;
   assign pass_region.column = 1'b0;
-  assign pass_region.plane  = '0;
+  assign pass_region.plane  = plane_t'(pass_plane);
   assign pass_region.group  = 5'(pass_group);
   assign pass_region.step   = pass_step;
 
@@ -358,14 +445,22 @@ module vx_iteration_scheduler
 
   assign pass_finished = pass_landing[ARRAY_PASS_LATENCY-1];
 
-  assign pass_req = '{valid: pass_valid, region: pass_region, ext_copies: pass_read_copy, lines: '1};
+  assign pass_req = '{
+          valid: pass_valid,
+          region: pass_region,
+          ext_copies: pass_read_copy,
+          lines: '1
+      };
 
   // region reads and writes of the half-iteration
   logic lines_done;
   logic lines_busy;
 
   vx_scheduler_regions #(
-      .LATENCY_W(LATENCY_W)
+      .LATENCY_W(LATENCY_W),
+      .STEP_W   (STEP_W),
+      .GROUP_W  (GROUP_W),
+      .MAJOR_W  (MAJOR_W)
   ) u_regions (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -374,9 +469,10 @@ module vx_iteration_scheduler
       .last_cycle      (last_cycle),
       .last_step       (last_step),
       .last_group      (last_group),
+      .last_major      (last_major),
       .last_group_half (last_group_half),
       .line_latency    (line_latency),
-      .region_column   (region_column),
+      .region_dim      (region_dim),
       .line_map        (line_map),
       .read_ext_copies (read_ext_copies),
       .write_ext_copies(write_ext_copies),
@@ -394,13 +490,23 @@ module vx_iteration_scheduler
 
 `ifndef SYNTHESIS
   // completion bound of a block, set by its iteration limit
+  // A 3D half-iteration has fewer than 256 slots, of at most 2^5 cycles
+  // because no 3D line is longer than 64.
   localparam int unsigned LONGEST_SLOT = MAX_N / LANES;
   localparam int unsigned HALF_BOUND = ARRAY_READ_LATENCY + (MAX_N / NUM_ENGINES - 1) * LONGEST_SLOT
       + engine_latency(
       LONGEST_SLOT
   ) + LONGEST_SLOT + 32;
+  localparam int unsigned SLOTS_3D = (MAX_3D_N / 2) * (MAX_3D_N / LANES);
+  localparam int unsigned LONGEST_SLOT_3D = 1 << MAX_LRP;
+  localparam int unsigned HALF_BOUND_3D = ARRAY_READ_LATENCY + (SLOTS_3D - 1) * LONGEST_SLOT_3D
+      + engine_latency(
+      LONGEST_SLOT_3D
+  ) + LONGEST_SLOT_3D + 32;
   localparam int unsigned BLOCK_BOUND = 96;
   localparam int unsigned PASS_BOUND = (MAX_N / NUM_ENGINES) * (MAX_N / LANES) + ARRAY_PASS_LATENCY + 2;
+  localparam int unsigned PASS_BOUND_3D = MAX_PLANES * (MAX_3D_N / NUM_ENGINES) * (MAX_3D_N / LANES)
+      + ARRAY_PASS_LATENCY + 2;
 
   int unsigned block_cycles;
 
@@ -416,8 +522,9 @@ module vx_iteration_scheduler
 
   a_block_completes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decode_state != DECODE_IDLE |-> block_cycles <= BLOCK_BOUND + HALF_BOUND * desc.max_half_iters
-      + (desc.return_en ? PASS_BOUND : 0))
+      decode_state != DECODE_IDLE |-> block_cycles <= BLOCK_BOUND
+      + (desc.depth_en ? HALF_BOUND_3D : HALF_BOUND) * desc.max_half_iters
+      + (desc.return_en ? (desc.depth_en ? PASS_BOUND_3D : PASS_BOUND) : 0))
   else
     $error(
         "vx_iteration_scheduler: block %h still decoding after %0d cycles", desc.tag, block_cycles
@@ -478,7 +585,8 @@ module vx_iteration_scheduler
 
   a_pass_covers_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_finished |-> pass_requests == (32'(pass_last_group) + 1) * (32'(pass_last_step) + 1))
+      pass_finished |-> pass_requests
+      == (32'(pass_last_plane) + 1) * (32'(pass_last_group) + 1) * (32'(pass_last_step) + 1))
   else $error("vx_iteration_scheduler: return pass of %0d requests", pass_requests);
 
   a_no_lines_in_pass :
@@ -520,6 +628,29 @@ module vx_iteration_scheduler
   a_lines_in_half :
   assert property (@(posedge clk) disable iff (!rst_n) lines_busy |-> decode_state == DECODE_RUN)
   else $error("vx_iteration_scheduler: region access outside a half-iteration");
+
+  // dimensions
+  a_half_dimension :
+  assert property (@(posedge clk) disable iff (!rst_n) half_start |-> region_dim == half_dim(
+      half_count, desc.depth_en
+  ))
+  else
+    $error(
+        "vx_iteration_scheduler: half-iteration %0d decodes dimension %0d", half_count, region_dim
+    );
+
+  a_depth_only_3d :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_state != DECODE_IDLE && !desc.depth_en |-> !read_req.region.depth
+      && !write_req.region.depth && (!read_req.valid || read_req.region.plane == '0)
+      && (!write_req.valid || write_req.region.plane == '0)
+      && (!pass_valid || pass_region.plane == '0))
+  else $error("vx_iteration_scheduler: plane or depth region in a 2D block");
+
+  a_row_only_2d :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_state != DECODE_IDLE && desc.row_only |-> !desc.depth_en)
+  else $error("vx_iteration_scheduler: row-only block %h with a depth code", desc.tag);
 
   // row-only blocks
   // Engine e of a row region of group g requests the banks of row 16g+e alone.
