@@ -323,6 +323,12 @@ module vx_control_completion_formal #(
       if (pass_valid) begin
         assert (pass_read_copy == {halves >= HALF_ITER_W'(2), halves != '0});
       end
+
+      // a 2D block alternates rows and columns on plane 0
+      if (write_valid) begin
+        assert (!write_region.depth && write_region.plane == '0);
+        assert (write_region.column == half_index[0]);
+      end
     end
   end
 
@@ -339,6 +345,11 @@ module vx_control_completion_formal #(
   a_pass_read_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       pass_valid |-> pass_read_copy == {halves >= HALF_ITER_W'(2), halves != '0});
+
+  a_two_dimensions :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |-> !write_region.depth && write_region.plane == '0
+      && write_region.column == half_index[0]);
 
   a_half_iterations_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) half_start |-> halves < limit);

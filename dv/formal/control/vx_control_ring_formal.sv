@@ -282,8 +282,9 @@ module vx_control_ring_formal (
       // after zero half-iterations
       if (pass_valid) begin
         assert (pass_left != '0);
-        assert (pass_region.column == 1'b0);
-        assert (pass_region.group == 4'(pass_sent >> WORD_SHIFT));
+        assert (pass_region.column == 1'b0 && pass_region.depth == 1'b0);
+        assert (pass_region.plane == '0);
+        assert (pass_region.group == 5'(pass_sent >> WORD_SHIFT));
         assert (pass_region.step == 5'(pass_sent & PASS_W'(PASS_WORDS - 1)));
         assert (pass_read_copy == 2'b00);
       end
@@ -343,8 +344,8 @@ module vx_control_ring_formal (
 
   a_pass_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_valid |-> pass_left != '0 && pass_region.column == 1'b0
-      && pass_region.group == 4'(pass_sent >> WORD_SHIFT)
+      pass_valid |-> pass_left != '0 && pass_region.column == 1'b0 && pass_region.depth == 1'b0
+      && pass_region.plane == '0 && pass_region.group == 5'(pass_sent >> WORD_SHIFT)
       && pass_region.step == 5'(pass_sent & PASS_W'(PASS_WORDS - 1)));
 
   a_ready_levels :
