@@ -28,9 +28,9 @@ module vx_convergence_ctrl
   localparam int unsigned GROUP_W = $clog2(NUM_GROUPS);
   localparam int unsigned MAP_COUNT_W = $clog2(MAX_N + 1);
   localparam int unsigned FAILING_W = MAP_COUNT_W + 1;
-  localparam int unsigned PARTIAL_W = COUNT_W + 2;
-  localparam int unsigned REPORT_SUM_W = COUNT_W + 4;
+  localparam int unsigned CUBE_FAILING_W = LINE_COUNT_W + 2;
   localparam int unsigned EVALUATE_STEPS = 4;
+  localparam int unsigned CUBE_PASS_CYCLES = MAX_FLAT_ROWS / NUM_BANKS + 16;
 
   if (CFG.num_engines != NUM_ENGINES) begin : g_engine_check
     $error(
@@ -102,6 +102,7 @@ module vx_convergence_ctrl
   logic           [WORDS_W-1:0] row_words;
   logic           [WORDS_W-1:0] col_words;
   logic                         row_only;
+  logic                         depth;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,10 +119,12 @@ module vx_convergence_ctrl
       row_words <= '0;
       col_words <= '0;
       row_only  <= 1'b0;
+      depth     <= 1'b0;
     end else if (block_start) begin
       row_words <= line_word_count(block_info.desc.row_code, block_info.desc.row_short);
       col_words <= line_word_count(block_info.desc.col_code, block_info.desc.col_short);
       row_only  <= block_info.desc.row_only;
+      depth     <= block_info.desc.depth_en;
     end
   end
 
@@ -210,8 +213,12 @@ module vx_convergence_ctrl
   logic                    cross_last_half;
   logic  [    WORDS_W-1:0] cross_words;
   logic  [HALF_ITER_W-1:0] halves_run;
+  dim_e                    next_dim;
+  dim_e                    dimension;
+  logic  [            1:0] plane_last_group;
 
   assign cross_words = half_index[0] ? row_words : col_words;
+  assign next_dim = half_dim(half_index, depth);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,87 +226,49 @@ module vx_convergence_ctrl
       cross_code       <= CODE_N64;
       cross_last_group <= '0;
       cross_last_half  <= 1'b0;
+      dimension        <= DIM_ROW;
+      plane_last_group <= '0;
     end else if (half_start) begin
       half_column      <= half_index[0];
       cross_code       <= half_index[0] ? row_code : col_code;
       cross_last_group <= 4'((cross_words - 1'b1) >> 1);
       cross_last_half  <= cross_words[0];
+      dimension        <= next_dim;
+      plane_last_group <= 2'(((next_dim == DIM_COLUMN ? row_words : col_words) - 1'b1) >> 1);
     end
   end
 
   // engine reports
-  logic                                    report_captured;
-  logic [  NUM_ENGINES-1:0]                report_codeword;
-  logic [  NUM_ENGINES-1:0]                report_present;
-  logic [  NUM_ENGINES-1:0][  COUNT_W-1:0] report_counted;
-  logic [  NUM_ENGINES-1:0][  COUNT_W-1:0] report_diff;
-  logic [      GROUP_W-1:0]                report_group;
-  logic                                    partial_valid;
-  logic [              3:0][PARTIAL_W-1:0] partial_sum;
-  logic                                    report_sum_valid;
-  logic [ REPORT_SUM_W-1:0]                report_sum;
-  logic [BLOCK_COUNT_W-1:0]                corrected_sum;
-  logic                                    report_busy;
-  logic                                    report_any;
+  logic                            report_captured;
+  logic        [  NUM_ENGINES-1:0] report_codeword;
+  logic        [  NUM_ENGINES-1:0] report_present;
+  logic        [      GROUP_W-1:0] report_group;
+  logic        [BLOCK_COUNT_W-1:0] corrected_sum;
+  logic                            report_busy;
+  logic                            report_any;
+  line_count_t                     report_fail_count;
+  logic        [     MAX_3D_N-1:0] report_fail_map;
+  logic        [   MAX_PLANES-1:0] report_fail_planes;
 
   assign report_any = report_valid != '0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_captured  <= 1'b0;
-      partial_valid    <= 1'b0;
-      report_sum_valid <= 1'b0;
-    end else begin
-      report_captured  <= report_any;
-      partial_valid    <= report_captured;
-      report_sum_valid <= partial_valid;
-    end
-  end
-
-  // Engines without a line, past a half-empty group or of an unlisted row,
-  // send no report. Their reports are captured as they are and left out
-  // after the capture register, to keep the masking off the engine's report
-  // port.
-  always_ff @(posedge clk) begin
-    if (report_any) begin
-      report_present <= report_valid;
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        report_codeword[e] <= report[e].codeword;
-        report_diff[e]     <= report[e].diff_count;
-      end
-    end
-    if (report_captured) begin
-      for (int q = 0; q < 4; q++) begin
-        partial_sum[q] <= PARTIAL_W'(report_counted[4*q]) + PARTIAL_W'(report_counted[4*q+1])
-            + PARTIAL_W'(report_counted[4*q+2]) + PARTIAL_W'(report_counted[4*q+3]);
-      end
-    end
-    if (partial_valid) begin
-      report_sum <= REPORT_SUM_W'(partial_sum[0]) + REPORT_SUM_W'(partial_sum[1])
-          + REPORT_SUM_W'(partial_sum[2]) + REPORT_SUM_W'(partial_sum[3]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      corrected_sum <= '0;
-    end else if (block_start_q || half_start) begin
-      corrected_sum <= '0;
-    end else if (report_sum_valid) begin
-      corrected_sum <= corrected_sum + BLOCK_COUNT_W'(report_sum);
-    end
-  end
-
-  always_comb begin
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      report_counted[e] = report_present[e] ? report_diff[e] : '0;
-    end
-  end
-
-  // Writes and reports come only in the RUN state (a_writes_in_half), so the
-  // settle step waits for the registers behind the ports and the ports stay
-  // off the enables of the validity flags.
-  assign report_busy = report_captured || partial_valid || report_sum_valid;
+  vx_convergence_reports u_reports (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (block_start_q || half_start),
+      .dimension      (dimension),
+      .last_group     (plane_last_group),
+      .report_valid   (report_valid),
+      .report         (report),
+      .report_captured(report_captured),
+      .report_present (report_present),
+      .report_codeword(report_codeword),
+      .busy           (report_busy),
+      .corrected_sum  (corrected_sum),
+      .fail_count     (report_fail_count),
+      .fail_map       (report_fail_map),
+      .fail_planes    (report_fail_planes)
+  );
 
   // syndromes of the crossing lines
   logic             syndrome_busy;
@@ -312,11 +281,45 @@ module vx_convergence_ctrl
       .cross_code  (cross_code),
       .last_group  (cross_last_group),
       .last_half   (cross_last_half),
-      .write_valid (write_valid),
+      .write_valid (write_valid && !depth),
       .write_region(write_region),
       .write_data  (write_data),
       .busy        (syndrome_busy),
       .line_valid  (cross_valid)
+  );
+
+  // crossing lines of a 3D block
+  logic                         cube_busy;
+  line_count_t                  cube_row_count;
+  line_count_t                  cube_col_count;
+  line_count_t                  cube_depth_count;
+  logic        [  MAX_3D_N-1:0] cube_row_map;
+  logic        [  MAX_3D_N-1:0] cube_col_map;
+  logic        [MAX_PLANES-1:0] cube_plane_map;
+
+  vx_convergence_cube u_cube (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .block_start  (block_start),
+      .row_code_in  (block_info.desc.row_code),
+      .row_short    (block_info.desc.row_short),
+      .col_code_in  (block_info.desc.col_code),
+      .col_short    (block_info.desc.col_short),
+      .depth_code_in(block_info.desc.depth_code),
+      .depth_short  (block_info.desc.depth_short),
+      .half_start   (half_start && depth),
+      .start_dim    (next_dim),
+      .half_end     (half_end && depth),
+      .write_valid  (write_valid && depth),
+      .write_region (write_region),
+      .write_data   (write_data),
+      .busy         (cube_busy),
+      .row_count    (cube_row_count),
+      .col_count    (cube_col_count),
+      .depth_count  (cube_depth_count),
+      .row_map      (cube_row_map),
+      .col_map      (cube_col_map),
+      .plane_map    (cube_plane_map)
   );
 
   // valid lines of the block
@@ -324,7 +327,7 @@ module vx_convergence_ctrl
   logic [MAX_N-1:0] col_valid;
   logic             settled;
 
-  assign settled = control_state == CONTROL_SETTLE && !syndrome_busy && !report_busy;
+  assign settled = control_state == CONTROL_SETTLE && !syndrome_busy && !report_busy && !cube_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,7 +340,7 @@ module vx_convergence_ctrl
       report_group <= '0;
     end else if (half_start) begin
       report_group <= row_only ? lowest_group(row_groups) : '0;
-    end else if (report_captured) begin
+    end else if (report_captured && !depth) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (report_group == GROUP_W'(g)) begin
           if (half_column) begin
@@ -359,8 +362,6 @@ module vx_convergence_ctrl
 
   // failing lines and their counts
   logic [EVALUATE_STEPS-1:0] evaluate_step;
-  logic [         MAX_N-1:0] invalid_rows;
-  logic [         MAX_N-1:0] invalid_cols;
   logic [         MAX_N-1:0] fail_rows;
   logic [         MAX_N-1:0] fail_cols;
   logic [   MAP_COUNT_W-1:0] invalid_row_count;
@@ -368,62 +369,77 @@ module vx_convergence_ctrl
   logic [   MAP_COUNT_W-1:0] fail_row_count;
   logic [   MAP_COUNT_W-1:0] fail_col_count;
 
-  // At a block start the maps are formed from block_info directly, in the
-  // cycle in which row_valid and col_valid load, so that the first decision
-  // keeps its cycle after block_start.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      invalid_rows <= '0;
-      invalid_cols <= '0;
-      fail_rows    <= '0;
-      fail_cols    <= '0;
-    end else if (block_start_q) begin
-      invalid_rows <= (~block_info.row_valid | load_dead_rows) & load_row_mask;
-      invalid_cols <= ~block_info.col_valid & load_col_mask;
-      fail_rows    <= (~block_info.row_valid | overload_rows | load_dead_rows) & load_row_mask;
-      fail_cols    <= (~block_info.col_valid | overload_cols) & load_col_mask;
-    end else begin
-      invalid_rows <= (~row_valid & row_mask) | (row_only ? dead_rows : '0);
-      invalid_cols <= ~col_valid & col_mask;
-      fail_rows    <= (~row_valid & row_mask) | (erasure_overload || row_only ? dead_rows : '0);
-      fail_cols    <= (~col_valid & col_mask) | (erasure_overload ? dead_cols : '0);
-    end
-  end
-
-  vx_convergence_popcount #(
-      .WIDTH(MAX_N)
-  ) u_invalid_row_count (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .bits (invalid_rows),
-      .count(invalid_row_count)
+  vx_convergence_maps u_maps (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .load              (block_start_q),
+      .load_row_valid    (block_info.row_valid),
+      .load_col_valid    (block_info.col_valid),
+      .load_row_mask     (load_row_mask),
+      .load_col_mask     (load_col_mask),
+      .load_overload_rows(overload_rows),
+      .load_overload_cols(overload_cols),
+      .load_dead_rows    (load_dead_rows),
+      .row_valid         (row_valid),
+      .col_valid         (col_valid),
+      .row_mask          (row_mask),
+      .col_mask          (col_mask),
+      .dead_rows         (dead_rows),
+      .dead_cols         (dead_cols),
+      .row_only          (row_only),
+      .erasure_overload  (erasure_overload),
+      .fail_rows         (fail_rows),
+      .fail_cols         (fail_cols),
+      .invalid_row_count (invalid_row_count),
+      .invalid_col_count (invalid_col_count),
+      .fail_row_count    (fail_row_count),
+      .fail_col_count    (fail_col_count)
   );
 
-  vx_convergence_popcount #(
-      .WIDTH(MAX_N)
-  ) u_invalid_col_count (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .bits (invalid_cols),
-      .count(invalid_col_count)
-  );
+  // failing lines of a 3D block, from the load or the last half-iteration
+  logic        [CUBE_FAILING_W-1:0] cube_failing;
+  line_count_t                      cube_status_rows;
+  line_count_t                      cube_status_cols;
+  line_count_t                      cube_status_depth;
+  logic        [      MAX_3D_N-1:0] cube_status_row_map;
+  logic        [      MAX_3D_N-1:0] cube_status_col_map;
+  logic        [    MAX_PLANES-1:0] cube_status_planes;
 
-  vx_convergence_popcount #(
-      .WIDTH(MAX_N)
-  ) u_fail_row_count (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .bits (fail_rows),
-      .count(fail_row_count)
-  );
-
-  vx_convergence_popcount #(
-      .WIDTH(MAX_N)
-  ) u_fail_col_count (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .bits (fail_cols),
-      .count(fail_col_count)
+  vx_convergence_cube_verdict u_verdict (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .load                 (block_start_q),
+      .load_fail_rows       (block_info.fail_rows),
+      .load_fail_cols       (block_info.fail_cols),
+      .load_fail_depth      (block_info.fail_depth),
+      .load_row_map         (MAX_3D_N'(~block_info.row_valid & load_row_mask)),
+      .load_col_map         (MAX_3D_N'(~block_info.col_valid & load_col_mask)),
+      .load_fail_planes     (block_info.fail_planes),
+      .load_dead_row_count  (block_info.dead_row_count),
+      .load_dead_col_count  (block_info.dead_col_count),
+      .load_dead_depth_count(block_info.dead_depth_count),
+      .load_dead_planes     (block_info.dead_planes),
+      .settle               (settled && depth),
+      .dimension            (dimension),
+      .report_fail_count    (report_fail_count),
+      .report_fail_map      (report_fail_map),
+      .report_fail_planes   (report_fail_planes),
+      .cross_row_count      (cube_row_count),
+      .cross_col_count      (cube_col_count),
+      .cross_depth_count    (cube_depth_count),
+      .cross_row_map        (cube_row_map),
+      .cross_col_map        (cube_col_map),
+      .cross_plane_map      (cube_plane_map),
+      .erasure_overload     (erasure_overload),
+      .dead_row_map         (MAX_3D_N'(dead_rows)),
+      .dead_col_map         (MAX_3D_N'(dead_cols)),
+      .failing              (cube_failing),
+      .status_row_count     (cube_status_rows),
+      .status_col_count     (cube_status_cols),
+      .status_depth_count   (cube_status_depth),
+      .status_row_map       (cube_status_row_map),
+      .status_col_map       (cube_status_col_map),
+      .status_plane_map     (cube_status_planes)
   );
 
   // decision
@@ -438,12 +454,13 @@ module vx_convergence_ctrl
 
   assign evaluate_done = evaluate_step[EVALUATE_STEPS-1];
   assign failing = FAILING_W'(invalid_row_count) + FAILING_W'(invalid_col_count);
-  assign converged = failing == '0;
+  assign converged = depth ? cube_failing == '0 : failing == '0;
   assign success = converged && !erasure_overload && !row_only;
   assign rows_valid = converged && row_only;
   assign stop = (early_term_en && converged) || halves_run >= max_half_iters;
-  assign reduce_now = halves_run != '0 && reduce_en
-      && REDUCE_THRESHOLD_W'(failing) <= reduce_threshold;
+  assign reduce_now = halves_run != '0 && reduce_en && (depth
+      ? cube_failing <= CUBE_FAILING_W'(reduce_threshold)
+      : REDUCE_THRESHOLD_W'(failing) <= reduce_threshold);
 
   // enable counts
   logic [BLOCK_ENABLE_W-1:0] block_enable_count;
@@ -508,8 +525,19 @@ module vx_convergence_ctrl
               block_status.fail_col_map     <= fail_cols;
               block_status.fail_row_count   <= LINE_COUNT_W'(fail_row_count);
               block_status.fail_col_count   <= LINE_COUNT_W'(fail_col_count);
+              block_status.fail_depth_count <= '0;
+              block_status.fail_plane_map   <= '0;
+              block_status.depth            <= depth;
               block_status.enable_cycles    <= '0;
-              control_state                 <= CONTROL_DRAIN;
+              if (depth) begin
+                block_status.fail_row_map     <= MAX_N'(cube_status_row_map);
+                block_status.fail_col_map     <= MAX_N'(cube_status_col_map);
+                block_status.fail_row_count   <= cube_status_rows;
+                block_status.fail_col_count   <= cube_status_cols;
+                block_status.fail_depth_count <= cube_status_depth;
+                block_status.fail_plane_map   <= cube_status_planes;
+              end
+              control_state <= CONTROL_DRAIN;
             end else begin
               control_state <= CONTROL_RUN;
             end
@@ -571,8 +599,15 @@ module vx_convergence_ctrl
   else $error("vx_convergence_ctrl: first decision not five cycles after block_start");
 
   a_decision_after_half_end :
-  assert property (@(posedge clk) disable iff (!rst_n) half_end |-> ##[1:16] decision_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      half_end && !depth |-> ##[1:16] decision_valid)
   else $error("vx_convergence_ctrl: no decision within 16 cycles of half_end");
+
+  // the pass over the crossing lines of a 3D block adds its cycles
+  a_cube_decision_after_half_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      half_end && depth |-> ##[1:16+CUBE_PASS_CYCLES] decision_valid)
+  else $error("vx_convergence_ctrl: no decision within the pass of a 3D half-iteration");
 
   a_done_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -600,17 +635,18 @@ module vx_convergence_ctrl
 
   a_reports_lockstep :
   assert property (@(posedge clk) disable iff (!rst_n)
-      report_valid == '0 || report_valid == group_engines)
+      report_valid == '0 || (depth ? report_valid == '1 || report_valid == 16'h00ff
+      : report_valid == group_engines))
   else $error("vx_convergence_ctrl: engine reports out of lockstep");
 
   a_reports_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      report_any |-> report_group <= GROUP_W'(cross_last_group))
+      report_any && !depth |-> report_group <= GROUP_W'(cross_last_group))
   else $error("vx_convergence_ctrl: report of a group past the block");
 
   a_writes_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid |-> write_region.column == half_column
+      write_valid && !depth |-> write_region.column == half_column
       && write_region.group <= 5'(cross_last_group)
       && WORDS_W'(write_region.step) < decoded_words)
   else
@@ -633,8 +669,19 @@ module vx_convergence_ctrl
   a_success_only_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       block_done && block_status.success |->
-      (row_valid | ~row_mask) == '1 && (col_valid | ~col_mask) == '1 && !erasure_overload)
+      depth || ((row_valid | ~row_mask) == '1 && (col_valid | ~col_mask) == '1 && !erasure_overload))
   else $error("vx_convergence_ctrl: success with a failing line");
+
+  a_cube_success_only_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_done && depth && block_status.success |-> cube_failing == '0 && !erasure_overload)
+  else $error("vx_convergence_ctrl: success of a 3D block with a failing line");
+
+  a_cube_dimension :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid && depth |-> write_region.depth == (dimension == DIM_DEPTH)
+      && write_region.column == (dimension == DIM_COLUMN))
+  else $error("vx_convergence_ctrl: write of another dimension in a 3D half-iteration");
 
   a_iteration_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -643,7 +690,7 @@ module vx_convergence_ctrl
 
   a_counts_match_maps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      block_done |-> 32'(block_status.fail_row_count) == $countones(
+      block_done && !depth |-> 32'(block_status.fail_row_count) == $countones(
       block_status.fail_row_map
   ) && 32'(block_status.fail_col_count) == $countones(
       block_status.fail_col_map

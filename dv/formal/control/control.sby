@@ -25,9 +25,9 @@ enable: smtbmc yices
 
 [script]
 ring: read_slang -DSYNTHESIS --top vx_control_ring_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_scheduler_ring.sv vx_scheduler_regions.sv vx_iteration_scheduler.sv vx_control_ring_formal.sv
-success: read_slang -DSYNTHESIS --top vx_control_success_formal vx_pkg.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_ctrl.sv vx_control_success_formal.sv
-completion: read_slang -DSYNTHESIS -G ROW_ONLY=0 --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_scheduler_ring.sv vx_scheduler_regions.sv vx_iteration_scheduler.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_ctrl.sv vx_control_completion_formal.sv
-completion_run: read_slang -DSYNTHESIS -G EARLY_TERM=0 -G RETURN=0 -G ROW_ONLY=0 --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_scheduler_ring.sv vx_scheduler_regions.sv vx_iteration_scheduler.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_ctrl.sv vx_control_completion_formal.sv
+success: read_slang -DSYNTHESIS --top vx_control_success_formal vx_pkg.sv vx_macro_pkg.sv vx_regfile_1r1w.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_reports.sv vx_convergence_maps.sv vx_convergence_cube_terms.sv vx_convergence_cube_store.sv vx_convergence_cube_pass.sv vx_convergence_cube_verdict.sv vx_convergence_cube.sv vx_convergence_ctrl.sv vx_control_success_formal.sv
+completion: read_slang -DSYNTHESIS -G ROW_ONLY=0 --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_scheduler_ring.sv vx_scheduler_regions.sv vx_iteration_scheduler.sv vx_macro_pkg.sv vx_regfile_1r1w.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_reports.sv vx_convergence_maps.sv vx_convergence_cube_terms.sv vx_convergence_cube_store.sv vx_convergence_cube_pass.sv vx_convergence_cube_verdict.sv vx_convergence_cube.sv vx_convergence_ctrl.sv vx_control_completion_formal.sv
+completion_run: read_slang -DSYNTHESIS -G EARLY_TERM=0 -G RETURN=0 -G ROW_ONLY=0 --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_scheduler_ring.sv vx_scheduler_regions.sv vx_iteration_scheduler.sv vx_macro_pkg.sv vx_regfile_1r1w.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_reports.sv vx_convergence_maps.sv vx_convergence_cube_terms.sv vx_convergence_cube_store.sv vx_convergence_cube_pass.sv vx_convergence_cube_verdict.sv vx_convergence_cube.sv vx_convergence_ctrl.sv vx_control_completion_formal.sv
 enable: read_slang -DSYNTHESIS --top vx_control_enable_formal vx_pkg.sv vx_convergence_enable_counter.sv vx_control_enable_formal.sv
 ring: prep -top vx_control_ring_formal
 success: prep -top vx_control_success_formal
@@ -37,6 +37,8 @@ enable: prep -top vx_control_enable_formal
 
 [files]
 ../../../rtl/vx_pkg.sv
+../../../rtl/common/vx_macro_pkg.sv
+../../../rtl/common/vx_regfile_1r1w.sv
 ../../../rtl/decoder/vx_scheduler_slot_counter.sv
 ../../../rtl/decoder/vx_scheduler_ring.sv
 ../../../rtl/decoder/vx_scheduler_regions.sv
@@ -44,6 +46,13 @@ enable: prep -top vx_control_enable_formal
 ../../../rtl/decoder/vx_convergence_popcount.sv
 ../../../rtl/decoder/vx_convergence_syndrome.sv
 ../../../rtl/decoder/vx_convergence_enable_counter.sv
+../../../rtl/decoder/vx_convergence_reports.sv
+../../../rtl/decoder/vx_convergence_maps.sv
+../../../rtl/decoder/vx_convergence_cube_terms.sv
+../../../rtl/decoder/vx_convergence_cube_store.sv
+../../../rtl/decoder/vx_convergence_cube_pass.sv
+../../../rtl/decoder/vx_convergence_cube_verdict.sv
+../../../rtl/decoder/vx_convergence_cube.sv
 ../../../rtl/decoder/vx_convergence_ctrl.sv
 vx_control_ring_formal.sv
 vx_control_success_formal.sv

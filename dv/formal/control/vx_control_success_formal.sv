@@ -547,21 +547,21 @@ module vx_control_success_formal (
           && (added_group != 3'(GROUPS) || added_step == '0));
       assert (report_count <= write_group);
       if (control_state == CONTROL_EVALUATE && u_convergence.evaluate_step != 4'd1) begin
-        assert (u_convergence.invalid_rows == ((~u_convergence.row_valid & u_convergence.row_mask)
+        assert (u_convergence.u_maps.invalid_rows == ((~u_convergence.row_valid & u_convergence.row_mask)
             | (u_convergence.row_only ? u_convergence.dead_rows : '0)));
-        assert (u_convergence.invalid_cols == (~u_convergence.col_valid & u_convergence.col_mask));
+        assert (u_convergence.u_maps.invalid_cols == (~u_convergence.col_valid & u_convergence.col_mask));
       end
       if (control_state == CONTROL_EVALUATE && u_convergence.evaluate_step[3:2] != '0) begin
-        assert ((u_convergence.u_invalid_row_count.chunk_count == '0)
-            == (u_convergence.invalid_rows == '0));
-        assert ((u_convergence.u_invalid_col_count.chunk_count == '0)
-            == (u_convergence.invalid_cols == '0));
+        assert ((u_convergence.u_maps.u_invalid_row_count.chunk_count == '0)
+            == (u_convergence.u_maps.invalid_rows == '0));
+        assert ((u_convergence.u_maps.u_invalid_col_count.chunk_count == '0)
+            == (u_convergence.u_maps.invalid_cols == '0));
       end
       if (control_state == CONTROL_EVALUATE && u_convergence.evaluate_step[3]) begin
         assert ((u_convergence.invalid_row_count == '0)
-            == (u_convergence.u_invalid_row_count.chunk_count == '0));
+            == (u_convergence.u_maps.u_invalid_row_count.chunk_count == '0));
         assert ((u_convergence.invalid_col_count == '0)
-            == (u_convergence.u_invalid_col_count.chunk_count == '0));
+            == (u_convergence.u_maps.u_invalid_col_count.chunk_count == '0));
       end
       if (sum_valid) begin
         assert (u_convergence.u_syndrome.capture_step == 5'(sum_step));

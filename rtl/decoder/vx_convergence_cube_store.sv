@@ -1,0 +1,122 @@
+module vx_convergence_cube_store
+  import vx_pkg::*;
+#(
+    parameter  int unsigned DEPTH  = 32,
+    parameter  int unsigned WIDTH  = 64,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic [NUM_ENGINES-1:0]             update_valid,
+    input  logic [NUM_ENGINES-1:0][       3:0] update_bank,
+    input  logic [NUM_ENGINES-1:0][ADDR_W-1:0] update_addr,
+    input  logic [NUM_ENGINES-1:0][ WIDTH-1:0] update_data,
+    input  logic [NUM_ENGINES-1:0]             update_fresh,
+    input  logic                               pass_read,
+    input  logic [     ADDR_W-1:0]             pass_addr,
+    output logic [  NUM_BANKS-1:0][ WIDTH-1:0] pass_data,
+    output logic                               busy
+);
+
+  // bank select
+  logic [NUM_BANKS-1:0][NUM_ENGINES-1:0] hit;
+  logic [NUM_BANKS-1:0]                  bank_valid;
+  logic [NUM_BANKS-1:0][     ADDR_W-1:0] bank_addr;
+  logic [NUM_BANKS-1:0][      WIDTH-1:0] bank_data;
+  logic [NUM_BANKS-1:0]                  bank_fresh;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_addr[b]  = '0;
+      bank_data[b]  = '0;
+      bank_fresh[b] = 1'b0;
+      for (int i = 0; i < NUM_ENGINES; i++) begin
+        hit[b][i] = update_valid[i] && update_bank[i] == 4'(b);
+        if (hit[b][i]) begin
+          bank_addr[b] |= update_addr[i];
+          bank_data[b] |= update_data[i];
+          bank_fresh[b] |= update_fresh[i];
+        end
+      end
+      bank_valid[b] = hit[b] != '0;
+    end
+  end
+
+  // read-modify-write, one cycle from read to write
+  logic [NUM_BANKS-1:0]             stage_valid;
+  logic [NUM_BANKS-1:0][ADDR_W-1:0] stage_addr;
+  logic [NUM_BANKS-1:0][ WIDTH-1:0] stage_data;
+  logic [NUM_BANKS-1:0]             stage_fresh;
+  logic [NUM_BANKS-1:0]             last_valid;
+  logic [NUM_BANKS-1:0][ADDR_W-1:0] last_addr;
+  logic [NUM_BANKS-1:0][ WIDTH-1:0] last_data;
+  logic [NUM_BANKS-1:0][ WIDTH-1:0] read_data;
+  logic [NUM_BANKS-1:0][ WIDTH-1:0] old_data;
+  logic [NUM_BANKS-1:0][ WIDTH-1:0] new_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+      last_valid  <= '0;
+    end else begin
+      stage_valid <= bank_valid;
+      last_valid  <= stage_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_valid[b]) begin
+        stage_addr[b]  <= bank_addr[b];
+        stage_data[b]  <= bank_data[b];
+        stage_fresh[b] <= bank_fresh[b];
+      end
+      if (stage_valid[b]) begin
+        last_addr[b] <= stage_addr[b];
+        last_data[b] <= new_data[b];
+      end
+    end
+  end
+
+  // The register file returns the old word when it is read in the cycle of
+  // its write, so the word written in the previous cycle is forwarded.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      old_data[b] = (last_valid[b] && last_addr[b] == stage_addr[b]) ? last_data[b] : read_data[b];
+      new_data[b] = stage_fresh[b] ? stage_data[b] : old_data[b] ^ stage_data[b];
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    vx_regfile_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_bank (
+        .clk         (clk),
+        .write_enable(stage_valid[b]),
+        .write_addr  (stage_addr[b]),
+        .write_data  (new_data[b]),
+        .read_enable (bank_valid[b] || pass_read),
+        .read_addr   (pass_read ? pass_addr : bank_addr[b]),
+        .read_data   (read_data[b])
+    );
+  end
+
+  assign pass_data = read_data;
+  assign busy = bank_valid != '0 || stage_valid != '0;
+
+`ifndef SYNTHESIS
+  // every accumulator bank takes at most one update per cycle
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
+    a_one_update_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit[b]))
+    else $error("vx_convergence_cube_store: bank %0d takes updates %b", b, hit[b]);
+  end
+
+  a_pass_after_updates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_read |-> bank_valid == '0 && stage_valid == '0)
+  else $error("vx_convergence_cube_store: pass read with updates in flight");
+`endif
+
+endmodule
