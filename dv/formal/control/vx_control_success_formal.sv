@@ -169,7 +169,13 @@ module vx_control_success_formal (
   assign block_start = rst_n && idle && start_request;
   assign half_start = rst_n && go && half_start_request;
   assign write_valid = running && write_request && !writes_done;
-  assign write_region = '{column: column, group: write_visit, step: 5'(write_step)};
+  assign write_region = '{
+          depth: 1'b0,
+          column: column,
+          plane: '0,
+          group: write_visit,
+          step: 5'(write_step)
+      };
   assign report_valid = running && report_request && report_count < write_group ? report_lines : '0;
   assign half_end = running && end_request && writes_done && report_count == slots;
 

@@ -1,0 +1,8 @@
+rtl/vx_pkg.sv
+rtl/common/vx_macro_pkg.sv
+rtl/common/vx_regfile_1r1w.sv
+rtl/decoder/vx_convergence_cube_terms.sv
+rtl/decoder/vx_convergence_cube_store.sv
+rtl/decoder/vx_convergence_cube_pass.sv
+rtl/decoder/vx_convergence_cube.sv
+dv/formal/control/tb_control_cube.sv

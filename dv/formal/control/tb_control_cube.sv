@@ -1,0 +1,298 @@
+module tb_control_cube;
+
+  import vx_pkg::*;
+
+  localparam int unsigned MAX_LINE = MAX_3D_N;
+
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+  logic                          block_start = 1'b0;
+  logic                          half_start = 1'b0;
+  logic                          half_end = 1'b0;
+  logic                          write_valid = 1'b0;
+  dim_e                          start_dim = DIM_ROW;
+  region_t                       write_region = '0;
+  engine_out_t [NUM_ENGINES-1:0] write_data = '0;
+  code_e                         row_code = CODE_N64;
+  code_e                         col_code = CODE_N64;
+  code_e                         depth_code = CODE_N64;
+  short_t                        row_short = '0;
+  short_t                        col_short = '0;
+  short_t                        depth_short = '0;
+  logic                          busy;
+  line_count_t                   row_count;
+  line_count_t                   col_count;
+  line_count_t                   depth_count;
+  logic        [   MAX_3D_N-1:0] row_map;
+  logic        [   MAX_3D_N-1:0] col_map;
+  logic        [ MAX_PLANES-1:0] plane_map;
+
+  always #5 clk = ~clk;
+
+  vx_convergence_cube u_cube (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .block_start  (block_start),
+      .row_code_in  (row_code),
+      .row_short    (row_short),
+      .col_code_in  (col_code),
+      .col_short    (col_short),
+      .depth_code_in(depth_code),
+      .depth_short  (depth_short),
+      .half_start   (half_start),
+      .start_dim    (start_dim),
+      .half_end     (half_end),
+      .write_valid  (write_valid),
+      .write_region (write_region),
+      .write_data   (write_data),
+      .busy         (busy),
+      .row_count    (row_count),
+      .col_count    (col_count),
+      .depth_count  (depth_count),
+      .row_map      (row_map),
+      .col_map      (col_map),
+      .plane_map    (plane_map)
+  );
+
+  // decisions of the block, indexed by plane, row and column
+  bit          decisions        [MAX_PLANES][MAX_LINE][MAX_LINE];
+  int unsigned row_n;
+  int unsigned col_n;
+  int unsigned depth_n;
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  int unsigned failing_seen = 0;
+  string       test_name;
+
+  function automatic bit decision(dim_e dimension, int unsigned index_a, int unsigned index_b,
+                                  int unsigned pos);
+    case (dimension)
+      DIM_ROW: return decisions[index_a][index_b][pos];
+      DIM_COLUMN: return decisions[index_a][pos][index_b];
+      default: return decisions[pos][index_a][index_b];
+    endcase
+  endfunction
+
+  // reference: S1 by the field element of every position and the parity
+  function automatic bit line_fails(dim_e dimension, int unsigned index_a, int unsigned index_b);
+    code_e             code;
+    short_t            shortening;
+    int unsigned       length;
+    logic        [7:0] s1;
+    bit                parity;
+    bit                value;
+    code = dimension == DIM_ROW ? row_code : dimension == DIM_COLUMN ? col_code : depth_code;
+    shortening = dimension == DIM_ROW ? row_short : dimension == DIM_COLUMN ? col_short
+        : depth_short;
+    length = line_n(code, shortening);
+    s1 = '0;
+    parity = 1'b0;
+    for (int unsigned p = 0; p < length; p++) begin
+      value  = decision(dimension, index_a, index_b, p);
+      parity = parity ^ value;
+      if (value && p < length - 1) begin
+        s1 = s1 ^ pos_element(p, code, shortening);
+      end
+    end
+    return s1 != '0 || parity;
+  endfunction
+
+  task automatic write_region_beat(logic depth, logic column, int unsigned plane,
+                                   int unsigned group, int unsigned step);
+    write_region = '{
+        depth: depth,
+        column: column,
+        plane: plane_t'(plane),
+        group: 5'(group),
+        step: 5'(step)
+    };
+    write_valid = 1'b1;
+    @(negedge clk);
+    write_valid = 1'b0;
+    if ($urandom_range(2) == 0) begin
+      @(negedge clk);
+    end
+  endtask
+
+  // regions in schedule order, engines past the block with random decisions
+  task automatic write_half(dim_e dimension);
+    case (dimension)
+      DIM_ROW: begin
+        for (int unsigned z = 0; z < depth_n; z++) begin
+          for (int unsigned g = 0; g < (col_n + 15) / 16; g++) begin
+            for (int unsigned j = 0; j < row_n / 8; j++) begin
+              for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
+                for (int unsigned k = 0; k < LANES; k++) begin
+                  write_data[e].decision[k] = 16 * g + e < col_n
+                      ? decisions[z][16*g+e][8*j+k] : 1'($urandom);
+                end
+              end
+              write_region_beat(1'b0, 1'b0, z, g, j);
+            end
+          end
+        end
+      end
+      DIM_COLUMN: begin
+        for (int unsigned z = 0; z < depth_n; z++) begin
+          for (int unsigned g = 0; g < (row_n + 15) / 16; g++) begin
+            for (int unsigned s = 0; s < col_n / 8; s++) begin
+              for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
+                for (int unsigned k = 0; k < LANES; k++) begin
+                  write_data[e].decision[k] = 16 * g + e < row_n
+                      ? decisions[z][8*s+k][16*g+e] : 1'($urandom);
+                end
+              end
+              write_region_beat(1'b0, 1'b1, z, g, s);
+            end
+          end
+        end
+      end
+      default: begin
+        for (int unsigned g = 0; g < col_n / 2; g++) begin
+          for (int unsigned s = 0; s < row_n / 8; s++) begin
+            for (int unsigned p = 0; p < depth_n / 8; p++) begin
+              for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
+                for (int unsigned k = 0; k < LANES; k++) begin
+                  write_data[e].decision[k] = decisions[8*p+k][2*g+e/8][8*s+e%8];
+                end
+              end
+              write_region_beat(1'b1, 1'b0, p, g, s);
+            end
+          end
+        end
+      end
+    endcase
+  endtask
+
+  // one half-iteration, then the crossing lines against the reference
+  task automatic run_half(dim_e dimension);
+    int unsigned                  expected_rows;
+    int unsigned                  expected_cols;
+    int unsigned                  expected_depth;
+    logic        [  MAX_3D_N-1:0] expected_row_map;
+    logic        [  MAX_3D_N-1:0] expected_col_map;
+    logic        [MAX_PLANES-1:0] expected_planes;
+
+    @(negedge clk);
+    half_start = 1'b1;
+    start_dim  = dimension;
+    @(negedge clk);
+    half_start = 1'b0;
+    repeat (3) @(negedge clk);
+    write_half(dimension);
+    half_end = 1'b1;
+    @(negedge clk);
+    half_end = 1'b0;
+    while (busy) begin
+      @(negedge clk);
+    end
+
+    expected_rows = 0;
+    expected_cols = 0;
+    expected_depth = 0;
+    expected_row_map = '0;
+    expected_col_map = '0;
+    expected_planes = '0;
+    for (int unsigned z = 0; z < depth_n; z++) begin
+      for (int unsigned r = 0; r < col_n; r++) begin
+        if (line_fails(DIM_ROW, z, r)) begin
+          expected_rows++;
+          expected_row_map[r] = 1'b1;
+          expected_planes[z]  = expected_planes[z] || dimension != DIM_ROW;
+        end
+      end
+      for (int unsigned c = 0; c < row_n; c++) begin
+        if (line_fails(DIM_COLUMN, z, c)) begin
+          expected_cols++;
+          expected_col_map[c] = 1'b1;
+          expected_planes[z]  = expected_planes[z] || dimension != DIM_COLUMN;
+        end
+      end
+    end
+    for (int unsigned r = 0; r < col_n; r++) begin
+      for (int unsigned c = 0; c < row_n; c++) begin
+        if (line_fails(DIM_DEPTH, r, c)) begin
+          expected_depth++;
+        end
+      end
+    end
+
+    checks++;
+    failing_seen += expected_rows + expected_cols + expected_depth;
+    if (dimension != DIM_ROW && (32'(row_count) != expected_rows || row_map != expected_row_map))
+    begin
+      errors++;
+      $display("error: %s rows %0d map %h, expected %0d map %h", dimension.name(), row_count,
+               row_map, expected_rows, expected_row_map);
+    end
+    if (dimension != DIM_COLUMN && (32'(col_count) != expected_cols
+        || col_map != expected_col_map)) begin
+      errors++;
+      $display("error: %s columns %0d map %h, expected %0d map %h", dimension.name(), col_count,
+               col_map, expected_cols, expected_col_map);
+    end
+    if (dimension != DIM_DEPTH && 32'(depth_count) != expected_depth) begin
+      errors++;
+      $display("error: %s depth lines %0d, expected %0d", dimension.name(), depth_count,
+               expected_depth);
+    end
+    if (plane_map != expected_planes) begin
+      errors++;
+      $display("error: %s planes %h, expected %h", dimension.name(), plane_map, expected_planes);
+    end
+  endtask
+
+  // a codeword (all zero) with flipped positions, among them extension positions
+  task automatic run_block(code_e row_code_value, short_t row_short_value, code_e col_code_value,
+                           short_t col_short_value, code_e depth_code_value,
+                           short_t depth_short_value, int unsigned flips);
+    row_code = row_code_value;
+    row_short = row_short_value;
+    col_code = col_code_value;
+    col_short = col_short_value;
+    depth_code = depth_code_value;
+    depth_short = depth_short_value;
+    row_n = line_n(row_code, row_short);
+    col_n = line_n(col_code, col_short);
+    depth_n = line_n(depth_code, depth_short);
+    foreach (decisions[z, r, c]) begin
+      decisions[z][r][c] = 1'b0;
+    end
+    for (int unsigned f = 0; f < flips; f++) begin
+      decisions[$urandom_range(depth_n-1)][$urandom_range(col_n-1)][$urandom_range(row_n-1)] ^=
+          1'b1;
+    end
+    if (flips != 0) begin
+      decisions[depth_n-1][col_n-1][row_n-1] ^= 1'b1;
+      decisions[0][col_n-1][3] ^= 1'b1;
+      decisions[depth_n-1][2][row_n-1] ^= 1'b1;
+    end
+    $display("block %0d x %0d x %0d with %0d flips", row_n, col_n, depth_n, flips);
+    @(negedge clk);
+    block_start = 1'b1;
+    @(negedge clk);
+    block_start = 1'b0;
+    run_half(DIM_ROW);
+    run_half(DIM_COLUMN);
+    run_half(DIM_DEPTH);
+    run_half(DIM_ROW);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "control_cube";
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    run_block(CODE_N64, 5'd2, CODE_N64, 5'd3, CODE_N64, 5'd4, 5);
+    run_block(CODE_N128, 5'd8, CODE_N64, 5'd4, CODE_N64, 5'd4, 12);
+    run_block(CODE_N64, 5'd3, CODE_N64, 5'd3, CODE_N64, 5'd3, 0);
+    run_block(CODE_N64, 5'd4, CODE_N128, 5'd8, CODE_N64, 5'd4, 40);
+    $display("%0d half-iterations checked, %0d failing lines expected", checks, failing_seen);
+    if (errors == 0 && checks == 16 && failing_seen > 0) begin
+      $display("TEST PASSED %s", test_name);
+    end else begin
+      $display("TEST FAILED %s with %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule
