@@ -1,29 +1,42 @@
 module vx_formatter_checks (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  vx_pkg::code_e                              row_code,
-    input  vx_pkg::code_e                              col_code,
-    input  vx_pkg::short_t                             row_short,
-    input  vx_pkg::short_t                             col_short,
-    input  logic                                       row_only,
-    input  logic           [        vx_pkg::MAX_N-1:0] row_list,
-    input  logic                                       beat_valid,
-    input  logic           [                      3:0] beat_index,
-    input  vx_pkg::pos_t                               beat_row,
-    input  logic                                       beat_first_line,
-    input  logic                                       beat_line_first,
-    input  logic                                       beat_line_last,
-    input  logic                                       beat_block_first,
-    input  logic                                       beat_block_last,
-    input  logic           [                     15:0] beat_hard,
-    input  logic           [                     15:0] beat_erased,
-    output logic                                       checks_done,
-    output logic           [vx_pkg::BLOCK_COUNT_W-1:0] erasure_count,
-    output logic                                       erasure_overload,
-    output logic           [        vx_pkg::MAX_N-1:0] row_valid,
-    output logic           [        vx_pkg::MAX_N-1:0] col_valid,
-    output logic           [        vx_pkg::MAX_N-1:0] dead_rows,
-    output logic           [        vx_pkg::MAX_N-1:0] dead_cols
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  vx_pkg::code_e                                   row_code,
+    input  vx_pkg::code_e                                   col_code,
+    input  vx_pkg::short_t                                  row_short,
+    input  vx_pkg::short_t                                  col_short,
+    input  logic                                            row_only,
+    input  logic                [        vx_pkg::MAX_N-1:0] row_list,
+    input  logic                                            depth_en,
+    input  vx_pkg::code_e                                   depth_code,
+    input  vx_pkg::short_t                                  depth_short,
+    input  logic                                            beat_valid,
+    input  logic                [                      3:0] beat_index,
+    input  vx_pkg::pos_t                                    beat_row,
+    input  vx_pkg::plane_t                                  beat_plane,
+    input  vx_pkg::flat_row_t                               beat_flat,
+    input  logic                                            beat_first_line,
+    input  logic                                            beat_line_first,
+    input  logic                                            beat_line_last,
+    input  logic                                            beat_block_first,
+    input  logic                                            beat_block_last,
+    input  logic                [                     15:0] beat_hard,
+    input  logic                [                     15:0] beat_erased,
+    output logic                                            checks_done,
+    output logic                [vx_pkg::BLOCK_COUNT_W-1:0] erasure_count,
+    output logic                                            erasure_overload,
+    output logic                [        vx_pkg::MAX_N-1:0] row_valid,
+    output logic                [        vx_pkg::MAX_N-1:0] col_valid,
+    output logic                [        vx_pkg::MAX_N-1:0] dead_rows,
+    output logic                [        vx_pkg::MAX_N-1:0] dead_cols,
+    output logic                [   vx_pkg::MAX_PLANES-1:0] fail_planes,
+    output logic                [   vx_pkg::MAX_PLANES-1:0] dead_planes,
+    output vx_pkg::line_count_t                             fail_rows,
+    output vx_pkg::line_count_t                             fail_cols,
+    output vx_pkg::line_count_t                             fail_depth,
+    output vx_pkg::line_count_t                             dead_row_count,
+    output vx_pkg::line_count_t                             dead_col_count,
+    output vx_pkg::line_count_t                             dead_depth_count
 );
 
   import vx_pkg::*;
@@ -44,6 +57,8 @@ module vx_formatter_checks (
   logic block_step_first_q;
   logic block_step_last_q;
   pos_t line_end_row_q;
+  plane_t line_end_plane_q;
+  flat_row_t line_end_flat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -59,6 +74,8 @@ module vx_formatter_checks (
     if (beat_valid) begin
       line_end_first_q <= beat_first_line;
       line_end_row_q <= beat_row;
+      line_end_plane_q <= beat_plane;
+      line_end_flat_q <= beat_flat;
       block_step_first_q <= beat_block_first;
       block_step_last_q <= beat_block_last;
     end
@@ -137,6 +154,15 @@ module vx_formatter_checks (
   end
 
   // erasure counts and overload
+  logic line_end_heavy;
+  logic [MAX_3D_N-1:0] line_end_erased;
+  logic plane_checks_done;
+  logic plane_erasure_overload;
+  logic [MAX_N-1:0] plane_dead_rows;
+  logic [MAX_N-1:0] plane_dead_cols;
+  logic [MAX_N-1:0] plane_row_valid;
+  logic [MAX_N-1:0] plane_col_valid;
+
   vx_formatter_erasures u_erasures (
       .clk(clk),
       .rst_n(rst_n),
@@ -144,6 +170,7 @@ module vx_formatter_checks (
       .col_code(col_code),
       .row_only(row_only),
       .row_list(row_list),
+      .depth_en(depth_en),
       .beat_valid(beat_valid),
       .beat_index(beat_index),
       .beat_line_first(beat_line_first),
@@ -157,15 +184,133 @@ module vx_formatter_checks (
       .row_mask(row_mask_q),
       .column_mask(column_mask_q),
       .last_row(last_row_q),
-      .checks_done(checks_done),
+      .line_end_heavy(line_end_heavy),
+      .line_end_erased(line_end_erased),
+      .checks_done(plane_checks_done),
       .erasure_count(erasure_count),
-      .erasure_overload(erasure_overload),
-      .dead_rows(dead_rows),
-      .dead_cols(dead_cols)
+      .erasure_overload(plane_erasure_overload),
+      .dead_rows(plane_dead_rows),
+      .dead_cols(plane_dead_cols)
   );
 
-  assign row_valid = row_valid_out_q;
-  assign col_valid = col_valid_q;
+  assign plane_row_valid = row_valid_out_q;
+  assign plane_col_valid = col_valid_q;
+
+  // 3D column and depth-line syndromes
+  line_count_t depth_fail_cols;
+  line_count_t depth_fail_depth;
+  logic [MAX_3D_N-1:0] depth_fail_col_map;
+  logic [MAX_PLANES-1:0] depth_fail_col_planes;
+
+  vx_formatter_depth_syndromes u_depth_syndromes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .col_code(col_code),
+      .col_short(col_short),
+      .depth_code(depth_code),
+      .depth_short(depth_short),
+      .column_mask(column_mask_q[MAX_3D_N-1:0]),
+      .beat_valid(beat_valid && depth_en),
+      .beat_block_first(beat_block_first),
+      .beat_index(beat_index),
+      .beat_row(beat_row),
+      .beat_plane(beat_plane),
+      .beat_hard(beat_hard),
+      .fail_cols(depth_fail_cols),
+      .fail_depth(depth_fail_depth),
+      .fail_col_map(depth_fail_col_map),
+      .fail_col_planes(depth_fail_col_planes)
+  );
+
+  // 3D rows, projected over the planes
+  line_count_t depth_fail_rows_q;
+  logic [MAX_3D_N-1:0] depth_fail_row_map_q;
+  logic [MAX_PLANES-1:0] depth_fail_row_planes_q;
+  logic row_fails;
+
+  assign row_fails = !line_codeword;
+
+  always_ff @(posedge clk) begin
+    if (line_end_q && depth_en) begin
+      depth_fail_rows_q <= (line_end_first_q ? '0 : depth_fail_rows_q) + LINE_COUNT_W'(row_fails);
+      depth_fail_row_map_q <= (line_end_first_q ? '0 : depth_fail_row_map_q)
+          | (MAX_3D_N'(row_fails) << line_end_row_q);
+      depth_fail_row_planes_q <= (line_end_first_q ? '0 : depth_fail_row_planes_q)
+          | (MAX_PLANES'(row_fails) << line_end_plane_q);
+    end
+  end
+
+  // 3D erasure peeling
+  logic depth_checks_done;
+  logic depth_erasure_overload;
+  logic [MAX_3D_N-1:0] depth_dead_rows;
+  logic [MAX_3D_N-1:0] depth_dead_cols;
+  logic [MAX_PLANES-1:0] depth_dead_planes;
+  line_count_t depth_dead_row_count;
+  line_count_t depth_dead_col_count;
+  line_count_t depth_dead_depth_count;
+
+  vx_formatter_peel u_peel (
+      .clk(clk),
+      .rst_n(rst_n),
+      .row_code(row_code),
+      .col_code(col_code),
+      .col_short(col_short),
+      .depth_code(depth_code),
+      .depth_short(depth_short),
+      .column_mask(column_mask_q[MAX_3D_N-1:0]),
+      .line_end(line_end_q && depth_en),
+      .line_end_first(line_end_first_q),
+      .line_end_plane(line_end_plane_q),
+      .line_end_row(line_end_row_q[$clog2(MAX_3D_N)-1:0]),
+      .line_end_flat(line_end_flat_q),
+      .line_heavy(line_end_heavy),
+      .line_erased(line_end_erased),
+      .block_final(final_q && depth_en),
+      .checks_done(depth_checks_done),
+      .erasure_overload(depth_erasure_overload),
+      .dead_rows(depth_dead_rows),
+      .dead_cols(depth_dead_cols),
+      .dead_planes(depth_dead_planes),
+      .dead_row_count(depth_dead_row_count),
+      .dead_col_count(depth_dead_col_count),
+      .dead_depth_count(depth_dead_depth_count)
+  );
+
+  // verdict of the block
+  // A 2D block reports exactly the released fields, and 0 in the 3D ones.
+  always_comb begin
+    checks_done = plane_checks_done;
+    erasure_overload = plane_erasure_overload;
+    row_valid = plane_row_valid;
+    col_valid = plane_col_valid;
+    dead_rows = plane_dead_rows;
+    dead_cols = plane_dead_cols;
+    fail_planes = '0;
+    dead_planes = '0;
+    fail_rows = '0;
+    fail_cols = '0;
+    fail_depth = '0;
+    dead_row_count = '0;
+    dead_col_count = '0;
+    dead_depth_count = '0;
+    if (depth_en) begin
+      checks_done = depth_checks_done;
+      erasure_overload = depth_erasure_overload;
+      row_valid = MAX_N'(~depth_fail_row_map_q) & row_mask_q;
+      col_valid = MAX_N'(~depth_fail_col_map) & column_mask_q;
+      dead_rows = MAX_N'(depth_dead_rows);
+      dead_cols = MAX_N'(depth_dead_cols);
+      fail_planes = depth_fail_row_planes_q | depth_fail_col_planes;
+      dead_planes = depth_dead_planes;
+      fail_rows = depth_fail_rows_q;
+      fail_cols = depth_fail_cols;
+      fail_depth = depth_fail_depth;
+      dead_row_count = depth_dead_row_count;
+      dead_col_count = depth_dead_col_count;
+      dead_depth_count = depth_dead_depth_count;
+    end
+  end
 
 `ifndef SYNTHESIS
   a_block_starts_line :

@@ -4,6 +4,7 @@ module vx_formatter_erasures (
     input  vx_pkg::code_e                             row_code,
     input  vx_pkg::code_e                             col_code,
     input  logic                                      row_only,
+    input  logic                                      depth_en,
     input  logic          [        vx_pkg::MAX_N-1:0] row_list,
     input  logic                                      beat_valid,
     input  logic          [                      3:0] beat_index,
@@ -18,6 +19,8 @@ module vx_formatter_erasures (
     input  logic          [        vx_pkg::MAX_N-1:0] row_mask,
     input  logic          [        vx_pkg::MAX_N-1:0] column_mask,
     input  vx_pkg::pos_t                              last_row,
+    output logic                                      line_end_heavy,
+    output logic          [     vx_pkg::MAX_3D_N-1:0] line_end_erased,
     output logic                                      checks_done,
     output logic          [vx_pkg::BLOCK_COUNT_W-1:0] erasure_count,
     output logic                                      erasure_overload,
@@ -167,8 +170,9 @@ module vx_formatter_erasures (
   assign stuck_total = sum_groups(group_count_q);
 
   // A row-only block has no column code to resolve its erasures, so it never
-  // runs the pass and its dead rows are the heavy listed rows.
-  assign pass_needed = !row_only && stuck_total >= row_distance_q;
+  // runs the pass and its dead rows are the heavy listed rows. A 3D block
+  // takes its verdict from the 3D pass instead.
+  assign pass_needed = !row_only && !depth_en && stuck_total >= row_distance_q;
 
   always_ff @(posedge clk) begin
     if (count_q) begin
@@ -336,6 +340,8 @@ module vx_formatter_erasures (
     end
   end
 
+  assign line_end_heavy = line_heavy;
+  assign line_end_erased = line_bitmap_q[MAX_3D_N-1:0];
   assign checks_done = done_q;
   assign erasure_count = erasure_count_q;
   assign erasure_overload = overload_q;

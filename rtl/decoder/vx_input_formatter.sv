@@ -61,9 +61,6 @@ module vx_input_formatter #(
   intake_state_e state_next;
   dec_desc_t block_desc_q;
   logic [1:0] buffer_q;
-  logic [BEAT_W-1:0] beat_q;
-  pos_t line_q;
-  pos_t row_q;
   logic framing_error_q;
   logic checks_done;
 
@@ -155,89 +152,53 @@ module vx_input_formatter #(
   assign desc_pop   = pop_held_q || (pop_port_q && s_llr_tvalid && s_llr_tuser);
   assign load_start = load_start_q;
 
-  // block geometry
-  pos_t stride_q;
-  pos_t last_row_q;
-  logic [COUNT_W-1:0] row_count_q;
-  logic [BEAT_W-1:0] last_beat_q;
-  logic odd_words_q;
-
-
   // position of the beat
-  // Every line has at least two beats, so the start beat never ends a line
-  // and the block geometry can come from registers alone.
   logic [BEAT_W-1:0] current_beat;
-  pos_t current_line;
+  logic current_first_line;
   pos_t current_row;
-  pos_t start_row;
-  logic [COUNT_W-1:0] row_step;
-  pos_t next_row;
-  pos_t following_row;
+  plane_t current_plane;
+  flat_row_t current_flat;
   logic line_last;
   logic block_last;
   logic half_beat;
-
-  // listed rows of a row-only block
   logic block_idle;
-  pos_t pick_first;
-  pos_t pick_row;
-  logic pick_found;
-
-  always_comb begin
-    start_row = desc.row_only ? pick_first : desc.offset;
-    current_beat = start_beat ? '0 : beat_q;
-    current_line = start_beat ? '0 : line_q;
-    current_row = start_beat ? start_row : row_q;
-    line_last = !start_beat && beat_q == last_beat_q;
-    block_last = line_last && (block_desc_q.row_only ? !pick_found : line_q == last_row_q);
-    half_beat = line_last && odd_words_q;
-
-    row_step = COUNT_W'(row_q) + COUNT_W'(stride_q);
-    next_row = row_step >= row_count_q ? pos_t'(row_step - row_count_q) : pos_t'(row_step);
-    following_row = block_desc_q.row_only ? pick_row : next_row;
-  end
 
   assign block_idle = state_q != INTAKE_BLOCK && state_q != INTAKE_FILL;
 
-  vx_formatter_row_pick u_row_pick (
+  vx_formatter_position u_position (
       .clk(clk),
       .rst_n(rst_n),
-      .desc_map(desc.row_map),
+      .desc_row_code(desc.row_code),
+      .desc_row_short(desc.row_short),
+      .desc_col_code(desc.col_code),
+      .desc_col_short(desc.col_short),
+      .desc_depth_en(desc.depth_en),
+      .desc_depth_code(desc.depth_code),
+      .desc_depth_short(desc.depth_short),
+      .desc_stride(desc.stride),
+      .desc_stride_planes(desc.stride_planes),
+      .desc_offset(desc.offset),
+      .desc_offset_planes(desc.offset_planes),
+      .desc_row_only(desc.row_only),
+      .desc_row_map(desc.row_map),
+      .block_waiting(state_q == INTAKE_WAIT_START),
       .block_idle(block_idle),
-      .line_row(row_q),
-      .first_row(pick_first),
-      .next_row(pick_row),
-      .next_found(pick_found)
+      .start_beat(start_beat),
+      .advance(advance),
+      .beat(current_beat),
+      .first_line(current_first_line),
+      .row(current_row),
+      .plane(current_plane),
+      .flat_row(current_flat),
+      .line_last(line_last),
+      .block_last(block_last),
+      .half_beat(half_beat)
   );
-
-  // The geometry follows the head descriptor while the unit waits, so that it
-  // holds the popped one after the start edge and adds no load to the start
-  // decision.
-  always_ff @(posedge clk) begin
-    if (state_q == INTAKE_WAIT_START) begin
-      stride_q <= desc.stride;
-      last_row_q <= pos_t'(line_n(desc.col_code, desc.col_short) - 1);
-      row_count_q <= COUNT_W'(line_n(desc.col_code, desc.col_short));
-      last_beat_q <= BEAT_W'((line_words(desc.row_code, desc.row_short) - 1) >> 1);
-      odd_words_q <= desc.row_short[0];
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (start_beat) begin
       block_desc_q <= desc;
       buffer_q <= load_buffer;
-    end
-    if (advance) begin
-      if (line_last) begin
-        beat_q <= '0;
-        line_q <= current_line + 1'b1;
-        row_q  <= following_row;
-      end else begin
-        beat_q <= current_beat + 1'b1;
-        line_q <= current_line;
-        row_q  <= current_row;
-      end
     end
   end
 
@@ -315,10 +276,13 @@ module vx_input_formatter #(
   logic write_valid_q;
   logic [BEAT_W-1:0] write_beat_q;
   pos_t write_row_q;
+  plane_t write_plane_q;
+  flat_row_t write_flat_q;
   // The array port has row and decision registers of its own, away from the
   // load checks. The checks keep their own decisions too, which synthesis
   // would otherwise take from the sign bits of array_load_llr.
-  (* keep *) pos_t array_row_q;
+  (* keep *) plane_t array_plane_q;
+  (* keep *) flat_row_t array_row_q;
   (* keep *) logic [LANES_IN-1:0] array_hard_q;
   llr_t [LANES_IN-1:0] write_llr_q;
   (* keep *) logic [LANES_IN-1:0] write_hard_q;
@@ -342,13 +306,16 @@ module vx_input_formatter #(
     if (advance) begin
       write_beat_q <= current_beat;
       write_row_q <= current_row;
-      array_row_q <= current_row;
+      write_plane_q <= current_plane;
+      write_flat_q <= current_flat;
+      array_plane_q <= current_plane;
+      array_row_q <= current_flat;
       write_llr_q <= beat_llr;
       write_hard_q <= beat_hard;
       array_hard_q <= beat_hard;
       write_erased_q <= beat_erased;
       write_hinted_q <= beat_hinted;
-      write_first_line_q <= current_line == '0;
+      write_first_line_q <= current_first_line;
       write_line_first_q <= current_beat == '0;
       write_line_last_q <= line_last;
       write_block_first_q <= start_beat;
@@ -363,8 +330,8 @@ module vx_input_formatter #(
           row_short: block_desc_q.row_short,
           col_code: block_desc_q.col_code,
           col_short: block_desc_q.col_short,
-          plane: '0,
-          row: FLAT_ROW_W'(array_row_q),
+          plane: array_plane_q,
+          row: array_row_q,
           beat: write_beat_q
       };
   assign array_load_llr = write_llr_q;
@@ -437,9 +404,14 @@ module vx_input_formatter #(
       .col_short(block_desc_q.col_short),
       .row_only(block_desc_q.row_only),
       .row_list(block_desc_q.row_map),
+      .depth_en(block_desc_q.depth_en),
+      .depth_code(block_desc_q.depth_code),
+      .depth_short(block_desc_q.depth_short),
       .beat_valid(write_valid_q),
       .beat_index(write_beat_q),
       .beat_row(write_row_q),
+      .beat_plane(write_plane_q),
+      .beat_flat(write_flat_q),
       .beat_first_line(write_first_line_q),
       .beat_line_first(write_line_first_q),
       .beat_line_last(write_line_last_q),
@@ -453,19 +425,19 @@ module vx_input_formatter #(
       .row_valid(load_info.row_valid),
       .col_valid(load_info.col_valid),
       .dead_rows(load_info.dead_rows),
-      .dead_cols(load_info.dead_cols)
+      .dead_cols(load_info.dead_cols),
+      .fail_planes(load_info.fail_planes),
+      .dead_planes(load_info.dead_planes),
+      .fail_rows(load_info.fail_rows),
+      .fail_cols(load_info.fail_cols),
+      .fail_depth(load_info.fail_depth),
+      .dead_row_count(load_info.dead_row_count),
+      .dead_col_count(load_info.dead_col_count),
+      .dead_depth_count(load_info.dead_depth_count)
   );
 
   assign load_done = checks_done;
   assign load_info.desc = block_desc_q;
-  assign load_info.fail_planes = '0;
-  assign load_info.dead_planes = '0;
-  assign load_info.fail_rows = '0;
-  assign load_info.fail_cols = '0;
-  assign load_info.fail_depth = '0;
-  assign load_info.dead_row_count = '0;
-  assign load_info.dead_col_count = '0;
-  assign load_info.dead_depth_count = '0;
   assign load_info.framing_error = framing_error_q;
   assign load_info.hint_framing = block_desc_q.hint_en && hint_framing;
   assign load_info.hint_mismatch = block_desc_q.hint_en && hint_mismatch;
@@ -555,23 +527,24 @@ module vx_input_formatter #(
       desc.col_code, desc.col_short
   ));
 
+  a_depth_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_pop && desc.depth_en |-> !desc.row_only && desc.depth_code != CODE_RESERVED
+      && desc.depth_code != CODE_N256 && 32'(desc.depth_short) <= short_max(
+      desc.depth_code
+  ) && line_n(
+      desc.row_code, desc.row_short
+  ) * line_n(
+      desc.col_code, desc.col_short
+  ) * line_n(
+      desc.depth_code, desc.depth_short
+  ) <= BLOCK_POSITIONS);
+
   a_row_only_descriptor :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_pop && desc.row_only |-> desc.row_map != '0 && (desc.row_map >> line_n(
       desc.col_code, desc.col_short
   )) == '0 && !desc.return_en && desc.max_half_iters <= HALF_ITER_W'(1));
-
-  a_geometry_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      array_load_req.valid |-> 32'(row_count_q) == line_n(
-      block_desc_q.col_code, block_desc_q.col_short
-  ) && 32'(last_row_q) + 1 == line_n(
-      block_desc_q.col_code, block_desc_q.col_short
-  ) && 32'(last_beat_q) + 1 == (line_words(
-      block_desc_q.row_code, block_desc_q.row_short
-  ) + 1) / 2 && (block_desc_q.row_only || 32'(stride_q) < line_n(
-      block_desc_q.col_code, block_desc_q.col_short
-  )));
 
   a_start_with_first_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -581,11 +554,19 @@ module vx_input_formatter #(
   assert property (@(posedge clk) disable iff (!rst_n)
       array_load_req.valid |-> loading_q || load_start);
 
+  // lines of the block, and of a 3D block n_d' n_c'
+  int unsigned block_rows;
+  int unsigned block_planes;
+
+  assign block_planes = block_desc_q.depth_en ? line_n(
+      block_desc_q.depth_code, block_desc_q.depth_short
+  ) : 1;
+  assign block_rows = block_planes * line_n(block_desc_q.col_code, block_desc_q.col_short);
+
   a_row_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_load_req.valid |-> 32'(array_load_req.row) < line_n(
-      block_desc_q.col_code, block_desc_q.col_short
-  ));
+      array_load_req.valid |-> 32'(array_load_req.row) < block_rows
+      && 32'(array_load_req.plane) < block_planes);
 
   // word 2b of every beat lies inside the line
   a_beat_in_range :
@@ -607,8 +588,7 @@ module vx_input_formatter #(
       advance && hint_mask != '0 |-> hint_record_valid != '0);
 
   a_start_after_list :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      desc_pop && desc.hint_en |-> hint_resolved);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_pop && desc.hint_en |-> hint_resolved);
 
   a_hint_ready_only_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -621,32 +601,29 @@ module vx_input_formatter #(
       |-> write_hard_q[LANES_IN-1:LANES_IN/2] == '0
       && write_erased_q[LANES_IN-1:LANES_IN/2] == '0);
 
-  // a row loaded twice would mean that the stride is not coprime with n_c'
-  logic [MAX_N-1:0] rows_loaded_q;
+  // a row loaded twice would mean that the stride is not coprime with the
+  // number of lines
+  logic [MAX_FLAT_ROWS-1:0] rows_loaded_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_loaded_q <= '0;
     end else if (array_load_req.valid && write_line_first_q) begin
       rows_loaded_q <= (write_block_first_q ? '0 : rows_loaded_q) |
-          (MAX_N'(1) << array_load_req.row);
+          (MAX_FLAT_ROWS'(1) << array_load_req.row);
     end
   end
 
   a_row_loaded_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       array_load_req.valid && write_line_first_q && !write_block_first_q
-      |-> !rows_loaded_q[array_load_req.row[POS_W-1:0]])
+      |-> !rows_loaded_q[array_load_req.row])
   else $error("vx_input_formatter: row %0d loaded twice", array_load_req.row);
 
   // a row-only block has one line for each listed row
   int unsigned block_lines;
 
-  assign block_lines = block_desc_q.row_only ? $countones(
-      block_desc_q.row_map
-  ) : line_n(
-      block_desc_q.col_code, block_desc_q.col_short
-  );
+  assign block_lines = block_desc_q.row_only ? $countones(block_desc_q.row_map) : block_rows;
 
   a_block_fully_written :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -660,7 +637,7 @@ module vx_input_formatter #(
   // word of the buffer is written
   logic [MAX_N-1:0] rows_before;
 
-  assign rows_before = write_block_first_q ? '0 : rows_loaded_q;
+  assign rows_before = write_block_first_q ? '0 : rows_loaded_q[MAX_N-1:0];
 
   a_row_listed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -679,7 +656,7 @@ module vx_input_formatter #(
 
   a_done_follows_last_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid_q && write_block_last_q |-> !load_done [*5] ##[1:MAX_N + 6] load_done);
+      write_valid_q && write_block_last_q |-> !load_done [*5] ##[1:MAX_FLAT_ROWS + 6] load_done);
 `endif
 
 endmodule
