@@ -99,8 +99,13 @@ module tb_encoder;
       if (kind == KIND_END) break;
       if (kind == KIND_DESC) begin
         desc_list[num_descs] = '{
-            col_short: '0,
-            row_short: '0,
+            depth_en: data[42:41] != 2'd0,
+            depth_code: vx_pkg::code_e'(data[42:41] - 2'd1),
+            depth_short: data[57:53],
+            offset_planes: data[63:61],
+            stride_planes: data[60:58],
+            col_short: data[52:48],
+            row_short: data[47:43],
             tag: data[39:24],
             offset: data[23:16],
             stride: data[15:8],

@@ -11,6 +11,9 @@ module vx_encoder_input (
     input  vx_pkg::short_t        row_short,
     input  vx_pkg::code_e         col_code,
     input  vx_pkg::short_t        col_short,
+    input  logic                  depth_en,
+    input  vx_pkg::code_e         depth_code,
+    input  vx_pkg::short_t        depth_short,
     input  vx_pkg::tag_t          tag,
     output logic                  desc_pop,
     input  logic                  buffer_free,
@@ -54,6 +57,9 @@ module vx_encoder_input (
   logic [BITS_W-1:0] remaining_q;
   logic [vx_pkg::POS_W-1:0] head_row_k_q;
   logic [vx_pkg::POS_W-1:0] head_col_k_q;
+  logic [vx_pkg::PLANE_W-1:0] head_planes_q;
+  logic [BITS_W-1:0] plane_bits_q;
+  logic [vx_pkg::PLANE_W-1:0] planes_left_q;
   vx_pkg::tag_t tag_q;
   logic [FIFO_W-1:0] bits_q;
   logic [COUNT_W-1:0] count_q;
@@ -70,6 +76,8 @@ module vx_encoder_input (
   logic data_beat;
   logic fill_beat;
   logic [BITS_W-1:0] remaining_next;
+  logic [BITS_W-1:0] plane_bits;
+  logic plane_end;
   logic expected_last;
   logic [COUNT_W-1:0] append_count;
   logic [BEAT_W-1:0] append_mask;
@@ -104,17 +112,31 @@ module vx_encoder_input (
   assign desc_pop = start;
 
   // bits of this beat that belong to the block
-  // Every block is longer than a beat, so a start beat is never the last.
-  assign expected_last = (state_q != WAIT_START) && (remaining_q <= BITS_W'(BEAT_W));
+  // Every block is longer than a beat, so a start beat is never the last. A
+  // 3D block counts its bits a plane at a time, so that the start needs no
+  // product of three lengths. A beat that ends a plane other than the last
+  // carries on into the next plane.
+  assign plane_end = (state_q != WAIT_START) && (remaining_q <= BITS_W'(BEAT_W));
+  assign expected_last = plane_end && (planes_left_q == '0);
   assign append_count = expected_last ? COUNT_W'(remaining_q) : COUNT_W'(BEAT_W);
   assign append_mask = expected_last ? BEAT_W'((65'd1 << remaining_q[COUNT_W-1:0]) - 65'd1) : '1;
   assign append_data = (state_q == FILL) ? '0 : (beat_data & append_mask);
   assign append = data_beat || fill_beat;
 
-  assign remaining_next = expected_last ? '0 : remaining_q - BITS_W'(BEAT_W);
+  always_comb begin
+    if (expected_last) begin
+      remaining_next = '0;
+    end else if (plane_end) begin
+      remaining_next = remaining_q + plane_bits_q - BITS_W'(BEAT_W);
+    end else begin
+      remaining_next = remaining_q - BITS_W'(BEAT_W);
+    end
+  end
 
-  assign long_block = data_beat && expected_last && !beat_last;
+  assign long_block  = data_beat && expected_last && !beat_last;
   assign short_block = data_beat && !expected_last && beat_last;
+
+  assign plane_bits  = BITS_W'(head_row_k_q) * BITS_W'(head_col_k_q);
 
   // framing
   always_comb begin
@@ -157,6 +179,9 @@ module vx_encoder_input (
       remaining_q <= '0;
       head_row_k_q <= '0;
       head_col_k_q <= '0;
+      head_planes_q <= '0;
+      plane_bits_q <= '0;
+      planes_left_q <= '0;
       tag_q <= '0;
       framing_error <= 1'b0;
       framing_tag <= '0;
@@ -181,10 +206,16 @@ module vx_encoder_input (
       // registered, a start always had the same head queued in the cycle before.
       head_row_k_q <= user_count(row_code, row_short);
       head_col_k_q <= user_count(col_code, col_short);
+      head_planes_q <= depth_en ? vx_pkg::PLANE_W'(user_count(depth_code, depth_short) - 1'b1) : '0;
       if (start) begin
-        remaining_q <= BITS_W'(head_row_k_q) * BITS_W'(head_col_k_q) - BITS_W'(BEAT_W);
+        remaining_q   <= plane_bits - BITS_W'(BEAT_W);
+        plane_bits_q  <= plane_bits;
+        planes_left_q <= head_planes_q;
       end else if (append) begin
         remaining_q <= remaining_next;
+        if (plane_end && !expected_last) begin
+          planes_left_q <= planes_left_q - 1'b1;
+        end
       end
 
       state_q <= state_next;
@@ -337,7 +368,7 @@ module vx_encoder_input (
   assert property (@(posedge clk) disable iff (!rst_n) start |-> $past(
       desc_valid
   ) && $stable(
-      {row_code, row_short, col_code, col_short}
+      {row_code, row_short, col_code, col_short, depth_en, depth_code, depth_short}
   ))
   else $error("vx_encoder_input: block started on a descriptor that was not queued before");
 
@@ -347,8 +378,20 @@ module vx_encoder_input (
       row_code
   ) && 32'(col_short) <= vx_pkg::short_max(
       col_code
-  ))
+  ) && (!depth_en || 32'(depth_short) <= vx_pkg::short_max(
+      depth_code
+  )))
   else $error("vx_encoder_input: shortening beyond n/16 queued");
+
+  // a beat spans at most two planes
+  plane_longer_than_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start && head_planes_q != '0 |-> plane_bits > BITS_W'(BEAT_W))
+  else $error("vx_encoder_input: plane of %0d user bits", plane_bits);
+
+  planes_counted_down :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == WAIT_START |-> planes_left_q == '0)
+  else $error("vx_encoder_input: %0d planes left after a block", planes_left_q);
 
   ready_low_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_enc_tready)

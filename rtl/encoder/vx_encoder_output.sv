@@ -6,8 +6,13 @@ module vx_encoder_output (
     input  vx_pkg::short_t          row_short,
     input  vx_pkg::code_e           col_code,
     input  vx_pkg::short_t          col_short,
+    input  logic                    depth_en,
+    input  vx_pkg::code_e           depth_code,
+    input  vx_pkg::short_t          depth_short,
     input  logic             [ 7:0] stride,
     input  logic             [ 7:0] offset,
+    input  logic             [ 2:0] stride_planes,
+    input  logic             [ 2:0] offset_planes,
     output vx_pkg::bit_req_t        req,
     input  vx_pkg::bit_rsp_t        rsp,
     output logic                    done,
@@ -29,16 +34,25 @@ module vx_encoder_output (
     logic last;
   } beat_t;
 
+  localparam int unsigned FLAT_W = vx_pkg::FLAT_ROW_W;
+
   logic active_q;
-  logic [vx_pkg::POS_W-1:0] line_q;
+  logic [FLAT_W-1:0] line_q;
   logic [vx_pkg::POS_W-1:0] row_q;
+  vx_pkg::plane_t plane_q;
+  logic [FLAT_W-1:0] flat_row_q;
   vx_pkg::bank_addr_t row_base_q;
   logic [CHUNK_INDEX_W-1:0] chunk_q;
   logic [5:0] line_words_q;
   logic [CHUNK_INDEX_W-1:0] last_chunk_q;
-  logic [vx_pkg::POS_W-1:0] last_line_q;
+  logic [FLAT_W-1:0] last_line_q;
   logic [vx_pkg::POS_W:0] col_n_q;
   logic [vx_pkg::POS_W-1:0] stride_q;
+  logic [vx_pkg::PLANE_W:0] planes_q;
+  logic [2:0] stride_planes_q;
+  logic [FLAT_W:0] flat_rows_q;
+  logic [FLAT_W-1:0] flat_stride_q;
+  logic odd_units_q;
 
   logic read_valid_q;
   logic [3:0] read_row_q;
@@ -52,11 +66,19 @@ module vx_encoder_output (
   logic [5:0] line_words;
   logic [vx_pkg::POS_W-1:0] row_mask;
   logic [vx_pkg::POS_W-1:0] first_row;
+  logic [vx_pkg::PLANE_W:0] planes;
+  logic [2:0] first_plane;
+  logic [2:0] plane_stride;
   logic [5:0] setup_words_q;
-  logic [3:0] setup_group_q;
+  logic [FLAT_W-1:0] setup_flat_row_q;
   vx_pkg::bank_addr_t setup_base_q;
   logic [vx_pkg::POS_W:0] row_sum;
   logic [vx_pkg::POS_W-1:0] next_row;
+  logic [vx_pkg::PLANE_W:0] plane_sum;
+  vx_pkg::plane_t next_plane;
+  logic [FLAT_W:0] flat_sum;
+  logic [FLAT_W-1:0] next_flat_row;
+  logic [3:0] rotation;
   logic [1:0] chunk_words;
   logic push;
   logic issue;
@@ -79,40 +101,65 @@ module vx_encoder_output (
       default: row_mask = vx_pkg::POS_W'(255);
     endcase
     first_row = offset & row_mask;
+    planes = depth_en ? (vx_pkg::PLANE_W + 1)'(vx_pkg::line_n(depth_code, depth_short)) : 1;
+    first_plane = depth_en ? offset_planes : '0;
+    plane_stride = depth_en ? stride_planes : '0;
   end
 
-  // The base of the first row is multiplied out in the idle cycles, because
-  // the descriptor comes through the ring mux. It is steady for the whole
-  // column pass, which takes more than two cycles.
+  // The first flat row and its base are multiplied out in the idle cycles,
+  // because the descriptor comes through the ring mux. It is steady for the
+  // whole column pass, which takes more than two cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setup_words_q <= '0;
-      setup_group_q <= '0;
-      setup_base_q  <= '0;
+      setup_flat_row_q <= '0;
+      setup_base_q <= '0;
     end else if (!active_q) begin
       setup_words_q <= line_words;
-      setup_group_q <= first_row[7:4];
-      setup_base_q  <= vx_pkg::bank_addr_t'(setup_group_q) * vx_pkg::bank_addr_t'(setup_words_q);
+      setup_flat_row_q <= FLAT_W'(first_plane) * FLAT_W'(vx_pkg::line_n(
+          col_code, col_short
+      )) + FLAT_W'(first_row);
+      setup_base_q <= vx_pkg::bank_addr_t'(setup_flat_row_q >> 4) *
+          vx_pkg::bank_addr_t'(setup_words_q);
     end
   end
 
   // the rest of the geometry is registered in the idle cycles the same way
-  logic [vx_pkg::POS_W-1:0] setup_first_row_q;
-  logic [vx_pkg::POS_W-1:0] setup_stride_q;
-  logic [vx_pkg::POS_W-1:0] setup_last_line_q;
-  logic [  vx_pkg::POS_W:0] setup_col_n_q;
+  logic           [vx_pkg::POS_W-1:0] setup_first_row_q;
+  logic           [vx_pkg::POS_W-1:0] setup_stride_q;
+  logic           [       FLAT_W-1:0] setup_last_line_q;
+  logic           [  vx_pkg::POS_W:0] setup_col_n_q;
+  vx_pkg::plane_t                     setup_first_plane_q;
+  logic           [vx_pkg::PLANE_W:0] setup_planes_q;
+  logic           [              2:0] setup_stride_planes_q;
+  logic           [         FLAT_W:0] setup_flat_rows_q;
+  logic           [       FLAT_W-1:0] setup_flat_stride_q;
+  logic                               setup_odd_units_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setup_first_row_q <= '0;
-      setup_stride_q    <= '0;
+      setup_stride_q <= '0;
       setup_last_line_q <= '0;
-      setup_col_n_q     <= '0;
+      setup_col_n_q <= '0;
+      setup_first_plane_q <= '0;
+      setup_planes_q <= '0;
+      setup_stride_planes_q <= '0;
+      setup_flat_rows_q <= '0;
+      setup_flat_stride_q <= '0;
+      setup_odd_units_q <= 1'b0;
     end else if (!active_q) begin
       setup_first_row_q <= first_row;
-      setup_stride_q    <= stride & row_mask;
-      setup_last_line_q <= vx_pkg::POS_W'(vx_pkg::line_n(col_code, col_short) - 1);
-      setup_col_n_q     <= (vx_pkg::POS_W + 1)'(vx_pkg::line_n(col_code, col_short));
+      setup_stride_q <= stride & row_mask;
+      setup_col_n_q <= (vx_pkg::POS_W + 1)'(vx_pkg::line_n(col_code, col_short));
+      setup_first_plane_q <= vx_pkg::plane_t'(first_plane);
+      setup_planes_q <= planes;
+      setup_stride_planes_q <= plane_stride;
+      setup_flat_rows_q <= (FLAT_W + 1)'(planes) * (FLAT_W + 1)'(setup_col_n_q);
+      setup_last_line_q <= FLAT_W'(setup_flat_rows_q - 1'b1);
+      setup_flat_stride_q <= FLAT_W'(plane_stride) * FLAT_W'(setup_col_n_q) +
+          FLAT_W'(setup_stride_q);
+      setup_odd_units_q <= col_short[0];
     end
   end
 
@@ -121,17 +168,32 @@ module vx_encoder_output (
   assign issue = active_q && ((chunk_q[1:0] != 2'd0) || (32'(fifo_level) + 32'(push) < FIFO_DEPTH));
   assign block_end = issue && (chunk_q == last_chunk_q) && (line_q == last_line_q);
 
-  // line i is row (offset + stride i) mod n_c'
+  // line i is flat row (offset + stride i) mod n_d' n_c'
   // The stride and offset are masked to the parent n_c as before, which
   // leaves queued values below n_c' as they are, so one subtract wraps a row.
+  // A 3D block also steps its plane by the plane stride and the carry from
+  // the row, and one subtract wraps the plane. The flat row is stepped by the
+  // whole stride beside them, because it gives the row base.
   assign row_sum = {1'b0, row_q} + {1'b0, stride_q};
   assign next_row = (row_sum >= col_n_q) ? vx_pkg::POS_W'(row_sum - col_n_q) : row_sum[vx_pkg::POS_W-1:0];
+  assign plane_sum = {1'b0, plane_q} + (vx_pkg::PLANE_W + 1)'(stride_planes_q) +
+      (vx_pkg::PLANE_W + 1)'(row_sum >= col_n_q);
+  assign next_plane = (plane_sum >= planes_q) ? vx_pkg::PLANE_W'(plane_sum - planes_q) :
+      vx_pkg::PLANE_W'(plane_sum);
+  assign flat_sum = {1'b0, flat_row_q} + {1'b0, flat_stride_q};
+  assign next_flat_row = (flat_sum >= flat_rows_q) ? FLAT_W'(flat_sum - flat_rows_q) :
+      flat_sum[FLAT_W-1:0];
+
+  // plane rotation of the bank, 2z or 2 (z div 2) when n_c'/8 is odd
+  assign rotation = odd_units_q ? {plane_q[3:1], 1'b0} : {plane_q[2:0], 1'b0};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
       line_q <= '0;
       row_q <= '0;
+      plane_q <= '0;
+      flat_row_q <= '0;
       row_base_q <= '0;
       chunk_q <= '0;
       line_words_q <= '0;
@@ -139,6 +201,11 @@ module vx_encoder_output (
       last_line_q <= '0;
       col_n_q <= '0;
       stride_q <= '0;
+      planes_q <= '0;
+      stride_planes_q <= '0;
+      flat_rows_q <= '0;
+      flat_stride_q <= '0;
+      odd_units_q <= 1'b0;
     end else if (start) begin
       active_q <= 1'b1;
       line_q <= '0;
@@ -148,14 +215,23 @@ module vx_encoder_output (
       last_line_q <= setup_last_line_q;
       col_n_q <= setup_col_n_q;
       stride_q <= setup_stride_q;
+      planes_q <= setup_planes_q;
+      stride_planes_q <= setup_stride_planes_q;
+      flat_rows_q <= setup_flat_rows_q;
+      flat_stride_q <= setup_flat_stride_q;
+      odd_units_q <= setup_odd_units_q;
       row_q <= setup_first_row_q;
+      plane_q <= setup_first_plane_q;
+      flat_row_q <= setup_flat_row_q;
       row_base_q <= setup_base_q;
     end else if (issue) begin
       if (chunk_q == last_chunk_q) begin
         chunk_q <= '0;
         line_q <= line_q + 1'b1;
         row_q <= next_row;
-        row_base_q <= vx_pkg::bank_addr_t'(next_row[7:4]) * vx_pkg::bank_addr_t'(line_words_q);
+        plane_q <= next_plane;
+        flat_row_q <= next_flat_row;
+        row_base_q <= vx_pkg::bank_addr_t'(next_flat_row >> 4) * vx_pkg::bank_addr_t'(line_words_q);
         if (line_q == last_line_q) begin
           active_q <= 1'b0;
         end
@@ -165,14 +241,15 @@ module vx_encoder_output (
     end
   end
 
-  // words 2c and 2c+1 of the row sit in banks r and r+8
+  // words 2c and 2c+1 of the row sit in banks R and R+8, turned by the plane
+  // rotation
   // Words at or past n_r'/8 are never requested, because their addresses
   // belong to the next row group.
   always_comb begin
     logic [3:0] even_bank;
     logic [3:0] odd_bank;
-    even_bank = row_q[3:0];
-    odd_bank = row_q[3:0] + 4'd8;
+    even_bank = flat_row_q[3:0] + rotation;
+    odd_bank = even_bank + 4'd8;
     chunk_words[0] = 6'({chunk_q, 1'b0}) < line_words_q;
     chunk_words[1] = 6'({chunk_q, 1'b1}) < line_words_q;
     req = '0;
@@ -201,7 +278,7 @@ module vx_encoder_output (
       read_valid_q <= issue;
       read_last_q  <= block_end;
       if (issue) begin
-        read_row_q   <= row_q[3:0];
+        read_row_q   <= flat_row_q[3:0] + rotation;
         read_words_q <= chunk_words;
         read_slot_q  <= chunk_q[1:0];
         read_first_q <= (line_q == '0) && (chunk_q == '0);
@@ -255,20 +332,45 @@ module vx_encoder_output (
 
   rows_within_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-    active_q |-> 9'(row_q) < col_n_q && 9'(stride_q) < col_n_q
-    && row_base_q == vx_pkg::bank_addr_t'(32'(row_q >> 4) * 32'(line_words_q)))
-  else $error("vx_encoder_output: row %0d or stride %0d outside the block", row_q, stride_q);
+    active_q |-> 9'(row_q) < col_n_q && 9'(stride_q) < col_n_q && 7'(plane_q) < planes_q
+    && 32'(flat_row_q) == 32'(plane_q) * 32'(col_n_q) + 32'(row_q)
+    && row_base_q == vx_pkg::bank_addr_t'(32'(flat_row_q >> 4) * 32'(line_words_q))
+    && (plane_q == '0 || rotation == vx_pkg::plane_rotation(
+      plane_q, col_code, col_short
+  )))
+  else
+    $error(
+        "vx_encoder_output: plane %0d row %0d or stride %0d outside the block",
+        plane_q,
+        row_q,
+        stride_q
+    );
+
+  // the plane stride and carry never pass n_d' twice
+  one_plane_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active_q |-> 32'(plane_sum) < 2 * 32'(planes_q) && 32'(flat_sum) < 2 * 32'(flat_rows_q))
+  else $error("vx_encoder_output: plane step %0d beyond one wrap", plane_sum);
 
   first_row_set_up :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start |-> setup_base_q == vx_pkg::bank_addr_t'(32'(first_row >> 4) * 32'(line_words)))
+    start |-> 32'(setup_flat_row_q) == 32'(first_plane) * vx_pkg::line_n(
+      col_code, col_short
+  ) + 32'(first_row) &&
+      setup_base_q == vx_pkg::bank_addr_t'(32'(setup_flat_row_q >> 4) * 32'(line_words)))
   else $error("vx_encoder_output: started before the first row base was formed");
 
   geometry_set_up :
   assert property (@(posedge clk) disable iff (!rst_n)
     start |-> setup_words_q == line_words && setup_first_row_q == first_row
     && setup_stride_q == (stride & row_mask)
-    && 32'(setup_col_n_q) == vx_pkg::line_n(col_code, col_short))
+    && 32'(setup_col_n_q) == vx_pkg::line_n(
+      col_code, col_short
+  ) && setup_planes_q == planes && 32'(setup_flat_rows_q) == 32'(planes) * vx_pkg::line_n(
+      col_code, col_short
+  ) && 32'(setup_flat_stride_q) == 32'(plane_stride) * vx_pkg::line_n(
+      col_code, col_short
+  ) + 32'(stride & row_mask) && setup_first_plane_q == vx_pkg::plane_t'(first_plane))
   else $error("vx_encoder_output: started before the block geometry was registered");
 
   queued_interleave_reduced :

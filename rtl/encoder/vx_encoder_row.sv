@@ -8,6 +8,9 @@ module vx_encoder_row (
     input  vx_pkg::short_t          next_row_short,
     input  vx_pkg::code_e           col_code,
     input  vx_pkg::short_t          col_short,
+    input  logic                    depth_en,
+    input  vx_pkg::code_e           depth_code,
+    input  vx_pkg::short_t          depth_short,
     input  logic             [15:0] fifo_bits,
     input  logic             [ 6:0] fifo_count,
     input  logic             [ 6:0] fifo_count_next,
@@ -33,6 +36,8 @@ module vx_encoder_row (
   } chunk_kind_e;
 
   logic [vx_pkg::POS_W-1:0] row_q;
+  vx_pkg::plane_t plane_q;
+  logic [3:0] flat_low_q;
   vx_pkg::bank_addr_t row_base_q;
   logic [CHUNK_INDEX_W-1:0] chunk_q;
   chunk_kind_e kind_q;
@@ -52,6 +57,10 @@ module vx_encoder_row (
   logic [4:0] partial_need;
   logic [CHUNK_W-1:0] partial_mask;
   logic [vx_pkg::POS_W-1:0] last_row;
+  vx_pkg::plane_t last_plane;
+  logic [4:0] plane_gap;
+  logic [4:0] gap_sum;
+  logic [3:0] rotation;
   logic [CHUNK_INDEX_W-1:0] next_chunk;
   chunk_kind_e next_kind;
   logic step;
@@ -71,7 +80,7 @@ module vx_encoder_row (
   // write stage
   logic write_valid_q;
   logic write_last_q;
-  logic [3:0] write_row_q;
+  logic [3:0] write_bank_q;
   logic [CHUNK_INDEX_W-1:0] write_chunk_q;
   logic write_half_q;
   vx_pkg::short_t write_row_short_q;
@@ -107,10 +116,27 @@ module vx_encoder_row (
       end
     endcase
     case (col_code)
-      vx_pkg::CODE_N64: last_row = vx_pkg::POS_W'(56) - {col_short, 3'b000};
-      vx_pkg::CODE_N128: last_row = vx_pkg::POS_W'(119) - {col_short, 3'b000};
-      default: last_row = vx_pkg::POS_W'(238) - {col_short, 3'b000};
+      vx_pkg::CODE_N64: begin
+        last_row  = vx_pkg::POS_W'(56) - {col_short, 3'b000};
+        plane_gap = 5'(64 - 56);
+      end
+      vx_pkg::CODE_N128: begin
+        last_row  = vx_pkg::POS_W'(119) - {col_short, 3'b000};
+        plane_gap = 5'(128 - 119);
+      end
+      default: begin
+        last_row  = vx_pkg::POS_W'(238) - {col_short, 3'b000};
+        plane_gap = 5'(256 - 238);
+      end
     endcase
+    // a 3D block never has a (256,239) depth code
+    case (depth_code)
+      vx_pkg::CODE_N64: last_plane = vx_pkg::PLANE_W'(8'(56) - {depth_short, 3'b000});
+      default: last_plane = vx_pkg::PLANE_W'(8'(119) - {depth_short, 3'b000});
+    endcase
+    if (!depth_en) begin
+      last_plane = '0;
+    end
     first_chunk = CHUNK_INDEX_W'(row_short >> 1);
     line_words  = 6'({last_chunk, 1'b1}) + 6'd1 - 6'(row_short);
   end
@@ -159,7 +185,8 @@ module vx_encoder_row (
   assign step = active && enough_q;
   assign take_valid = step;
   assign chunk_data = (kind_q == CHUNK_HALF) ? {fifo_bits[7:0], 8'h00} : fifo_bits & need_mask_q;
-  assign block_issued = step && (chunk_q == last_chunk) && (row_q == last_row);
+  assign block_issued = step && (chunk_q == last_chunk) && (row_q == last_row) &&
+      (plane_q == last_plane);
   assign restart = !active || block_issued;
 
   // kind of the next chunk, which is the first of the next row after the last chunk
@@ -175,6 +202,14 @@ module vx_encoder_row (
       next_kind = CHUNK_PARITY;
     end
   end
+
+  // first row of the next plane, n_c' - k_c' + 1 flat rows on
+  // The gap is below 16 for every column code of a 3D block, so the row base
+  // steps at most once.
+  assign gap_sum = 5'(flat_low_q) + plane_gap;
+
+  // plane rotation of the bank, 2z or 2 (z div 2) when n_c'/8 is odd
+  assign rotation = col_short[0] ? {plane_q[3:1], 1'b0} : {plane_q[2:0], 1'b0};
 
   // division by the row generator
   assign remainder_in = first_chunk_q ? '0 : remainder_q;
@@ -233,6 +268,8 @@ module vx_encoder_row (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_q <= '0;
+      plane_q <= '0;
+      flat_low_q <= '0;
       row_base_q <= '0;
       chunk_q <= '0;
       kind_q <= CHUNK_FULL;
@@ -247,11 +284,24 @@ module vx_encoder_row (
         remainder_q   <= remainder_next;
         data_parity_q <= (first_chunk_q ? 1'b0 : data_parity_q) ^ (^chunk_data);
         if (chunk_q == last_chunk) begin
-          row_q <= (row_q == last_row) ? '0 : row_q + 1'b1;
-          if (row_q == last_row) begin
+          if (row_q != last_row) begin
+            row_q <= row_q + 1'b1;
+            flat_low_q <= flat_low_q + 1'b1;
+            if (flat_low_q == 4'd15) begin
+              row_base_q <= row_base_q + vx_pkg::bank_addr_t'(line_words);
+            end
+          end else if (plane_q != last_plane) begin
+            row_q <= '0;
+            plane_q <= plane_q + 1'b1;
+            flat_low_q <= gap_sum[3:0];
+            if (gap_sum[4]) begin
+              row_base_q <= row_base_q + vx_pkg::bank_addr_t'(line_words);
+            end
+          end else begin
+            row_q <= '0;
+            plane_q <= '0;
+            flat_low_q <= '0;
             row_base_q <= '0;
-          end else if (row_q[3:0] == 4'd15) begin
-            row_base_q <= row_base_q + vx_pkg::bank_addr_t'(line_words);
           end
         end
       end
@@ -280,7 +330,7 @@ module vx_encoder_row (
     if (!rst_n) begin
       write_valid_q <= 1'b0;
       write_last_q <= 1'b0;
-      write_row_q <= '0;
+      write_bank_q <= '0;
       write_chunk_q <= '0;
       write_half_q <= 1'b0;
       write_row_short_q <= '0;
@@ -292,7 +342,7 @@ module vx_encoder_row (
       write_valid_q <= step;
       write_last_q  <= block_issued;
       if (step) begin
-        write_row_q <= row_q[3:0];
+        write_bank_q <= flat_low_q + rotation;
         write_chunk_q <= chunk_q;
         write_half_q <= kind_q == CHUNK_HALF;
         write_row_short_q <= row_short;
@@ -327,13 +377,13 @@ module vx_encoder_row (
   end
 
   // parent words 2c and 2c+1 are words 2c-s and 2c+1-s of the line
-  // For an odd s they sit in banks r+8 and r. The half chunk writes only its
-  // odd word, because word 2c-s is dropped and its address would alias the
-  // last word of the row before.
+  // For an odd s they sit in banks R+8 and R, turned by the plane rotation.
+  // The half chunk writes only its odd word, because word 2c-s is dropped and
+  // its address would alias the last word of the row before.
   always_comb begin
     logic [3:0] even_bank;
     logic [3:0] odd_bank;
-    even_bank = {write_row_q[3] ^ write_row_short_q[0], write_row_q[2:0]};
+    even_bank = {write_bank_q[3] ^ write_row_short_q[0], write_bank_q[2:0]};
     odd_bank = even_bank ^ 4'd8;
     write_req = '0;
     write_req.write = 1'b1;
@@ -396,8 +446,26 @@ module vx_encoder_row (
   else $error("vx_encoder_row: word %0d written outside the row", written_word);
 
   row_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) active |-> row_q <= last_row)
-  else $error("vx_encoder_row: row %0d beyond the user rows", row_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active |-> row_q <= last_row && plane_q <= last_plane)
+  else $error("vx_encoder_row: row %0d of plane %0d beyond the user rows", row_q, plane_q);
+
+  // flat row z n_c' + r, its row base and its bank rotation
+  int unsigned flat_row;
+
+  assign flat_row = int'(plane_q) * vx_pkg::line_n(col_code, col_short) + int'(row_q);
+
+  flat_row_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active |-> flat_low_q == 4'(flat_row) && 32'(row_base_q) == (flat_row >> 4) * 32'(line_words)
+    && rotation == vx_pkg::plane_rotation(
+      plane_q, col_code, col_short
+  ))
+  else $error("vx_encoder_row: flat row %0d tracked wrongly", flat_row);
+
+  plane_gap_below_group :
+  assert property (@(posedge clk) disable iff (!rst_n) active && depth_en |-> plane_gap < 5'd16)
+  else $error("vx_encoder_row: column code of a 3D block with a plane gap of %0d", plane_gap);
 `endif
 
 endmodule

@@ -67,12 +67,20 @@ module vx_product_encoder #(
   vx_pkg::short_t row_short_q;
   vx_pkg::short_t col_short_q;
   vx_pkg::short_t next_row_short;
+  logic row_depth_en_q;
+  vx_pkg::code_e row_depth_code_q;
+  vx_pkg::short_t row_depth_short_q;
   vx_pkg::code_e back_row_code_q;
   vx_pkg::code_e back_col_code_q;
   vx_pkg::short_t back_row_short_q;
   vx_pkg::short_t back_col_short_q;
   logic [vx_pkg::POS_W-1:0] back_stride_q;
   logic [vx_pkg::POS_W-1:0] back_offset_q;
+  logic back_depth_en_q;
+  vx_pkg::code_e back_depth_code_q;
+  vx_pkg::short_t back_depth_short_q;
+  logic [vx_pkg::PLANE_STEP_W-1:0] back_stride_planes_q;
+  logic [vx_pkg::PLANE_STEP_W-1:0] back_offset_planes_q;
 
   assign buffer_free = buffer_state_q[alloc_pointer_q] == BUFFER_FREE;
 
@@ -89,6 +97,9 @@ module vx_product_encoder #(
       .row_short(desc.row_short),
       .col_code(desc.col_code),
       .col_short(desc.col_short),
+      .depth_en(desc.depth_en),
+      .depth_code(desc.depth_code),
+      .depth_short(desc.depth_short),
       .tag(desc.tag),
       .desc_pop(desc_pop),
       .buffer_free(buffer_free),
@@ -112,6 +123,9 @@ module vx_product_encoder #(
       .next_row_short(next_row_short),
       .col_code(col_code_q),
       .col_short(col_short_q),
+      .depth_en(row_depth_en_q),
+      .depth_code(row_depth_code_q),
+      .depth_short(row_depth_short_q),
       .fifo_bits(fifo_bits),
       .fifo_count(fifo_count),
       .fifo_count_next(fifo_count_next),
@@ -131,6 +145,9 @@ module vx_product_encoder #(
       .row_short(back_row_short_q),
       .col_code(back_col_code_q),
       .col_short(back_col_short_q),
+      .depth_en(back_depth_en_q),
+      .depth_code(back_depth_code_q),
+      .depth_short(back_depth_short_q),
       .req(column_req),
       .rsp(back_rsp),
       .done(column_done)
@@ -144,8 +161,13 @@ module vx_product_encoder #(
       .row_short(back_row_short_q),
       .col_code(back_col_code_q),
       .col_short(back_col_short_q),
+      .depth_en(back_depth_en_q),
+      .depth_code(back_depth_code_q),
+      .depth_short(back_depth_short_q),
       .stride(back_stride_q),
       .offset(back_offset_q),
+      .stride_planes(back_stride_planes_q),
+      .offset_planes(back_offset_planes_q),
       .req(output_req),
       .rsp(back_rsp),
       .done(output_done),
@@ -170,6 +192,8 @@ module vx_product_encoder #(
   );
 
   // back end runs the column pass, then the output pass
+  // The column pass of a 3D block ends with its depth pass, so the block is
+  // sent only once every parity plane is written.
   assign column_start = (back_state_q == BACK_IDLE) &&
       (buffer_state_q[back_pointer_q] == BUFFER_READY);
   assign output_start = (back_state_q == BACK_COLUMN) && column_done;
@@ -247,6 +271,14 @@ module vx_product_encoder #(
       col_code_q <= vx_pkg::code_e'('0);
       row_short_q <= '0;
       col_short_q <= '0;
+      row_depth_en_q <= 1'b0;
+      row_depth_code_q <= vx_pkg::code_e'('0);
+      row_depth_short_q <= '0;
+      back_depth_en_q <= 1'b0;
+      back_depth_code_q <= vx_pkg::code_e'('0);
+      back_depth_short_q <= '0;
+      back_stride_planes_q <= '0;
+      back_offset_planes_q <= '0;
       back_row_code_q <= vx_pkg::code_e'('0);
       back_col_code_q <= vx_pkg::code_e'('0);
       back_row_short_q <= '0;
@@ -270,12 +302,20 @@ module vx_product_encoder #(
       col_code_q <= buffer_desc_next[row_pointer_next].col_code;
       row_short_q <= next_row_short;
       col_short_q <= buffer_desc_next[row_pointer_next].col_short;
+      row_depth_en_q <= buffer_desc_next[row_pointer_next].depth_en;
+      row_depth_code_q <= buffer_desc_next[row_pointer_next].depth_code;
+      row_depth_short_q <= buffer_desc_next[row_pointer_next].depth_short;
       back_row_code_q <= buffer_desc_next[back_pointer_next].row_code;
       back_col_code_q <= buffer_desc_next[back_pointer_next].col_code;
       back_row_short_q <= buffer_desc_next[back_pointer_next].row_short;
       back_col_short_q <= buffer_desc_next[back_pointer_next].col_short;
       back_stride_q <= buffer_desc_next[back_pointer_next].stride;
       back_offset_q <= buffer_desc_next[back_pointer_next].offset;
+      back_depth_en_q <= buffer_desc_next[back_pointer_next].depth_en;
+      back_depth_code_q <= buffer_desc_next[back_pointer_next].depth_code;
+      back_depth_short_q <= buffer_desc_next[back_pointer_next].depth_short;
+      back_stride_planes_q <= buffer_desc_next[back_pointer_next].stride_planes;
+      back_offset_planes_q <= buffer_desc_next[back_pointer_next].offset_planes;
     end
   end
 
@@ -305,7 +345,10 @@ module vx_product_encoder #(
     && row_code_q == buffer_desc_q[row_pointer_q].row_code
     && col_code_q == buffer_desc_q[row_pointer_q].col_code
     && row_short_q == buffer_desc_q[row_pointer_q].row_short
-    && col_short_q == buffer_desc_q[row_pointer_q].col_short)
+    && col_short_q == buffer_desc_q[row_pointer_q].col_short
+    && row_depth_en_q == buffer_desc_q[row_pointer_q].depth_en
+    && row_depth_code_q == buffer_desc_q[row_pointer_q].depth_code
+    && row_depth_short_q == buffer_desc_q[row_pointer_q].depth_short)
   else $error("vx_product_encoder: row pass flops differ from the buffer ring");
 
   back_flops_follow_ring :
@@ -315,8 +358,29 @@ module vx_product_encoder #(
     && back_row_short_q == buffer_desc_q[back_pointer_q].row_short
     && back_col_short_q == buffer_desc_q[back_pointer_q].col_short
     && back_stride_q == buffer_desc_q[back_pointer_q].stride
-    && back_offset_q == buffer_desc_q[back_pointer_q].offset)
+    && back_offset_q == buffer_desc_q[back_pointer_q].offset
+    && back_depth_en_q == buffer_desc_q[back_pointer_q].depth_en
+    && back_depth_code_q == buffer_desc_q[back_pointer_q].depth_code
+    && back_depth_short_q == buffer_desc_q[back_pointer_q].depth_short
+    && back_stride_planes_q == buffer_desc_q[back_pointer_q].stride_planes
+    && back_offset_planes_q == buffer_desc_q[back_pointer_q].offset_planes)
   else $error("vx_product_encoder: back end flops differ from the buffer ring");
+
+  // the register block refuses a 3D push of more than 65,536 positions
+  three_dimensions_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_pop && desc.depth_en |-> vx_pkg::line_n(
+      desc.row_code, desc.row_short
+  ) * vx_pkg::line_n(
+      desc.col_code, desc.col_short
+  ) * vx_pkg::line_n(
+      desc.depth_code, desc.depth_short
+  ) <= vx_pkg::BLOCK_POSITIONS)
+  else $error("vx_product_encoder: 3D block larger than a transposition buffer");
+
+  two_dimensions_on_one_plane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_pop && !desc.depth_en |-> desc.stride_planes == '0 && desc.offset_planes == '0)
+  else $error("vx_product_encoder: plane interleave on a 2D block");
 
   output_handshake_held :
   assert property (@(posedge clk) disable iff (!rst_n)
