@@ -1,7 +1,9 @@
 """Bit-exact transaction-level model of the Vauxite-TPC decoder and encoder.
 
 Array conventions: a block is an (n_c, n_r) array in row order, element
-[row, column]. Bit values are uint8 0/1, soft values are plain ints.
+[row, column], and a block with a depth code an (n_d, n_c, n_r) array,
+element [plane, row, column]. Bit values are uint8 0/1, soft values are
+plain ints.
 Maps of failing lines are Python ints, bit i standing for line i.
 """
 
@@ -31,20 +33,32 @@ STATUS_LAYOUT = (
     ("hint_mismatch", 0, 25, 1),
     ("row_only", 0, 26, 1),
     ("rows_valid", 0, 27, 1),
+    ("third_dimension", 0, 28, 1),
     ("corrected_bits", 0, 32, 17),
     ("erasure_count", 1, 0, 17),
-    ("fail_row_count", 1, 32, 9),
-    ("fail_col_count", 1, 48, 9),
+    ("fail_depth_count", 1, 20, 12),
+    ("fail_row_count", 1, 32, 12),
+    ("fail_col_count", 1, 48, 12),
     ("enable_cycles", 2, 0, 32),
     ("hinted_count", 2, 32, 17),
     ("fail_row_map", 3, 0, 256),
     ("fail_col_map", 7, 0, 256),
+    ("fail_plane_map", 11, 0, 64),
 )
 STATUS_FIELDS = tuple(name for name, _, _, _ in STATUS_LAYOUT)
 STATUS_BEATS = 11
+STATUS_BEATS_3D = 12
+LAST_STATUS_REGISTERS = 2 * STATUS_BEATS_3D
+
+# a 2D status record may leave these out
+STATUS_OPTIONS = ("third_dimension", "fail_depth_count", "fail_plane_map")
 OUT_BEAT_BITS = 64
 IN_LANES = 16
 SHORT_UNIT = 8
+
+# third dimension
+MAX_POSITIONS = 1 << 16
+DEPTH_CODES = {1: 0, 2: 1, 3: 2}
 
 # row map of a row-only block
 MAX_ROWS = 256
@@ -622,6 +636,8 @@ DESCRIPTOR_OPTIONS = {
     "tracks_minus_one": 0,
     "row_only": 0,
     "row_map": 0,
+    "depth_code": 0,
+    "depth_short": 0,
 }
 
 
@@ -631,6 +647,149 @@ def row_code_of(desc):
 
 def col_code_of(desc):
     return _code(desc["col_code"], desc.get("col_short", 0))
+
+
+def is_3d(desc):
+    """The descriptor has a depth code (register field not 0)."""
+    return int(desc.get("depth_code", 0)) != 0
+
+
+def depth_code_of(desc):
+    """The shortened depth code of a 3D descriptor, None for a 2D one."""
+    if not is_3d(desc):
+        return None
+    return _code(DEPTH_CODES[int(desc["depth_code"])], desc.get("depth_short", 0))
+
+
+def block_shape(desc):
+    """(n_d', n_c', n_r') of a 3D descriptor, (n_c', n_r') of a 2D one."""
+    shape = (col_code_of(desc).n, row_code_of(desc).n)
+    return (depth_code_of(desc).n,) + shape if is_3d(desc) else shape
+
+
+def user_shape(desc):
+    """(k_d', k_c', k_r') of a 3D descriptor, (k_c', k_r') of a 2D one."""
+    shape = (col_code_of(desc).k, row_code_of(desc).k)
+    return (depth_code_of(desc).k,) + shape if is_3d(desc) else shape
+
+
+def flat_row_count(desc):
+    """Rows of the array, n_d' n_c' for a 3D descriptor. Flat row z n_c' + r
+    is row r of plane z."""
+    shape = block_shape(desc)
+    return shape[0] * shape[1] if len(shape) == 3 else shape[0]
+
+
+def user_bit_count(desc):
+    return int(np.prod(user_shape(desc)))
+
+
+# lines of a 3D block
+
+DIMENSIONS = ("row", "col", "depth")
+
+
+def half_dimension(h, three=True):
+    """Dimension of half-iteration h."""
+    return DIMENSIONS[h % 3] if three else DIMENSIONS[h % 2]
+
+
+def lines_of(array, dimension):
+    """(L, n') lines of one dimension of an (n_d, n_c, n_r) array, in line
+    order: row (z, r) is line z n_c + r, column (z, c) line z n_r + c and
+    depth line (r, c) line r n_r + c. Position j is the column, the row and
+    the plane index."""
+    array = np.asarray(array)
+    n_d, n_c, n_r = array.shape
+    if dimension == "row":
+        return array.reshape(n_d * n_c, n_r)
+    if dimension == "col":
+        return array.transpose(0, 2, 1).reshape(n_d * n_r, n_c)
+    assert dimension == "depth"
+    return array.transpose(1, 2, 0).reshape(n_c * n_r, n_d)
+
+
+def array_of_lines(lines, dimension, shape):
+    """The (n_d, n_c, n_r) array of lines in line order, inverse of lines_of."""
+    lines = np.asarray(lines)
+    n_d, n_c, n_r = shape
+    if dimension == "row":
+        array = lines.reshape(n_d, n_c, n_r)
+    elif dimension == "col":
+        array = lines.reshape(n_d, n_r, n_c).transpose(0, 2, 1)
+    else:
+        assert dimension == "depth"
+        array = lines.reshape(n_c, n_r, n_d).transpose(2, 0, 1)
+    return np.ascontiguousarray(array)
+
+
+@dataclass
+class Dispatch:
+    """The lines of one dimension of a 3D block in the order of their
+    dispatch to the engines. line holds the line index (as in lines_of),
+    coordinates the (z, r), (z, c) or (r, c) pair, slot and engine the
+    slot and engine that take the line."""
+
+    dimension: str
+    line: np.ndarray
+    coordinates: np.ndarray
+    slot: np.ndarray
+    engine: np.ndarray
+    slots: int
+
+
+def dispatch_lines(shape, dimension):
+    """Dispatch of the lines of one dimension of an (n_d, n_c, n_r) block.
+    Rows and columns go in plane-major groups of sixteen that never cross a
+    plane, the last group of a plane holding eight lines when the lines of a
+    plane are an odd multiple of eight. Depth line (2 group + e div 8,
+    8 step + e mod 8) goes to engine e in slot (group, step), group outer."""
+    n_d, n_c, n_r = shape
+    if dimension in ("row", "col"):
+        per_plane = n_c if dimension == "row" else n_r
+        groups = -(-per_plane // NUM_ENGINES)
+        plane, index = np.divmod(np.arange(n_d * per_plane), per_plane)
+        slot = plane * groups + index // NUM_ENGINES
+        engine = index % NUM_ENGINES
+        line = np.arange(n_d * per_plane)
+        coordinates = np.stack([plane, index], axis=1)
+        return Dispatch(dimension, line, coordinates, slot, engine, n_d * groups)
+
+    assert dimension == "depth" and n_c % 2 == 0 and n_r % LANES == 0
+    steps = n_r // LANES
+    slots = (n_c // 2) * steps
+    slot = np.repeat(np.arange(slots), NUM_ENGINES)
+    engine = np.tile(np.arange(NUM_ENGINES), slots)
+    group, step = np.divmod(slot, steps)
+    row = 2 * group + engine // LANES
+    column = LANES * step + engine % LANES
+    return Dispatch(dimension, row * n_r + column, np.stack([row, column], axis=1), slot, engine, slots)
+
+
+def slot_enable_cycles(present, working, n, p):
+    """Enable count of one half-iteration from (slots, 16) arrays of the
+    engines that hold a line and of those that also run stages B and C."""
+    slot = max(n // LANES, 1 << p)
+    window_a, window_b, window_c, window_d = stage_windows(n, p)
+    total = 0
+    for engine in range(NUM_ENGINES):
+        total += stage_enable_cycles(present[:, engine], slot, window_a)
+        total += stage_enable_cycles(working[:, engine], slot, window_b)
+        total += stage_enable_cycles(working[:, engine], slot, window_c)
+        total += stage_enable_cycles(present[:, engine], slot, window_d)
+    return total
+
+
+def dispatch_enable_cycles(dispatch, n, p, skipped):
+    """Enable count of a 3D half-iteration, skipped given per line in
+    dispatch order and n being the length of the half-iteration's lines."""
+    skipped = np.asarray(skipped, dtype=bool)
+    assert skipped.shape == dispatch.slot.shape
+    present = np.zeros((dispatch.slots, NUM_ENGINES), dtype=bool)
+    working = np.zeros((dispatch.slots, NUM_ENGINES), dtype=bool)
+    present[dispatch.slot, dispatch.engine] = True
+    working[dispatch.slot, dispatch.engine] = ~skipped
+    return slot_enable_cycles(present, working, n, p)
 
 
 @dataclass
@@ -652,6 +811,8 @@ class HalfIteration:
     failing: int
     enable_cycles: int
     lines: Optional[list] = None
+    depth_valid: Optional[np.ndarray] = None
+    dispatch: Optional[Dispatch] = None
 
 
 @dataclass
@@ -685,6 +846,12 @@ class BlockResult:
     row_only: bool = False
     rows_valid: bool = False
     listed: Optional[np.ndarray] = None
+    third_dimension: bool = False
+    fail_depth_count: int = 0
+    fail_plane_map: int = 0
+    stuck_depth: Optional[np.ndarray] = None
+    dead_depth: Optional[np.ndarray] = None
+    load_depth_valid: Optional[np.ndarray] = None
 
     def status(self):
         return {name: int(getattr(self, name)) for name in STATUS_FIELDS}
@@ -734,7 +901,8 @@ def decode_block(llr, erased, desc, details=False):
     erased positions 0. desc holds the dec_desc_t fields and the load results
     framing_error, hint_framing, hint_mismatch and hinted_count, which are 0
     when absent. Hinted positions must already be erased in erased. A
-    row-only descriptor reads only the rows of its map."""
+    row-only descriptor reads only the rows of its map. A 3D descriptor takes
+    (n_d, n_c, n_r) arrays."""
     missing = [name for name in DEFAULT_DESCRIPTOR if name not in desc]
     if missing:
         raise KeyError("descriptor fields missing: " + ", ".join(missing))
@@ -742,6 +910,8 @@ def decode_block(llr, erased, desc, details=False):
     col_code = col_code_of(desc)
     llr = np.asarray(llr, dtype=np.int64)
     erased = np.asarray(erased, dtype=bool)
+    if is_3d(desc):
+        return _decode_block_3d(llr, erased, desc, details)
     assert llr.shape == (col_code.n, row_code.n)
     assert np.all(np.abs(llr) <= LLR_MAX) and np.all(llr[erased] == 0)
     if is_row_only(desc):
@@ -876,6 +1046,194 @@ def decode_block(llr, erased, desc, details=False):
     )
 
 
+# 3D block decoding
+
+
+@dataclass
+class ErasureState:
+    """Lines of the 3D peeling rule. Rows and columns are indexed (z, r) and
+    (z, c), depth lines (r, c)."""
+
+    heavy_rows: np.ndarray
+    stuck_cols: np.ndarray
+    stuck_depth: np.ndarray
+    dead_rows: np.ndarray
+    dead_cols: np.ndarray
+    dead_depth: np.ndarray
+    overload: bool
+
+
+def erasure_state_3d(erased, row_code, col_code, depth_code):
+    """The erasure overload rule of a 3D block with the parent distances."""
+    d_r, d_c, d_d = _code(row_code).d, _code(col_code).d, _code(depth_code).d
+    erased = np.asarray(erased, dtype=bool)
+    heavy = erased.sum(axis=2) >= d_r
+    in_heavy = erased & heavy[:, :, None]
+    stuck_cols = in_heavy.sum(axis=1) >= d_c
+    stuck_depth = in_heavy.sum(axis=0) >= d_d
+    both_stuck = stuck_cols[:, None, :] & stuck_depth[None, :, :]
+    dead = (erased & both_stuck).sum(axis=2) >= d_r
+    in_dead = erased & dead[:, :, None]
+    dead_columns = in_dead.sum(axis=1) >= d_c
+    dead_depth = in_dead.sum(axis=0) >= d_d
+    overload = int(dead.sum()) >= d_c * d_d and int(dead_columns.sum()) >= d_r * d_d and int(dead_depth.sum()) >= d_r * d_c
+    return ErasureState(heavy, stuck_cols, stuck_depth, dead, dead_columns, dead_depth, bool(overload))
+
+
+def block_validity(decisions, codes):
+    """Codeword flags of every line of a 3D block: rows (n_d, n_c), columns
+    (n_d, n_r) and depth lines (n_c, n_r)."""
+    n_d, n_c, n_r = decisions.shape
+    shapes = {"row": (n_d, n_c), "col": (n_d, n_r), "depth": (n_c, n_r)}
+    return {dimension: is_codeword_lines(lines_of(decisions, dimension), codes[dimension]).reshape(shapes[dimension]) for dimension in DIMENSIONS}
+
+
+def _decode_block_3d(llr, erased, desc, details):
+    refused = push_refusals(desc)
+    if refused:
+        raise ValueError("a push of this descriptor is refused: " + ", ".join(refused))
+    codes = {"row": row_code_of(desc), "col": col_code_of(desc), "depth": depth_code_of(desc)}
+    shape = block_shape(desc)
+    llr = np.asarray(llr, dtype=np.int64)
+    erased = np.asarray(erased, dtype=bool)
+    assert llr.shape == shape and erased.shape == shape
+    assert np.all(np.abs(llr) <= LLR_MAX) and np.all(llr[erased] == 0)
+    max_half_iters = int(desc["max_half_iters"])
+    assert 0 <= max_half_iters <= MAX_HALF_ITERS
+    early_term = bool(desc["early_term_en"])
+    return_en = bool(desc.get("return_en", 0))
+    hinted_count = int(desc.get("hinted_count", 0))
+    assert 0 <= hinted_count <= int(erased.sum())
+
+    # loading
+    channel_hard = (llr < 0).astype(np.uint8)
+    state = erasure_state_3d(erased, codes["row"], codes["col"], codes["depth"])
+    valid = block_validity(channel_hard, codes)
+    load_valid = valid
+    converged = all(bool(flags.all()) for flags in valid.values())
+
+    decisions = channel_hard.copy()
+    ext = np.zeros_like(llr)
+    halves = []
+    enable_cycles = 0
+    reduced = False
+    last_diff = None
+
+    if max_half_iters > 0 and not (early_term and converged):
+        for h in range(max_half_iters):
+            p = int(desc["reduced_p"]) if reduced else int(desc["p"])
+            alpha = int(desc["alpha_table"][h])
+            beta = int(desc["beta_table"][h])
+            dimension = half_dimension(h)
+            code = codes[dimension]
+            dispatch = dispatch_lines(shape, dimension)
+            batch = decode_lines(
+                lines_of(llr, dimension)[dispatch.line],
+                lines_of(ext, dimension)[dispatch.line],
+                code,
+                p,
+                skip_en=bool(desc["skip_en"]),
+                skip_threshold=int(desc["skip_threshold"]),
+                alpha=alpha,
+                beta=beta,
+                first_half=(h == 0),
+            )
+
+            def to_array(values):
+                lines = np.empty_like(values)
+                lines[dispatch.line] = values
+                return array_of_lines(lines, dimension, shape)
+
+            decisions = to_array(batch.decision)
+            new_ext = to_array(batch.ext)
+            ext_stored = h < max_half_iters - 1 or return_en
+            if ext_stored:
+                ext = new_ext
+
+            # convergence over the three dimensions
+            valid = block_validity(decisions, codes)
+            assert np.array_equal(valid[dimension].ravel()[dispatch.line], batch.codeword)
+            failing = sum(int((~flags).sum()) for flags in valid.values())
+            converged = failing == 0
+
+            cycles = dispatch_enable_cycles(dispatch, code.n, p, batch.skipped)
+            enable_cycles += cycles
+            last_diff = batch.diff_count
+            halves.append(
+                HalfIteration(
+                    index=h,
+                    dimension=dimension,
+                    p=p,
+                    alpha=alpha,
+                    beta=beta,
+                    decisions=decisions.copy(),
+                    extrinsics=new_ext.copy(),
+                    ext_stored=ext_stored,
+                    codeword=batch.codeword.copy(),
+                    skip_eligible=batch.skip_eligible.copy(),
+                    skipped=batch.skipped.copy(),
+                    diff_count=batch.diff_count.copy(),
+                    row_valid=valid["row"].copy(),
+                    col_valid=valid["col"].copy(),
+                    failing=failing,
+                    enable_cycles=cycles,
+                    lines=[line_result(batch, i) for i in range(dispatch.line.size)] if details else None,
+                    depth_valid=valid["depth"].copy(),
+                    dispatch=dispatch,
+                )
+            )
+
+            if desc["reduce_en"] and failing <= int(desc["reduce_threshold"]):
+                reduced = True
+            if early_term and converged:
+                break
+
+    # status, with the dead lines in place of the failing ones in overload
+    if state.overload:
+        fail_rows, fail_cols, fail_depth = state.dead_rows, state.dead_cols, state.dead_depth
+    else:
+        fail_rows, fail_cols, fail_depth = ~valid["row"], ~valid["col"], ~valid["depth"]
+    corrected = int(last_diff.sum()) if last_diff is not None else 0
+    assert corrected == int((decisions != channel_hard).sum())
+    success = bool(converged and not state.overload)
+    returned = return_en and not success
+    k_d, k_c, k_r = user_shape(desc)
+    return BlockResult(
+        tag=int(desc["tag"]),
+        half_iters=len(halves),
+        success=success,
+        erasure_overload=state.overload,
+        framing_error=bool(desc.get("framing_error", False)),
+        corrected_bits=corrected,
+        erasure_count=int(erased.sum()),
+        fail_row_count=int(fail_rows.sum()),
+        fail_col_count=int(fail_cols.sum()),
+        fail_row_map=bits_to_int(fail_rows.any(axis=0)),
+        fail_col_map=bits_to_int(fail_cols.any(axis=0)),
+        enable_cycles=enable_cycles,
+        decisions=decisions,
+        user_bits=decisions[:k_d, :k_c, :k_r].copy(),
+        halves=halves,
+        heavy_rows=state.heavy_rows,
+        stuck_cols=state.stuck_cols,
+        dead_rows=state.dead_rows,
+        dead_cols=state.dead_cols,
+        load_row_valid=load_valid["row"],
+        load_col_valid=load_valid["col"],
+        return_frame=returned,
+        return_values=return_values(halves, shape) if returned else None,
+        hint_framing=bool(desc.get("hint_framing", False)),
+        hint_mismatch=bool(desc.get("hint_mismatch", False)),
+        hinted_count=hinted_count,
+        third_dimension=True,
+        fail_depth_count=int(fail_depth.sum()),
+        fail_plane_map=bits_to_int(fail_rows.any(axis=1) | fail_cols.any(axis=1)),
+        stuck_depth=state.stuck_depth,
+        dead_depth=state.dead_depth,
+        load_depth_valid=load_valid["depth"],
+    )
+
+
 # row-only re-decode
 
 
@@ -902,6 +1260,8 @@ def row_only_refusals(desc):
     code, shortening = int(desc["col_code"]), int(desc.get("col_short", 0))
     if code in CODES and 0 <= shortening <= CODES[code].short_max and row_map >> line_n(code, shortening):
         reasons.append("row_map_range")
+    if is_3d(desc):
+        reasons.append("row_only_depth")
     return reasons
 
 
@@ -1067,14 +1427,13 @@ def counts_failed(result):
 
 
 def return_values(halves, shape):
-    """T of a return frame, (n_c', n_r') in row order: the extrinsics of the
-    last row and the last column half-iteration run, added and saturated. A
-    dimension without a half-iteration adds 0."""
+    """T of a return frame in row order: the extrinsics of the last two
+    half-iterations run, added and saturated, which for a 2D block are the
+    last row and the last column half-iteration. A half-iteration that did
+    not run adds 0."""
     total = np.zeros(shape, dtype=np.int64)
-    for dimension in ("row", "col"):
-        run = [half for half in halves if half.dimension == dimension]
-        if run:
-            total += run[-1].extrinsics
+    for half in halves[-2:]:
+        total += half.extrinsics
     return saturate(total)
 
 
@@ -1087,21 +1446,42 @@ def baseline_descriptor(desc):
 
 
 def encode_block(user_bits, enc_desc):
-    """Product encoding of a (k_c, k_r) array of user bits into (n_c, n_r)."""
+    """Product encoding of a (k_c, k_r) array of user bits into (n_c, n_r),
+    or of (k_d, k_c, k_r) into (n_d, n_c, n_r) for a 3D descriptor."""
     row_code = row_code_of(enc_desc)
     col_code = col_code_of(enc_desc)
     user_bits = np.asarray(user_bits, dtype=np.uint8)
+    if is_3d(enc_desc):
+        return _encode_block_3d(user_bits, enc_desc)
     assert user_bits.shape == (col_code.k, row_code.k)
     rows = encode_lines(user_bits, row_code)
     block = encode_lines(rows.T, col_code).T
     return np.ascontiguousarray(block)
 
 
+def _encode_block_3d(user_bits, enc_desc):
+    refused = push_refusals(enc_desc, decoder=False)
+    if refused:
+        raise ValueError("a push of this descriptor is refused: " + ", ".join(refused))
+    row_code, col_code, depth_code = row_code_of(enc_desc), col_code_of(enc_desc), depth_code_of(enc_desc)
+    k_d, k_c, k_r = user_shape(enc_desc)
+    n_d, n_c, n_r = block_shape(enc_desc)
+    assert user_bits.shape == (k_d, k_c, k_r)
+
+    # rows of the data planes, then their columns, then every depth line
+    rows = encode_lines(user_bits.reshape(k_d * k_c, k_r), row_code).reshape(k_d, k_c, n_r)
+    columns = encode_lines(rows.transpose(0, 2, 1).reshape(k_d * n_r, k_c), col_code)
+    planes = columns.reshape(k_d, n_r, n_c).transpose(0, 2, 1)
+    depth = encode_lines(planes.transpose(1, 2, 0).reshape(n_c * n_r, k_d), depth_code)
+    return array_of_lines(depth, "depth", (n_d, n_c, n_r))
+
+
 # stream formats
 
 
 def interleave_rows(desc, n_c):
-    """Row of every line on a stream, in stream order."""
+    """Row of every line on a stream, in stream order. For a 3D block n_c is
+    the number of flat rows n_d' n_c'."""
     stride, offset = int(desc["stride"]) % n_c, int(desc["offset"]) % n_c
     assert math.gcd(stride, n_c) == 1
     return [(offset + stride * i) % n_c for i in range(n_c)]
@@ -1112,7 +1492,7 @@ def frame_rows(desc, n_c=None):
     in increasing order for a row-only block, the interleave otherwise."""
     if is_row_only(desc):
         return listed_rows(desc)
-    return interleave_rows(desc, col_code_of(desc).n if n_c is None else n_c)
+    return interleave_rows(desc, flat_row_count(desc) if n_c is None else n_c)
 
 
 def queued_interleave(desc):
@@ -1135,6 +1515,20 @@ def push_refusals(desc, decoder=True):
             reasons.append(dimension + "_short")
         else:
             codes[dimension] = CODES[code].shortened(shortening)
+
+    # the depth shortening is ignored without a depth code
+    depth = int(desc.get("depth_code", 0))
+    if depth:
+        shortening = int(desc.get("depth_short", 0))
+        if depth not in DEPTH_CODES:
+            reasons.append("depth_code")
+        elif not 0 <= shortening <= CODES[DEPTH_CODES[depth]].short_max:
+            reasons.append("depth_short")
+        else:
+            codes["depth"] = CODES[DEPTH_CODES[depth]].shortened(shortening)
+        if len(codes) == 3 and codes["row"].n * codes["col"].n * codes["depth"].n > MAX_POSITIONS:
+            reasons.append("block_size")
+
     if decoder:
         p = int(desc["p"])
         if not 3 <= p <= MAX_LRP:
@@ -1148,10 +1542,12 @@ def push_refusals(desc, decoder=True):
     if decoder and is_row_only(desc):
         return reasons + row_only_refusals(desc)
 
-    # without a valid column code only the odd stride can be checked
+    # without valid codes only the odd stride and the valid lengths can be checked
     stride = int(desc["stride"])
-    n_c = codes["col"].n if "col" in codes else 2
-    if math.gcd(stride, n_c) != 1:
+    lines = codes["col"].n if "col" in codes else 2
+    if "depth" in codes:
+        lines *= codes["depth"].n
+    if math.gcd(stride, lines) != 1:
         reasons.append("stride")
     return reasons
 
@@ -1175,9 +1571,27 @@ DEC_DESC_LAYOUT = (
     (1, "offset", 8, 8),
     (1, "tag", 16, 16),
     (2, "reduce_threshold", 0, 10),
+    (2, "depth_short", 10, 5),
     (2, "skip_threshold", 16, 5),
     (2, "tracks_minus_one", 24, 5),
+    (2, "depth_code", 30, 2),
 )
+
+# ENC_DESC0 and ENC_DESC1: register, field, lowest bit, width
+ENC_DESC_LAYOUT = (
+    (0, "row_code", 0, 2),
+    (0, "col_code", 2, 2),
+    (0, "depth_short", 10, 5),
+    (0, "row_short", 20, 5),
+    (0, "col_short", 25, 5),
+    (0, "depth_code", 30, 2),
+    (1, "stride", 0, 8),
+    (1, "offset", 8, 8),
+    (1, "tag", 16, 16),
+)
+
+# encoder descriptor fields that may be left out
+ENC_DESCRIPTOR_OPTIONS = {"row_short": 0, "col_short": 0, "depth_code": 0, "depth_short": 0, "tag": 0}
 
 
 def dec_descriptor_registers(desc):
@@ -1191,6 +1605,16 @@ def dec_descriptor_registers(desc):
         for h, value in enumerate(desc[name]):
             assert 0 <= int(value) < 16 and h < MAX_HALF_ITERS, name
             registers[register] |= int(value) << (4 * h)
+    return registers
+
+
+def enc_descriptor_registers(enc_desc):
+    """ENC_DESC0 and ENC_DESC1 for an encoder descriptor."""
+    registers = [0] * 2
+    for register, name, low, width in ENC_DESC_LAYOUT:
+        value = int(enc_desc[name] if name not in ENC_DESCRIPTOR_OPTIONS else enc_desc.get(name, ENC_DESCRIPTOR_OPTIONS[name]))
+        assert 0 <= value < 1 << width, name
+        registers[register] |= value << low
     return registers
 
 
@@ -1221,17 +1645,19 @@ def llr_stream_beats(soft, erased, desc, filler=None):
     Every line starts on a new beat. When n_r/8 is odd, lanes 8 to 15 of the
     last beat of each line carry filler (raw lane bytes, (n_c, 8) in row
     order, zero when None), which the formatter ignores. A row-only block
-    sends its listed rows only."""
+    sends its listed rows only. A 3D block is given as (n_d, n_c, n_r) and
+    its filler as (n_d, n_c, 8), and its lines are flat rows."""
     soft = np.asarray(soft, dtype=np.int64)
-    erased = np.asarray(erased, dtype=bool)
-    n_c, n_r = soft.shape
+    n_r = soft.shape[-1]
+    soft = soft.reshape(-1, n_r)
+    erased = np.asarray(erased, dtype=bool).reshape(soft.shape)
     assert np.all((soft >= -64) & (soft <= 63))
-    order = frame_rows(desc, n_c)
+    order = frame_rows(desc, soft.shape[0])
     line_lanes = IN_LANES * llr_beats_per_line(n_r)
     lanes = np.zeros((len(order), line_lanes), dtype=np.uint8)
     lanes[:, :n_r] = (soft[order] & 0x7F) | np.where(erased[order], 0x80, 0)
     if filler is not None and line_lanes > n_r:
-        lanes[:, n_r:] = np.asarray(filler, dtype=np.uint8)[order]
+        lanes[:, n_r:] = np.asarray(filler, dtype=np.uint8).reshape(soft.shape[0], -1)[order]
     raw = lanes.tobytes()
     count = lanes.size // IN_LANES
     beats = []
@@ -1285,7 +1711,7 @@ def _take_block(beats, expected):
 def _formatter_lanes(beats, desc):
     """llr, erased, framing_error, received and flagged of one block, the
     arrays in row order."""
-    n_r, n_c = row_code_of(desc).n, col_code_of(desc).n
+    n_r, n_c = row_code_of(desc).n, flat_row_count(desc)
     line_lanes = IN_LANES * llr_beats_per_line(n_r)
     order = np.array(frame_rows(desc, n_c), dtype=np.int64)
     lines = order.size
@@ -1317,7 +1743,8 @@ def _formatter_lanes(beats, desc):
     erased[order] = np.where(received, stream_flag, True)
     arrived[order] = received
     flags[order] = stream_flag & received
-    return llr, erased, framing_error, arrived, flags
+    shape = block_shape(desc)
+    return llr.reshape(shape), erased.reshape(shape), framing_error, arrived.reshape(shape), flags.reshape(shape)
 
 
 def llr_block_from_beats(beats, desc):
@@ -1443,10 +1870,10 @@ class HintInput:
 
 
 def hint_erasures(records, desc):
-    """Positions erased by hint records, (n_c', n_r') in row order. Line i
-    counts the lines of the block on the LLR input, the listed rows of a
-    row-only block."""
-    n_r, n_c = row_code_of(desc).n, col_code_of(desc).n
+    """Positions erased by hint records, (n_c', n_r') in row order or
+    (n_d', n_c', n_r') for a 3D block. Line i counts the lines of the block on
+    the LLR input, the listed rows of a row-only block."""
+    n_r, n_c = row_code_of(desc).n, flat_row_count(desc)
     tracks = int(desc.get("tracks_minus_one", 0)) + 1
     assert 1 <= tracks <= MAX_TRACKS
     order = frame_rows(desc, n_c)
@@ -1459,7 +1886,7 @@ def hint_erasures(records, desc):
         hinted |= selected & (along >= int(first)) & (along <= int(last))
     erased = np.zeros((n_c, n_r), dtype=bool)
     erased[order] = hinted
-    return erased
+    return erased.reshape(block_shape(desc))
 
 
 def formatter_view(beats, desc, hints=None):
@@ -1487,8 +1914,11 @@ def user_beat_count(row_code, col_code, row_short=0, col_short=0):
 
 
 def decoded_data_beats(desc):
-    """Data beats of a decoder block, k_r' bits for each of its rows below k_c'."""
+    """Data beats of a decoder block, k_r' bits for each of its rows below
+    k_c', in each plane below k_d' for a 3D block."""
     k_r, k_c = row_code_of(desc).k, col_code_of(desc).k
+    if is_3d(desc):
+        return (user_bit_count(desc) + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS
     rows = sum(1 for row in listed_rows(desc) if row < k_c) if is_row_only(desc) else k_c
     return (rows * k_r + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS
 
@@ -1512,12 +1942,22 @@ def unpack_bits(words, count, width=OUT_BEAT_BITS):
     return np.unpackbits(np.frombuffer(raw, dtype=np.uint8), bitorder="little")[:count].copy()
 
 
+def status_beat_count(status):
+    """Beats of a status record, twelve for a 3D block."""
+    return STATUS_BEATS_3D if int(status.get("third_dimension", 0)) else STATUS_BEATS
+
+
 def status_words(status):
-    """The eleven 64-bit status beats of a status record."""
-    words = [0] * STATUS_BEATS
+    """The 64-bit status beats of a status record, eleven for a 2D block and
+    twelve for a 3D block, whose beat 11 is the plane map."""
+    beats = status_beat_count(status)
+    words = [0] * beats
     for name, beat, low, width in STATUS_LAYOUT:
-        value = int(status[name])
+        value = int(status.get(name, 0) if name in STATUS_OPTIONS else status[name])
         assert 0 <= value < (1 << width), name
+        if beat >= beats:
+            assert value == 0, name
+            continue
         for chunk in range((width + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS):
             part = (value >> (OUT_BEAT_BITS * chunk)) & ((1 << OUT_BEAT_BITS) - 1)
             words[beat + chunk] |= part << low
@@ -1525,22 +1965,33 @@ def status_words(status):
 
 
 def status_from_words(words):
+    """The status record of eleven or twelve beats, the plane map being 0
+    without a twelfth."""
     status = {}
     for name, beat, low, width in STATUS_LAYOUT:
         value = 0
         for chunk in range((width + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS):
-            value |= (int(words[beat + chunk]) >> low) << (OUT_BEAT_BITS * chunk)
+            if beat + chunk < len(words):
+                value |= (int(words[beat + chunk]) >> low) << (OUT_BEAT_BITS * chunk)
         status[name] = value & ((1 << width) - 1)
     return status
 
 
 def last_status_registers(status):
-    """LAST_STATUS0 to LAST_STATUS21 for a status record."""
+    """LAST_STATUS0 to LAST_STATUS21 for a 2D status record, to LAST_STATUS23
+    for a 3D one."""
     registers = []
     for word in status_words(status):
         registers.append(word & 0xFFFFFFFF)
         registers.append(word >> 32)
     return registers
+
+
+def last_status_range(status):
+    """LAST_STATUS0 to LAST_STATUS23 after a block, 22 and 23 being 0 after a
+    2D block."""
+    registers = last_status_registers(status)
+    return registers + [0] * (LAST_STATUS_REGISTERS - len(registers))
 
 
 def decoded_output_beats(result):
@@ -1551,7 +2002,7 @@ def decoded_output_beats(result):
     words = pack_bits(user_bits)
     beats = [_beat(word, 1 if i == 0 else 0, 0) for i, word in enumerate(words)]
     status = status_words(status)
-    beats += [_beat(word, 2, i == STATUS_BEATS - 1) for i, word in enumerate(status)]
+    beats += [_beat(word, 2, i == len(status) - 1) for i, word in enumerate(status)]
 
     # a block without data beats marks its first status beat as its first beat
     beats[0]["tuser"] |= 1
@@ -1559,6 +2010,7 @@ def decoded_output_beats(result):
 
 
 def encoder_input_beats(user_bits):
+    """Encoder input beats of (k_c', k_r') or (k_d', k_c', k_r') user bits."""
     words = pack_bits(user_bits)
     return [_beat(word, i == 0, i == len(words) - 1) for i, word in enumerate(words)]
 
@@ -1566,22 +2018,21 @@ def encoder_input_beats(user_bits):
 def encoder_user_bits_from_beats(beats, enc_desc):
     """Encoder view of one block: (user_bits, framing_error). Missing user
     bits are zero."""
-    row_code = row_code_of(enc_desc)
-    col_code = col_code_of(enc_desc)
-    count = row_code.k * col_code.k
+    count = user_bit_count(enc_desc)
     expected = (count + OUT_BEAT_BITS - 1) // OUT_BEAT_BITS
     taken, framing_error = _take_block(beats, expected)
     words = [beat["tdata"] for beat in taken]
     words += [0] * (expected - len(words))
-    bits = unpack_bits(words, count).reshape(col_code.k, row_code.k)
+    bits = unpack_bits(words, count).reshape(user_shape(enc_desc))
     return bits, framing_error
 
 
 def encoder_output_beats(codeword, enc_desc):
     """Coded lines in channel order, bit k of beat b of a line being
-    position 64b+k."""
+    position 64b+k. The lines of a 3D block are its flat rows."""
     codeword = np.asarray(codeword, dtype=np.uint8)
-    n_c, n_r = codeword.shape
+    codeword = codeword.reshape(-1, codeword.shape[-1])
+    n_c = codeword.shape[0]
     beats = []
     for row in interleave_rows(enc_desc, n_c):
         beats.extend(_beat(word, 0, 0) for word in pack_bits(codeword[row]))
