@@ -29,27 +29,23 @@ module vx_output_unit #(
   localparam int unsigned READ_W = 16;
   localparam int unsigned BITS_W = 5;
   localparam int unsigned BEAT_W = 4;
-  localparam int unsigned FILL_W = 7;
-  localparam int unsigned ACCUMULATOR_W = AXIS_OUT_W + READ_W;
   localparam int unsigned STATUS_INDEX_W = 4;
   localparam int unsigned PIPE_STAGES = ARRAY_UNLOAD_LATENCY + 1;
   localparam int unsigned INFLIGHT_W = $clog2(PIPE_STAGES + 2);
   localparam int unsigned CREDIT_W = LEVEL_W + 1;
-  localparam int unsigned GROUP_ROWS = 16;
-  localparam int unsigned ROW_GROUPS = MAX_N / GROUP_ROWS;
-  localparam int unsigned GROUP_W = $clog2(ROW_GROUPS);
-  localparam int unsigned GROUP_ROW_W = $clog2(GROUP_ROWS);
 
   if (CFG.max_n != MAX_N) begin : g_size_check
     $error("vx_output_unit: configured line length %0d differs from MAX_N", CFG.max_n);
   end
 
-  if (GROUP_W + GROUP_ROW_W != POS_W) begin : g_group_check
-    $error("vx_output_unit: row groups do not split a row number");
-  end
-
   if (DEPTH < PIPE_STAGES + 2) begin : g_depth_check
     $error("vx_output_unit: output fifo of %0d beats cannot keep the read pipeline busy", DEPTH);
+  end
+
+  if ((1 << STATUS_INDEX_W) < STATUS_BEATS) begin : g_status_check
+    $error(
+        "vx_output_unit: status index of %0d bits cannot count the status beats", STATUS_INDEX_W
+    );
   end
 
   typedef enum logic [2:0] {
@@ -62,14 +58,11 @@ module vx_output_unit #(
     UNLOAD_RELEASE
   } unload_state_e;
 
-  typedef enum logic [1:0] {
-    TOKEN_READ,
-    TOKEN_FLUSH,
-    TOKEN_STATUS
-  } token_kind_e;
-
+  // a token that is neither a read nor a status beat flushes the packer
   typedef struct packed {
-    token_kind_e kind;
+    logic read;
+    logic status;
+    logic last;
     logic [BITS_W-1:0] bits;
     logic [STATUS_INDEX_W-1:0] status_index;
   } token_t;
@@ -85,11 +78,14 @@ module vx_output_unit #(
   logic [1:0] buffer_q;
   code_e row_code_q;
   short_t row_short_q;
+  code_e col_code_q;
+  short_t col_short_q;
   status_t status_q;
   pos_t row_q;
+  plane_t plane_q;
+  flat_row_t flat_row_q;
   logic [BEAT_W-1:0] beat_q;
   logic [STATUS_INDEX_W-1:0] status_index_q;
-  logic [MAX_N-1:0] pending_q;
   pos_t next_row;
   logic more_rows;
   logic take_row;
@@ -101,6 +97,9 @@ module vx_output_unit #(
   logic [BEAT_W-1:0] last_beat;
   logic [BITS_W-1:0] last_beat_bits;
   pos_t last_row;
+  plane_t last_plane;
+  flat_row_t plane_skip;
+  logic [STATUS_INDEX_W-1:0] last_status_index;
 
   assign last_data_bit = pos_t'(code_k(
       unload_desc.row_code
@@ -114,32 +113,41 @@ module vx_output_unit #(
   logic credit_ok;
   logic issue;
   logic start;
+  logic idle;
+  logic row_end;
+  logic plane_end;
 
   assign credit_ok = CREDIT_W'(fifo_level) + CREDIT_W'(inflight) < CREDIT_W'(DEPTH);
-  assign start = state_q == UNLOAD_IDLE && unload_ready;
+  assign idle = state_q == UNLOAD_IDLE;
+  assign start = idle && unload_ready;
   assign issue = credit_ok
       && (state_q == UNLOAD_READ || state_q == UNLOAD_FLUSH || state_q == UNLOAD_STATUS);
+  assign row_end = beat_q == last_beat;
+  assign plane_end = row_q == last_row;
 
   // token issue
   token_t issue_token;
   logic   sent_last;
 
-  always_comb begin
-    issue_token.kind = TOKEN_READ;
-    issue_token.bits = (beat_q == last_beat) ? last_beat_bits : BITS_W'(READ_W);
-    issue_token.status_index = status_index_q;
-    if (state_q == UNLOAD_FLUSH) begin
-      issue_token.kind = TOKEN_FLUSH;
-    end else if (state_q == UNLOAD_STATUS) begin
-      issue_token.kind = TOKEN_STATUS;
-    end
-  end
+  assign issue_token = '{
+          read: state_q == UNLOAD_READ,
+          status: state_q == UNLOAD_STATUS,
+          last: status_index_q == last_status_index,
+          bits: row_end ? last_beat_bits : BITS_W'(READ_W),
+          status_index: status_index_q
+      };
 
+  // read order
+  // The data rows of a 3D block are read plane by plane. The flat row steps
+  // by one inside a plane and past the n_c' - k_c' parity rows to the next
+  // plane, so no product is formed on the request path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= UNLOAD_IDLE;
       row_only_q <= 1'b0;
       row_q <= '0;
+      plane_q <= '0;
+      flat_row_q <= '0;
       beat_q <= '0;
       status_index_q <= '0;
     end else begin
@@ -149,30 +157,40 @@ module vx_output_unit #(
             state_q <= unload_desc.row_only ? UNLOAD_SEEK : UNLOAD_READ;
             row_only_q <= unload_desc.row_only;
             row_q <= '0;
+            plane_q <= '0;
+            flat_row_q <= '0;
             beat_q <= '0;
             status_index_q <= '0;
           end
         end
         UNLOAD_SEEK: begin
-          row_q   <= next_row;
+          row_q <= next_row;
+          flat_row_q <= FLAT_ROW_W'(next_row);
           state_q <= more_rows ? UNLOAD_READ : UNLOAD_FLUSH;
         end
         UNLOAD_READ: begin
           if (issue) begin
-            if (beat_q != last_beat) begin
+            if (!row_end) begin
               beat_q <= beat_q + 1'b1;
             end else if (row_only_q) begin
               beat_q <= '0;
-              row_q  <= next_row;
+              row_q <= next_row;
+              flat_row_q <= FLAT_ROW_W'(next_row);
               if (!more_rows) begin
+                state_q <= UNLOAD_FLUSH;
+              end
+            end else if (plane_end) begin
+              beat_q <= '0;
+              row_q <= '0;
+              plane_q <= plane_q + 1'b1;
+              flat_row_q <= flat_row_q + plane_skip;
+              if (plane_q == last_plane) begin
                 state_q <= UNLOAD_FLUSH;
               end
             end else begin
               beat_q <= '0;
-              row_q  <= row_q + 1'b1;
-              if (row_q == last_row) begin
-                state_q <= UNLOAD_FLUSH;
-              end
+              row_q <= row_q + 1'b1;
+              flat_row_q <= flat_row_q + 1'b1;
             end
           end
         end
@@ -184,7 +202,7 @@ module vx_output_unit #(
         UNLOAD_STATUS: begin
           if (issue) begin
             status_index_q <= status_index_q + 1'b1;
-            if (status_index_q == STATUS_INDEX_W'(STATUS_BEATS_2D - 1)) begin
+            if (status_index_q == last_status_index) begin
               state_q <= UNLOAD_DRAIN;
             end
           end
@@ -204,12 +222,19 @@ module vx_output_unit #(
       buffer_q <= unload_buffer;
       row_code_q <= unload_desc.row_code;
       row_short_q <= unload_desc.row_short;
+      col_code_q <= unload_desc.col_code;
+      col_short_q <= unload_desc.col_short;
       status_q <= unload_status;
       last_beat <= last_data_bit[POS_W-1-:BEAT_W];
       last_beat_bits <= BITS_W'(last_data_bit[BITS_W-2:0]) + 1'b1;
       last_row <= pos_t'(code_k(
           unload_desc.col_code
       ) - 1) - pos_t'(SHORT_UNIT * unload_desc.col_short);
+      last_plane <= unload_desc.depth_en ? plane_t'(code_k(
+          unload_desc.depth_code
+      ) - 1) - plane_t'(SHORT_UNIT * unload_desc.depth_short) : '0;
+      plane_skip <= FLAT_ROW_W'(code_n(unload_desc.col_code) - code_k(unload_desc.col_code) + 1);
+      last_status_index <= STATUS_INDEX_W'(status_beat_count(unload_desc.depth_en) - 1);
     end
   end
 
@@ -227,10 +252,10 @@ module vx_output_unit #(
           buffer: buffer_q,
           row_code: row_code_q,
           row_short: row_short_q,
-          col_code: CODE_N64,
-          col_short: '0,
-          plane: '0,
-          row: FLAT_ROW_W'(row_q),
+          col_code: col_code_q,
+          col_short: col_short_q,
+          plane: plane_q,
+          row: flat_row_q,
           beat: beat_q
       };
 
@@ -256,128 +281,34 @@ module vx_output_unit #(
   // flush and status tokens pass the pipeline without a read
   always_comb begin
     array_unload_req = pipe_req;
-    array_unload_req.valid = pipe_valid_q[0] && pipe_token_q[0].kind == TOKEN_READ;
+    array_unload_req.valid = pipe_valid_q[0] && pipe_token_q[0].read;
   end
-
-  // status beats, padded to a power of two for the select
-  logic [(1<<STATUS_INDEX_W)-1:0][AXIS_OUT_W-1:0] status_beat;
-
-  assign status_beat = $bits(status_beat)'(status_beats(status_q));
 
   // bit packing
-  // bits above the fill level of the accumulator are kept at zero, so new
-  // bits are merged with an OR and the last data beat comes out padded
-  logic [ACCUMULATOR_W-1:0] accumulator_q;
-  logic [FILL_W-1:0] fill_q;
-  logic first_data_q;
-  logic [READ_W-1:0] read_bits;
-  logic [ACCUMULATOR_W-1:0] merged;
-  logic [FILL_W-1:0] fill_sum;
   logic push;
-  out_beat_t push_beat;
-  logic [ACCUMULATOR_W-1:0] accumulator_next;
-  logic [FILL_W-1:0] fill_next;
-
-  always_comb begin
-    read_bits = pack_data_q & READ_W'((32'd1 << pack_token_q.bits) - 1);
-    merged = accumulator_q | (ACCUMULATOR_W'(read_bits) << fill_q);
-    fill_sum = fill_q + FILL_W'(pack_token_q.bits);
-
-    push = 1'b0;
-    push_beat.data = merged[AXIS_OUT_W-1:0];
-    push_beat.user = {1'b0, first_data_q};
-    push_beat.last = 1'b0;
-    accumulator_next = accumulator_q;
-    fill_next = fill_q;
-
-    if (pack_valid_q) begin
-      case (pack_token_q.kind)
-        TOKEN_READ: begin
-          if (fill_sum >= FILL_W'(AXIS_OUT_W)) begin
-            push = 1'b1;
-            accumulator_next = merged >> AXIS_OUT_W;
-            fill_next = fill_sum - FILL_W'(AXIS_OUT_W);
-          end else begin
-            accumulator_next = merged;
-            fill_next = fill_sum;
-          end
-        end
-        TOKEN_FLUSH: begin
-          push = fill_q != '0;
-          push_beat.data = accumulator_q[AXIS_OUT_W-1:0];
-          accumulator_next = '0;
-          fill_next = '0;
-        end
-        default: begin
-          push = 1'b1;
-          push_beat.data = status_beat[pack_token_q.status_index];
-          // a block without data beats marks its first status beat
-          push_beat.user = {1'b1, first_data_q};
-          push_beat.last = pack_token_q.status_index == STATUS_INDEX_W'(STATUS_BEATS_2D - 1);
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_q <= '0;
-      first_data_q <= 1'b0;
-    end else if (start) begin
-      fill_q <= '0;
-      first_data_q <= 1'b1;
-    end else begin
-      fill_q <= fill_next;
-      if (push) begin
-        first_data_q <= 1'b0;
-      end
-    end
-  end
-
-  // The accumulator is cleared in every idle cycle, not only at the start, to
-  // keep unload_ready off its flops. No token reads it before the start.
-  always_ff @(posedge clk) begin
-    if (state_q == UNLOAD_IDLE) begin
-      accumulator_q <= '0;
-    end else begin
-      accumulator_q <= accumulator_next;
-    end
-  end
-
-  // fifo write decided a cycle ahead
-  // The write enable of every fifo entry comes from a flop, because the fill
-  // sum behind push arrives too late for that fan-out. The flop repeats the
-  // packing decision on the token and fill level of the next cycle. A block
-  // starts only with the read pipeline empty, so the clear of the fill level
-  // at a start is left out to keep unload_ready off this flop.
-  token_kind_e next_kind;
-  logic [BITS_W-1:0] next_bits;
-  logic [FILL_W-1:0] next_fill_sum;
-  logic push_next;
   logic push_q;
+  out_beat_t push_beat;
 
-  assign next_kind = pipe_token_q[PIPE_STAGES-1].kind;
-  assign next_bits = pipe_token_q[PIPE_STAGES-1].bits;
-  assign next_fill_sum = fill_next + FILL_W'(next_bits);
-
-  always_comb begin
-    push_next = 1'b0;
-    if (pipe_valid_q[PIPE_STAGES-1]) begin
-      case (next_kind)
-        TOKEN_READ: push_next = next_fill_sum >= FILL_W'(AXIS_OUT_W);
-        TOKEN_FLUSH: push_next = fill_next != '0;
-        default: push_next = 1'b1;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_q <= 1'b0;
-    end else begin
-      push_q <= push_next;
-    end
-  end
+  vx_output_packer #(
+      .token_t(token_t),
+      .beat_t(out_beat_t),
+      .READ_W(READ_W),
+      .STATUS_INDEX_W(STATUS_INDEX_W)
+  ) u_packer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .idle(idle),
+      .status(status_q),
+      .pack_valid(pack_valid_q),
+      .pack_token(pack_token_q),
+      .pack_data(pack_data_q),
+      .next_valid(pipe_valid_q[PIPE_STAGES-1]),
+      .next_token(pipe_token_q[PIPE_STAGES-1]),
+      .push(push),
+      .push_beat(push_beat),
+      .fifo_write(push_q)
+  );
 
   // output fifo
   logic fifo_in_ready;
@@ -421,44 +352,20 @@ module vx_output_unit #(
   assign status_sent = done_q;
   assign sent_status = status_q;
 
-  // next listed row
-  // The rows still to come are searched by their group of 16 first and then
-  // within that group, so that the search fits the cycle in which a row's
-  // last read is issued.
-  logic [ROW_GROUPS-1:0] group_pending;
-  logic [GROUP_W-1:0] next_group;
-  logic [GROUP_ROWS-1:0] group_rows;
-  logic [GROUP_ROW_W-1:0] next_group_row;
-
-  always_comb begin
-    for (int unsigned g = 0; g < ROW_GROUPS; g++) begin
-      group_pending[g] = |pending_q[GROUP_ROWS*g+:GROUP_ROWS];
-    end
-    next_group = '0;
-    for (int g = ROW_GROUPS - 1; g >= 0; g--) begin
-      if (group_pending[g]) next_group = GROUP_W'(g);
-    end
-    group_rows = pending_q[GROUP_ROWS*next_group+:GROUP_ROWS];
-    next_group_row = '0;
-    for (int r = GROUP_ROWS - 1; r >= 0; r--) begin
-      if (group_rows[r]) next_group_row = GROUP_ROW_W'(r);
-    end
-  end
-
-  assign next_row = {next_group, next_group_row};
-  assign more_rows = |group_pending && next_row <= last_row;
+  // listed rows of a row-only block
   assign take_row = row_only_q
-      && (state_q == UNLOAD_SEEK || (state_q == UNLOAD_READ && issue && beat_q == last_beat));
+      && (state_q == UNLOAD_SEEK || (state_q == UNLOAD_READ && issue && row_end));
 
-  // Load the map in every idle cycle, as the accumulator is cleared, to keep
-  // unload_ready off the enables of its flops.
-  always_ff @(posedge clk) begin
-    if (state_q == UNLOAD_IDLE) begin
-      pending_q <= unload_desc.row_map;
-    end else if (take_row) begin
-      pending_q[next_row] <= 1'b0;
-    end
-  end
+  vx_output_row_seek u_row_seek (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(idle),
+      .row_map(unload_desc.row_map),
+      .take(take_row),
+      .last_row(last_row),
+      .next_row(next_row),
+      .more_rows(more_rows)
+  );
 
 `ifndef SYNTHESIS
   logic busy;
@@ -467,25 +374,34 @@ module vx_output_unit #(
   short_t row_short_seen;
   short_t col_short_seen;
   logic row_only_seen;
+  logic depth_seen;
   logic [MAX_N-1:0] row_map_seen;
   int unsigned row_words;
+  int unsigned block_rows;
   int unsigned data_rows;
+  int unsigned data_planes;
+  int unsigned read_plane_row;
   logic [BLOCK_COUNT_W-1:0] data_beats_q;
   logic [BLOCK_COUNT_W-1:0] expected_data_beats;
   logic [BLOCK_COUNT_W-1:0] beats_q;
-  logic [COUNT_W-1:0] rows_read_q;
+  logic [STATUS_INDEX_W:0] status_pushed_q;
+  line_count_t rows_read_q;
   logic read_seen_q;
-  pos_t read_row_q;
+  flat_row_t read_row_q;
   logic [BEAT_W-1:0] read_beat_q;
 
   always_ff @(posedge clk) begin
     if (start) begin
-      row_code_seen  <= unload_desc.row_code;
-      col_code_seen  <= unload_desc.col_code;
+      row_code_seen <= unload_desc.row_code;
+      col_code_seen <= unload_desc.col_code;
       row_short_seen <= unload_desc.row_short;
       col_short_seen <= unload_desc.col_short;
-      row_only_seen  <= unload_desc.row_only;
-      row_map_seen   <= unload_desc.row_map;
+      row_only_seen <= unload_desc.row_only;
+      depth_seen <= unload_desc.depth_en;
+      row_map_seen <= unload_desc.row_map;
+      data_planes <= unload_desc.depth_en ? line_k(
+          unload_desc.depth_code, unload_desc.depth_short
+      ) : 1;
     end
   end
 
@@ -499,21 +415,27 @@ module vx_output_unit #(
 
   assign busy = state_q != UNLOAD_IDLE && state_q != UNLOAD_RELEASE;
   assign row_words = line_words(row_code_seen, row_short_seen);
+  assign block_rows = line_n(col_code_seen, col_short_seen);
   assign expected_data_beats = BLOCK_COUNT_W'((line_k(
       row_code_seen, row_short_seen
-  ) * data_rows + 63) / 64);
+  ) * data_rows * data_planes + 63) / 64);
+  assign read_plane_row = 32'(array_unload_req.row) - 32'(array_unload_req.plane) * block_rows;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_beats_q <= '0;
       beats_q <= '0;
+      status_pushed_q <= '0;
     end else if (start) begin
       data_beats_q <= '0;
       beats_q <= '0;
+      status_pushed_q <= '0;
     end else if (push) begin
       beats_q <= beats_q + 1'b1;
       if (!push_beat.user[1]) begin
         data_beats_q <= data_beats_q + 1'b1;
+      end else begin
+        status_pushed_q <= status_pushed_q + 1'b1;
       end
     end
   end
@@ -526,14 +448,14 @@ module vx_output_unit #(
       rows_read_q <= '0;
       read_seen_q <= 1'b0;
     end else if (array_unload_req.valid) begin
-      rows_read_q <= rows_read_q + COUNT_W'(array_unload_req.beat == '0);
+      rows_read_q <= rows_read_q + LINE_COUNT_W'(array_unload_req.beat == '0);
       read_seen_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (array_unload_req.valid) begin
-      read_row_q  <= array_unload_req.row[POS_W-1:0];
+      read_row_q  <= array_unload_req.row;
       read_beat_q <= array_unload_req.beat;
     end
   end
@@ -551,10 +473,6 @@ module vx_output_unit #(
       m_dec_tlast
   ))
   else $error("vx_output_unit: output beat withdrawn or changed while stalled");
-
-  a_push_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) push_q == push)
-  else $error("vx_output_unit: fifo write flop differs from the packing decision");
 
   a_start_with_empty_pipeline :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> pipe_valid_q == '0 && !pack_valid_q)
@@ -576,21 +494,43 @@ module vx_output_unit #(
       unload_desc.row_code, unload_desc.row_short
   )) == '0);
 
+  // a 2D block has no plane map and no depth-line count
+  a_status_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> unload_status.depth == unload_desc.depth_en && (unload_desc.depth_en
+      ? (unload_status.fail_plane_map >> line_n(
+      unload_desc.depth_code, unload_desc.depth_short
+  )) == '0 : unload_status.fail_plane_map == '0 && unload_status.fail_depth_count == '0))
+  else $error("vx_output_unit: third-dimension fields of the status disagree with the descriptor");
+
+  a_row_only_2d :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> !(unload_desc.row_only && unload_desc.depth_en))
+  else $error("vx_output_unit: row-only block with a depth code");
+
   a_read_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_unload_req.valid
-      |-> array_unload_req.row[POS_W-1:0] <= last_row && array_unload_req.beat <= last_beat);
+      array_unload_req.valid |-> 32'(array_unload_req.row) >= 32'(array_unload_req.plane) * block_rows
+      && read_plane_row <= 32'(last_row) && array_unload_req.plane <= last_plane &&
+      array_unload_req.beat <= last_beat)
+  else
+    $error(
+        "vx_output_unit: read of flat row %0d in plane %0d outside the data",
+        array_unload_req.row,
+        array_unload_req.plane
+    );
 
   a_read_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_unload_req.valid |-> 32'(array_unload_req.row[POS_W-1:0]) < line_k(
+      array_unload_req.valid |-> read_plane_row < line_k(
       col_code_seen, col_short_seen
-  ) && 2 * 32'(array_unload_req.beat) < row_words && array_unload_req.row_code == row_code_seen &&
-      array_unload_req.row_short == row_short_seen)
+  ) && 32'(array_unload_req.plane) < data_planes && 2 * 32'(array_unload_req.beat) < row_words &&
+      array_unload_req.row_code == row_code_seen && array_unload_req.row_short == row_short_seen &&
+      array_unload_req.col_code == col_code_seen && array_unload_req.col_short == col_short_seen)
   else
     $error(
-        "vx_output_unit: read of row %0d beat %0d outside the block",
-        array_unload_req.row[POS_W-1:0],
+        "vx_output_unit: read of flat row %0d beat %0d outside the block",
+        array_unload_req.row,
         array_unload_req.beat
     );
 
@@ -607,11 +547,10 @@ module vx_output_unit #(
       unload_desc.row_code
   ) && 32'(unload_desc.col_short) <= short_max(
       unload_desc.col_code
-  ))
+  ) && (!unload_desc.depth_en || 32'(unload_desc.depth_short) <= short_max(
+      unload_desc.depth_code
+  )))
   else $error("vx_output_unit: shortening past n/16 of its code");
-
-  a_fill_below_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_q < FILL_W'(AXIS_OUT_W));
 
   a_data_beat_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -623,24 +562,54 @@ module vx_output_unit #(
   assert property (@(posedge clk) disable iff (!rst_n) push |-> push_beat.user[0] == (beats_q == '0))
   else $error("vx_output_unit: first-beat marker on beat %0d of a block", $sampled(beats_q));
 
+  a_status_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push && push_beat.user[1] |-> pack_token_q.status_index == STATUS_INDEX_W'(status_pushed_q))
+  else $error("vx_output_unit: status beat %0d out of order", pack_token_q.status_index);
+
+  // tlast on beat 10 of a 2D block and on beat 11 of a 3D block
+  a_status_beat_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push && push_beat.user[1]
+      |-> push_beat.last == (32'(status_pushed_q) + 1 == status_beat_count(
+      depth_seen
+  )))
+  else $error("vx_output_unit: tlast on status beat %0d", $sampled(status_pushed_q));
+
   a_rows_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       push && push_beat.user[1] && pack_token_q.status_index == '0
-      |-> 32'(rows_read_q) == data_rows)
-  else $error("vx_output_unit: %0d rows read, %0d expected", $sampled(rows_read_q), data_rows);
+      |-> 32'(rows_read_q) == data_rows * data_planes)
+  else
+    $error(
+        "vx_output_unit: %0d rows read, %0d expected",
+        $sampled(
+            rows_read_q
+        ),
+        data_rows * data_planes
+    );
 
   a_read_listed_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       array_unload_req.valid && row_only_seen |-> row_map_seen[array_unload_req.row[POS_W-1:0]])
-  else $error("vx_output_unit: read of unlisted row %0d", $sampled(array_unload_req.row[POS_W-1:0]));
+  else $error("vx_output_unit: read of unlisted row %0d", $sampled(array_unload_req.row));
 
-  // rows in increasing order, and the beats of a row one after another
+  // flat rows in increasing order, and the beats of a row one after another
   a_read_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       array_unload_req.valid |-> ((array_unload_req.beat == '0)
-      ? !read_seen_q || array_unload_req.row[POS_W-1:0] > read_row_q
-      : read_seen_q && array_unload_req.row[POS_W-1:0] == read_row_q && array_unload_req.beat == read_beat_q + 1'b1))
-  else $error("vx_output_unit: row %0d read out of order", $sampled(array_unload_req.row[POS_W-1:0]));
+      ? !read_seen_q || array_unload_req.row > read_row_q
+      : read_seen_q && array_unload_req.row == read_row_q && array_unload_req.beat == read_beat_q + 1'b1))
+  else $error("vx_output_unit: flat row %0d read out of order", $sampled(array_unload_req.row));
+
+  // flat row z n_c' + r as stepped, checked against the product
+  a_flat_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == UNLOAD_READ && !row_only_q |-> 32'(flat_row_q) == 32'(plane_q) * block_rows + 32'(
+      row_q
+  ))
+  else
+    $error("vx_output_unit: flat row %0d is not row %0d of plane %0d", flat_row_q, row_q, plane_q);
 
   a_seek_only_row_only :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == UNLOAD_SEEK |-> row_only_q);

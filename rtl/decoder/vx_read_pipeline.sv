@@ -22,6 +22,7 @@ module vx_read_pipeline #(
 
   logic [STAGES-1:0] stage_valid_q;
   token_t [STAGES-1:0] stage_token_q;
+  logic [$bits(issue_req.plane)-1:0] request_plane_q;
   logic [$bits(issue_req.row)-1:0] request_row_q;
   logic [$bits(issue_req.beat)-1:0] request_beat_q;
   logic capture_valid_q;
@@ -41,8 +42,9 @@ module vx_read_pipeline #(
   always_ff @(posedge clk) begin
     stage_token_q <= {stage_token_q[STAGES-2:0], issue_token};
     if (issue_req.valid) begin
-      request_row_q  <= issue_req.row;
-      request_beat_q <= issue_req.beat;
+      request_plane_q <= issue_req.plane;
+      request_row_q   <= issue_req.row;
+      request_beat_q  <= issue_req.beat;
     end
     if (stage_valid_q[STAGES-1]) begin
       capture_token_q <= stage_token_q[STAGES-1];
@@ -50,11 +52,12 @@ module vx_read_pipeline #(
     end
   end
 
-  // The row and beat of a read are registered at its issue. The other fields
-  // come from registers of the unit that hold through the block.
+  // The plane, row and beat of a read are registered at its issue. The other
+  // fields come from registers of the unit that hold through the block.
   always_comb begin
     array_req       = issue_req;
     array_req.valid = stage_valid_q[0];
+    array_req.plane = request_plane_q;
     array_req.row   = request_row_q;
     array_req.beat  = request_beat_q;
   end
