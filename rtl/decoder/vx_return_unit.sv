@@ -23,6 +23,7 @@ module vx_return_unit #(
 
   localparam int unsigned BEAT_W = 4;
   localparam int unsigned ROWS_W = POS_W + 1;
+  localparam int unsigned PLANES_W = PLANE_W + 1;
   localparam int unsigned PIPE_STAGES = ARRAY_RETURN_LATENCY + 1;
 
   // A read reaches the fifo PIPE_STAGES + 1 cycles after its issue. The fifo
@@ -66,21 +67,56 @@ module vx_return_unit #(
   logic [1:0] buffer_q;
   code_e row_code_q;
   short_t row_short_q;
+  code_e col_code_q;
+  short_t col_short_q;
   logic [ROWS_W-1:0] rows_q;
+  logic [PLANES_W-1:0] planes_q;
+  line_count_t lines_q;
   pos_t stride_q;
-  pos_t last_line_q;
+  logic [PLANE_STEP_W-1:0] stride_planes_q;
+  flat_row_t flat_stride_q;
+  flat_row_t last_line_q;
   logic [BEAT_W-1:0] last_beat_q;
   pos_t row_q;
-  pos_t line_q;
+  plane_t plane_q;
+  flat_row_t flat_row_q;
+  flat_row_t line_q;
   logic [BEAT_W-1:0] beat_q;
   logic first_q;
 
   // frame geometry
-  // the last beat of a line is bits 7 to 4 of n_r' - 1
+  // The last beat of a line is bits 7 to 4 of n_r' - 1. A 2D block is one
+  // plane. The pushed stride and offset are put back together from their
+  // plane quotients by shifts and adds once per block.
   logic [ROWS_W-1:0] start_rows;
+  logic [PLANES_W-1:0] start_planes;
+  line_count_t start_lines;
+  flat_row_t start_flat_stride;
+  flat_row_t start_flat_row;
   logic [BEAT_W-1:0] start_last_beat;
 
+  function automatic line_count_t scaled_rows(logic [ROWS_W-1:0] rows, logic [PLANES_W-1:0] factor);
+    line_count_t sum;
+    sum = '0;
+    for (int b = 0; b < PLANES_W; b++) begin
+      if (factor[b]) begin
+        sum = sum + (LINE_COUNT_W'(rows) << b);
+      end
+    end
+    return sum;
+  endfunction
+
   assign start_rows = ROWS_W'(line_n(unload_desc.col_code, unload_desc.col_short));
+  assign start_planes = unload_desc.depth_en ? PLANES_W'(line_n(
+      unload_desc.depth_code, unload_desc.depth_short
+  )) : PLANES_W'(1);
+  assign start_lines = scaled_rows(start_rows, start_planes);
+  assign start_flat_stride = FLAT_ROW_W'(scaled_rows(
+      start_rows, PLANES_W'(unload_desc.stride_planes)
+  ) + LINE_COUNT_W'(unload_desc.stride));
+  assign start_flat_row = FLAT_ROW_W'(scaled_rows(
+      start_rows, PLANES_W'(unload_desc.offset_planes)
+  ) + LINE_COUNT_W'(unload_desc.offset));
   assign start_last_beat = BEAT_W'((line_n(
       unload_desc.row_code, unload_desc.row_short
   ) - 1) >> (POS_W - BEAT_W));
@@ -103,15 +139,39 @@ module vx_return_unit #(
   assign line_end = beat_q == last_beat_q;
   assign frame_end = line_end && line_q == last_line_q;
 
-  // next row in channel order
-  // row + stride stays below 2 n_c', so one conditional subtract reduces it
+  // next flat row in channel order
+  // The row steps by the stride and carries into the plane, and the plane
+  // steps by the plane quotient and wraps at n_d'. The flat row steps by the
+  // pushed stride beside them and wraps at n_d' n_c' by its own compare, to
+  // keep it off the carry chain. Each sum stays below twice its bound, so one
+  // conditional subtract reduces it.
   logic [ROWS_W-1:0] row_sum;
   logic [ROWS_W:0] row_wrapped;
+  logic row_carry;
   pos_t next_row;
+  logic [PLANES_W-1:0] plane_sum;
+  logic [PLANES_W:0] plane_wrapped;
+  logic plane_wrap;
+  plane_t next_plane;
+  line_count_t flat_sum;
+  logic [LINE_COUNT_W:0] flat_wrapped;
+  logic flat_wrap;
+  flat_row_t next_flat_row;
 
   assign row_sum = ROWS_W'(row_q) + ROWS_W'(stride_q);
   assign row_wrapped = {1'b0, row_sum} - {1'b0, rows_q};
-  assign next_row = row_wrapped[ROWS_W] ? row_sum[POS_W-1:0] : row_wrapped[POS_W-1:0];
+  assign row_carry = !row_wrapped[ROWS_W];
+  assign next_row = row_carry ? row_wrapped[POS_W-1:0] : row_sum[POS_W-1:0];
+
+  assign plane_sum = PLANES_W'(plane_q) + PLANES_W'(stride_planes_q) + PLANES_W'(row_carry);
+  assign plane_wrapped = {1'b0, plane_sum} - {1'b0, planes_q};
+  assign plane_wrap = !plane_wrapped[PLANES_W];
+  assign next_plane = plane_wrap ? plane_wrapped[PLANE_W-1:0] : plane_sum[PLANE_W-1:0];
+
+  assign flat_sum = LINE_COUNT_W'(flat_row_q) + LINE_COUNT_W'(flat_stride_q);
+  assign flat_wrapped = {1'b0, flat_sum} - {1'b0, lines_q};
+  assign flat_wrap = !flat_wrapped[LINE_COUNT_W];
+  assign next_flat_row = flat_wrap ? flat_wrapped[FLAT_ROW_W-1:0] : flat_sum[FLAT_ROW_W-1:0];
 
   // read issue
   token_t issue_token;
@@ -121,18 +181,22 @@ module vx_return_unit #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= RETURN_IDLE;
-      row_q   <= '0;
-      line_q  <= '0;
-      beat_q  <= '0;
+      row_q <= '0;
+      plane_q <= '0;
+      flat_row_q <= '0;
+      line_q <= '0;
+      beat_q <= '0;
       first_q <= 1'b0;
     end else begin
       case (state_q)
         RETURN_IDLE: begin
           if (start) begin
             state_q <= RETURN_READ;
-            row_q   <= unload_desc.offset;
-            line_q  <= '0;
-            beat_q  <= '0;
+            row_q <= unload_desc.offset;
+            plane_q <= plane_t'(unload_desc.offset_planes);
+            flat_row_q <= start_flat_row;
+            line_q <= '0;
+            beat_q <= '0;
             first_q <= 1'b1;
           end
         end
@@ -143,7 +207,9 @@ module vx_return_unit #(
               beat_q <= beat_q + 1'b1;
             end else begin
               beat_q <= '0;
-              row_q  <= next_row;
+              row_q <= next_row;
+              plane_q <= next_plane;
+              flat_row_q <= next_flat_row;
               line_q <= line_q + 1'b1;
               if (frame_end) begin
                 state_q <= RETURN_DRAIN;
@@ -166,9 +232,15 @@ module vx_return_unit #(
       buffer_q <= unload_buffer;
       row_code_q <= unload_desc.row_code;
       row_short_q <= unload_desc.row_short;
+      col_code_q <= unload_desc.col_code;
+      col_short_q <= unload_desc.col_short;
       rows_q <= start_rows;
+      planes_q <= start_planes;
+      lines_q <= start_lines;
       stride_q <= unload_desc.stride;
-      last_line_q <= pos_t'(start_rows - 1'b1);
+      stride_planes_q <= unload_desc.stride_planes;
+      flat_stride_q <= start_flat_stride;
+      last_line_q <= FLAT_ROW_W'(start_lines - 1'b1);
       last_beat_q <= start_last_beat;
     end
   end
@@ -190,10 +262,10 @@ module vx_return_unit #(
           buffer: buffer_q,
           row_code: row_code_q,
           row_short: row_short_q,
-          col_code: CODE_N64,
-          col_short: '0,
-          plane: '0,
-          row: FLAT_ROW_W'(row_q),
+          col_code: col_code_q,
+          col_short: col_short_q,
+          plane: plane_q,
+          row: flat_row_q,
           beat: beat_q
       };
 
@@ -260,26 +332,45 @@ module vx_return_unit #(
   int unsigned expected_beats;
   int unsigned pushed_beats_q;
   int unsigned row_words;
-  logic [MAX_N-1:0] rows_seen_q;
+  int unsigned first_flat_row_q;
+  int unsigned pushed_stride_q;
+  int unsigned request_line_q;
+  int unsigned expected_flat_row;
+  logic [MAX_FLAT_ROWS-1:0] rows_seen_q;
 
   assign busy = state_q != RETURN_IDLE && state_q != RETURN_RELEASE;
   assign row_words = line_words(row_code_q, row_short_q);
-  assign expected_beats = 32'(rows_q) * ((row_words + 1) / 2);
+  assign expected_beats = 32'(lines_q) * ((row_words + 1) / 2);
+
+  // line i of the frame is flat row (offset + stride i) mod n_d' n_c'
+  assign expected_flat_row = (first_flat_row_q + pushed_stride_q * request_line_q) % 32'(lines_q);
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      first_flat_row_q <= 32'(unload_desc.offset_planes) * 32'(start_rows) + 32'(unload_desc.offset);
+      pushed_stride_q <= 32'(unload_desc.stride_planes) * 32'(start_rows) + 32'(unload_desc.stride);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pushed_beats_q <= 0;
+      request_line_q <= 0;
       rows_seen_q <= '0;
     end else begin
       if (start) begin
         pushed_beats_q <= 0;
+        request_line_q <= 0;
         rows_seen_q <= '0;
       end else begin
         if (capture_valid_q) begin
           pushed_beats_q <= pushed_beats_q + 1;
         end
         if (array_return_req.valid && array_return_req.beat == '0) begin
-          rows_seen_q[array_return_req.row[POS_W-1:0]] <= 1'b1;
+          rows_seen_q[array_return_req.row] <= 1'b1;
+        end
+        if (array_return_req.valid && array_return_req.beat == last_beat_q) begin
+          request_line_q <= request_line_q + 1;
         end
       end
     end
@@ -334,8 +425,10 @@ module vx_return_unit #(
 
   a_interleave_reduced :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start |-> ROWS_W'(unload_desc.stride) < start_rows && ROWS_W'(unload_desc.offset) < start_rows)
-  else $error("vx_return_unit: stride or offset not below n_c'");
+      start |-> ROWS_W'(unload_desc.stride) < start_rows && ROWS_W'(unload_desc.offset) < start_rows
+      && (unload_desc.depth_en ? PLANES_W'(unload_desc.offset_planes) < start_planes
+      : unload_desc.stride_planes == '0 && unload_desc.offset_planes == '0))
+  else $error("vx_return_unit: stride or offset not reduced by n_c'");
 
   a_shortening_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -343,30 +436,58 @@ module vx_return_unit #(
       unload_desc.row_code
   ) && 32'(unload_desc.col_short) <= short_max(
       unload_desc.col_code
-  ))
+  ) && (!unload_desc.depth_en || 32'(unload_desc.depth_short) <= short_max(
+      unload_desc.depth_code
+  )))
   else $error("vx_return_unit: shortening past n/16 of its code");
+
+  a_block_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> 32'(start_rows) * 32'(start_planes) <= MAX_FLAT_ROWS)
+  else $error("vx_return_unit: %0d flat rows", 32'(start_rows) * 32'(start_planes));
 
   a_row_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_return_req.valid |-> ROWS_W'(array_return_req.row) < rows_q &&
+      array_return_req.valid |-> LINE_COUNT_W'(array_return_req.row) < lines_q &&
+      PLANES_W'(array_return_req.plane) < planes_q &&
+      32'(array_return_req.row) >= 32'(array_return_req.plane) * 32'(rows_q) &&
+      32'(array_return_req.row) < (32'(array_return_req.plane) + 1) * 32'(rows_q) &&
       array_return_req.beat <= last_beat_q && 2 * 32'(array_return_req.beat) < row_words)
   else
     $error(
-        "vx_return_unit: read of row %0d beat %0d outside the block",
+        "vx_return_unit: read of flat row %0d in plane %0d beat %0d outside the block",
         array_return_req.row,
+        array_return_req.plane,
         array_return_req.beat
     );
 
+  a_channel_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_return_req.valid |-> 32'(array_return_req.row) == expected_flat_row)
+  else
+    $error(
+        "vx_return_unit: line %0d reads flat row %0d, %0d expected",
+        request_line_q,
+        array_return_req.row,
+        expected_flat_row
+    );
+
+  // the plane wraps exactly when the flat row passes n_d' n_c'
+  a_wraps_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == RETURN_READ |-> plane_wrap == flat_wrap)
+  else $error("vx_return_unit: plane and flat row wrap apart from flat row %0d", flat_row_q);
+
   a_row_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      array_return_req.valid && array_return_req.beat == '0 |-> !rows_seen_q[array_return_req.row[POS_W-1:0]])
-  else $error("vx_return_unit: row %0d read twice in one frame", array_return_req.row);
+      array_return_req.valid && array_return_req.beat == '0 |-> !rows_seen_q[array_return_req.row])
+  else $error("vx_return_unit: flat row %0d read twice in one frame", array_return_req.row);
 
   a_every_row_read :
   assert property (@(posedge clk) disable iff (!rst_n) return_done |-> $countones(
       rows_seen_q
-  ) == 32'(rows_q))
-  else $error("vx_return_unit: frame ended with %0d of %0d rows", $countones(rows_seen_q), rows_q);
+  ) == 32'(lines_q))
+  else $error("vx_return_unit: frame ended with %0d of %0d rows", $countones(rows_seen_q), lines_q);
 
   a_beat_count :
   assert property (@(posedge clk) disable iff (!rst_n)
