@@ -45,8 +45,9 @@ module vx_return_unit #(
     );
   end
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RETURN_IDLE,
+    RETURN_SETUP,
     RETURN_READ,
     RETURN_DRAIN,
     RETURN_RELEASE
@@ -86,14 +87,17 @@ module vx_return_unit #(
 
   // frame geometry
   // The last beat of a line is bits 7 to 4 of n_r' - 1. A 2D block is one
-  // plane. The pushed stride and offset are put back together from their
-  // plane quotients by shifts and adds once per block.
+  // plane and takes its flat stride, first flat row and line count straight
+  // from the descriptor. A 3D block spends a setup cycle after the start, in
+  // which the pushed stride, the offset and n_d' n_c' are put back together
+  // from the registered plane quotients by shifts and adds. The descriptor
+  // arrives late in the start cycle and leaves no room for them there.
   logic [ROWS_W-1:0] start_rows;
   logic [PLANES_W-1:0] start_planes;
-  line_count_t start_lines;
-  flat_row_t start_flat_stride;
-  flat_row_t start_flat_row;
   logic [BEAT_W-1:0] start_last_beat;
+  logic [PLANE_STEP_W-1:0] offset_planes_q;
+  line_count_t setup_lines;
+  logic setup;
 
   function automatic line_count_t scaled_rows(logic [ROWS_W-1:0] rows, logic [PLANES_W-1:0] factor);
     line_count_t sum;
@@ -110,13 +114,8 @@ module vx_return_unit #(
   assign start_planes = unload_desc.depth_en ? PLANES_W'(line_n(
       unload_desc.depth_code, unload_desc.depth_short
   )) : PLANES_W'(1);
-  assign start_lines = scaled_rows(start_rows, start_planes);
-  assign start_flat_stride = FLAT_ROW_W'(scaled_rows(
-      start_rows, PLANES_W'(unload_desc.stride_planes)
-  ) + LINE_COUNT_W'(unload_desc.stride));
-  assign start_flat_row = FLAT_ROW_W'(scaled_rows(
-      start_rows, PLANES_W'(unload_desc.offset_planes)
-  ) + LINE_COUNT_W'(unload_desc.offset));
+  assign setup = state_q == RETURN_SETUP;
+  assign setup_lines = scaled_rows(rows_q, planes_q);
   assign start_last_beat = BEAT_W'((line_n(
       unload_desc.row_code, unload_desc.row_short
   ) - 1) >> (POS_W - BEAT_W));
@@ -191,14 +190,18 @@ module vx_return_unit #(
       case (state_q)
         RETURN_IDLE: begin
           if (start) begin
-            state_q <= RETURN_READ;
+            state_q <= unload_desc.depth_en ? RETURN_SETUP : RETURN_READ;
             row_q <= unload_desc.offset;
             plane_q <= plane_t'(unload_desc.offset_planes);
-            flat_row_q <= start_flat_row;
+            flat_row_q <= FLAT_ROW_W'(unload_desc.offset);
             line_q <= '0;
             beat_q <= '0;
             first_q <= 1'b1;
           end
+        end
+        RETURN_SETUP: begin
+          state_q <= RETURN_READ;
+          flat_row_q <= FLAT_ROW_W'(scaled_rows(rows_q, PLANES_W'(offset_planes_q))) + flat_row_q;
         end
         RETURN_READ: begin
           if (issue) begin
@@ -236,12 +239,22 @@ module vx_return_unit #(
       col_short_q <= unload_desc.col_short;
       rows_q <= start_rows;
       planes_q <= start_planes;
-      lines_q <= start_lines;
       stride_q <= unload_desc.stride;
       stride_planes_q <= unload_desc.stride_planes;
-      flat_stride_q <= start_flat_stride;
-      last_line_q <= FLAT_ROW_W'(start_lines - 1'b1);
+      offset_planes_q <= unload_desc.offset_planes;
       last_beat_q <= start_last_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      lines_q <= LINE_COUNT_W'(start_rows);
+      flat_stride_q <= FLAT_ROW_W'(unload_desc.stride);
+      last_line_q <= FLAT_ROW_W'(start_rows - 1'b1);
+    end else if (setup) begin
+      lines_q <= setup_lines;
+      flat_stride_q <= FLAT_ROW_W'(scaled_rows(rows_q, PLANES_W'(stride_planes_q))) + flat_stride_q;
+      last_line_q <= FLAT_ROW_W'(setup_lines - 1'b1);
     end
   end
 
