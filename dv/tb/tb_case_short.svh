@@ -17,6 +17,9 @@
       if (refused_rows[r][REFUSED_REASON+REASON_SHORTENING]) shortening_refusals++;
       if (refused_rows[r][REFUSED_REASON+REASON_STRIDE]) stride_refusals++;
       if (refused_rows[r][REFUSED_REASON+REASON_ROW_ONLY]) row_rule_refusals++;
+      if (refused_rows[r][REFUSED_KIND+:4] == 0 ? refused_rows[r][DESC_DEPTH_CODE+:2] != 2'd0 :
+          refused_rows[r][160+ENC_DESC_DEPTH_CODE+:2] != 2'd0)
+        depth_refusals++;
     end
     llr_enabled = 1'b1;
     enc_enabled = 1'b1;
@@ -43,6 +46,17 @@
         continue;
       end
       cycles = (first_beat_cycle[first+count-1] - first_beat_cycle[first]) / (count - 1);
+      if (words[DESC_DEPTH_CODE+:2] != 2'd0) begin
+        code_e depth_code;
+        depth_code = code_e'(words[DESC_DEPTH_CODE+:2] - 2'd1);
+        $display("rate: 3D %0d x %0d x %0d p %0d: %0d bits, %0d cycles, %0.1f MB/s, estimate %0d, enable %0d",
+                 line_n(code_e'(words[1:0]), short_t'(words[24:20])),
+                 line_n(code_e'(words[3:2]), short_t'(words[29:25])),
+                 line_n(depth_code, short_t'(words[74:70])), words[10:8], bits, cycles,
+                 real'(bits) * 425.0 / (8.0 * real'(cycles)), rate_rows[g][95:64],
+                 dec_out[status_start(first)+2][31:0]);
+        continue;
+      end
       $display("rate: (%0d,%0d) x (%0d,%0d) short %0d x %0d p %0d: %0d bits, %0d cycles, %0.1f MB/s, estimate %0d, enable %0d",
                line_n(code_e'(words[1:0]), short_t'(words[24:20])),
                line_k(code_e'(words[1:0]), short_t'(words[24:20])),

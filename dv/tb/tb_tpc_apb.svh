@@ -140,7 +140,8 @@
         block = (reset_taken ? first_after_reset : 0) + done - 1;
       end
       if (w == 5 && race_armed) race_release <= 1'b1;
-      beat = done == 0 ? '0 : dec_out[status_start(block)+w/2][63:0];
+      beat = '0;
+      if (done != 0 && w / 2 < status_count(block)) beat = dec_out[status_start(block)+w/2][63:0];
       apb_checks++;
       if (data !== beat[32*(w%2)+:32]) begin
         $display("error: %sLAST_STATUS%0d of tag %h read %h, expected %h", what, w,

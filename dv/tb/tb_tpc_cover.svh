@@ -1,5 +1,5 @@
   // cover points of the test plan
-  localparam int unsigned NUM_COVERS = 88;
+  localparam int unsigned NUM_COVERS = 102;
   localparam int unsigned COVER_CODES = 0;
   localparam int unsigned COVER_EARLY_EXIT = 9;
   localparam int unsigned COVER_ZERO_EXIT = 10;
@@ -74,6 +74,20 @@
   localparam int unsigned COVER_ROW_FRAMING = 85;
   localparam int unsigned COVER_ROW_REFUSED = 86;
   localparam int unsigned COVER_ROW_RESET_MID = 87;
+  localparam int unsigned COVER_THIRD = 88;
+  localparam int unsigned COVER_THIRD_SUCCESS = 89;
+  localparam int unsigned COVER_THIRD_FAILED = 90;
+  localparam int unsigned COVER_THIRD_EARLY_EXIT = 91;
+  localparam int unsigned COVER_THIRD_ZERO_EXIT = 92;
+  localparam int unsigned COVER_THIRD_OVERLOAD = 93;
+  localparam int unsigned COVER_THIRD_DEPTH_LONG = 94;
+  localparam int unsigned COVER_THIRD_DEPTH_ODD = 95;
+  localparam int unsigned COVER_THIRD_RET_FRAME = 96;
+  localparam int unsigned COVER_THIRD_DEPTH_BEAT = 97;
+  localparam int unsigned COVER_THIRD_HINTED = 98;
+  localparam int unsigned COVER_THIRD_RESET_MID = 99;
+  localparam int unsigned COVER_THIRD_REFUSED = 100;
+  localparam int unsigned COVER_THIRD_SWITCH = 101;
   localparam int unsigned BACK_TO_BACK_CYCLES = 16;
   localparam int unsigned HINT_BACK_TO_BACK_CYCLES = 32;
   localparam int unsigned FRAMING_FLAGS = 4;
@@ -88,6 +102,7 @@
   logic ret_done_event;
   logic [3:0] frame_limit;
   logic row_block_done;
+  logic third_block_done;
 
   assign ret_done_event = tb_rst_n && m_ret_tvalid && m_ret_tready && m_ret_tlast &&
       ret_frame_block < num_dec_blocks;
@@ -208,6 +223,27 @@
         block_done_flags[FLAG_EARLY_TLAST+:FRAMING_FLAGS] != '0;
     cover_hit[COVER_ROW_REFUSED] = counter_moved[6];
     cover_hit[COVER_ROW_RESET_MID] = reset_taken && !reset_sampled && reset_row_mid;
+
+    // 3D blocks
+    third_block_done = block_done_pulse && block_done_flags[FLAG_THIRD];
+    cover_hit[COVER_THIRD] = third_block_done;
+    cover_hit[COVER_THIRD_SUCCESS] = third_block_done && block_done_flags[FLAG_SUCCESS];
+    cover_hit[COVER_THIRD_FAILED] = third_block_done && !block_done_flags[FLAG_SUCCESS];
+    cover_hit[COVER_THIRD_EARLY_EXIT] = third_block_done && block_done_flags[FLAG_EARLY_EXIT];
+    cover_hit[COVER_THIRD_ZERO_EXIT] = third_block_done && block_done_flags[FLAG_ZERO_EXIT];
+    cover_hit[COVER_THIRD_OVERLOAD] = third_block_done && block_done_flags[FLAG_OVERLOAD];
+    cover_hit[COVER_THIRD_DEPTH_LONG] = third_block_done && block_done_flags[FLAG_DEPTH_LONG];
+    cover_hit[COVER_THIRD_DEPTH_ODD] = third_block_done && block_done_flags[FLAG_DEPTH_ODD];
+    cover_hit[COVER_THIRD_RET_FRAME] = ret_done_event && third_block(ret_frame_block);
+    cover_hit[COVER_THIRD_DEPTH_BEAT] = tb_rst_n && u_dut.engine_out_valid == '1 &&
+        engine_pointer < num_engine && engine_expect[engine_pointer][ENGINE_DEPTH];
+    cover_hit[COVER_THIRD_HINTED] = third_block_done && block_done_hints[HINT_MATCHED] &&
+        block_done_hints[HINT_HINTED];
+    cover_hit[COVER_THIRD_RESET_MID] = reset_taken && !reset_sampled && reset_third_mid;
+    cover_hit[COVER_THIRD_REFUSED] = counter_moved[7];
+    cover_hit[COVER_THIRD_SWITCH] = cover_hit[COVER_SIZE_CHANGE] &&
+        llr_block_index > section_start() &&
+        third_block(llr_block_index) != third_block(llr_block_index - 1);
   end
 
   for (genvar i = 0; i < NUM_COVERS; i++) begin : g_cover
@@ -300,6 +336,20 @@
     cover_name[COVER_ROW_FRAMING] = "row-only block, framing error";
     cover_name[COVER_ROW_REFUSED] = "push refused by a row-only rule";
     cover_name[COVER_ROW_RESET_MID] = "reset inside a row-only block";
+    cover_name[COVER_THIRD] = "3D block decoded";
+    cover_name[COVER_THIRD_SUCCESS] = "3D block with success";
+    cover_name[COVER_THIRD_FAILED] = "3D block without success";
+    cover_name[COVER_THIRD_EARLY_EXIT] = "3D block, early exit";
+    cover_name[COVER_THIRD_ZERO_EXIT] = "3D block, zero-iteration exit";
+    cover_name[COVER_THIRD_OVERLOAD] = "3D block, erasure overload";
+    cover_name[COVER_THIRD_DEPTH_LONG] = "3D block with the (128,120) depth code";
+    cover_name[COVER_THIRD_DEPTH_ODD] = "3D block with an odd word count of a depth line";
+    cover_name[COVER_THIRD_RET_FRAME] = "return frame of a 3D block";
+    cover_name[COVER_THIRD_DEPTH_BEAT] = "engine output beat, depth half-iteration";
+    cover_name[COVER_THIRD_HINTED] = "3D block with a hint list applied";
+    cover_name[COVER_THIRD_RESET_MID] = "reset inside a 3D block";
+    cover_name[COVER_THIRD_REFUSED] = "push with a depth code refused";
+    cover_name[COVER_THIRD_SWITCH] = "2D and 3D blocks back to back";
   end
 
   // The counters move in the driver tasks at a rising edge, so their change
@@ -313,6 +363,8 @@
     counter_moved[4]   <= shortening_refusals != refusals_seen[3];
     counter_moved[5]   <= stride_refusals != refusals_seen[4];
     counter_moved[6]   <= row_rule_refusals != refusals_seen[5];
+    counter_moved[7]   <= depth_refusals != refusals_seen[6];
+    refusals_seen[6]   <= depth_refusals;
     refusals_seen[3]   <= shortening_refusals;
     refusals_seen[4]   <= stride_refusals;
     refusals_seen[5]   <= row_rule_refusals;

@@ -13,6 +13,7 @@
   localparam int unsigned ENGINE_ROW_W = ENGINE_W + 32;
   localparam int unsigned ENGINE_MASK = ENGINE_W;
   localparam int unsigned ENGINE_COLUMN = ENGINE_W + NUM_ENGINES;
+  localparam int unsigned ENGINE_DEPTH = ENGINE_W + NUM_ENGINES + 1;
   localparam int unsigned MAX_REFUSED = 64;
   localparam int unsigned MAX_RATE_GROUPS = 32;
   localparam int unsigned DETAIL_ERRORS = 4;
@@ -97,11 +98,16 @@
   localparam int unsigned FLAG_ROWS_VALID = 28;
   localparam int unsigned FLAG_NO_DATA = 29;
   localparam int unsigned FLAG_DEAD_ROW = 30;
+  localparam int unsigned FLAG_THIRD = 12;
+  localparam int unsigned FLAG_DEPTH_SHORT = 13;
+  localparam int unsigned FLAG_DEPTH_ODD = 14;
+  localparam int unsigned FLAG_DEPTH_LONG = 15;
 
   // status beat 0 bits
   localparam int unsigned STATUS_SUCCESS = 20;
   localparam int unsigned STATUS_ROW_ONLY = 26;
   localparam int unsigned STATUS_ROWS_VALID = 27;
+  localparam int unsigned STATUS_THIRD = 28;
 
   // hint beat marks and per-block hint flags from the model
   localparam int unsigned MARK_DROP = 0;
@@ -133,6 +139,8 @@
   localparam int unsigned ROW_MAP_W = ROW_MAP_WORDS * APB_DATA_W;
   localparam int unsigned DESC_ROW_ONLY = 31;
   localparam int unsigned DESC_RETURN_EN = 19;
+  localparam int unsigned DESC_DEPTH_CODE = 94;
+  localparam int unsigned ENC_DESC_DEPTH_CODE = 30;
 
   // encoder input beat fields
   localparam int unsigned ENC_BEAT_W = 84;
@@ -178,7 +186,7 @@
   localparam logic [31:0] ID_VALUE = 32'h5658_0104;
   localparam logic [31:0] CONFIG_VALUE = 32'h0000_0410;
   localparam int unsigned STAT_COUNT = 8;
-  localparam int unsigned LAST_STATUS_WORDS = 2 * STATUS_BEATS_2D;
+  localparam int unsigned LAST_STATUS_WORDS = 2 * STATUS_BEATS;
   localparam int unsigned STAT_ENABLE_LO = 6;
   localparam int unsigned STAT_ENABLE_HI = 7;
 

@@ -88,6 +88,7 @@
   logic ret_in_block;
   logic [5:0] reset_mid;
   logic reset_row_mid;
+  logic reset_third_mid;
   logic reset_sampled;
 
   // interrupt and error expectations
@@ -105,16 +106,17 @@
   logic race_release;
   int unsigned races_reached;
   int unsigned races_reached_seen;
-  logic [6:0] counter_moved;
+  logic [7:0] counter_moved;
 
   // pushes refused on purpose
   int unsigned dec_full_refusals;
   int unsigned enc_full_refusals;
   int unsigned invalid_refusals;
-  int unsigned refusals_seen[6];
+  int unsigned refusals_seen[7];
   int unsigned shortening_refusals;
   int unsigned stride_refusals;
   int unsigned row_rule_refusals;
+  int unsigned depth_refusals;
 
   // enable counts of the power test, taken from the status beats
   longint unsigned power_enable_rtl;
@@ -266,6 +268,7 @@
     enc_out_in_block = 1'b0;
     reset_mid = '0;
     reset_row_mid = 1'b0;
+    reset_third_mid = 1'b0;
     reset_sampled = 1'b0;
     irq_status_model = '0;
     irq_enable_model = '0;
@@ -281,10 +284,11 @@
     dec_full_refusals = 0;
     enc_full_refusals = 0;
     invalid_refusals = 0;
-    for (int unsigned i = 0; i < 6; i++) refusals_seen[i] = 0;
+    for (int unsigned i = 0; i < 7; i++) refusals_seen[i] = 0;
     shortening_refusals = 0;
     stride_refusals = 0;
     row_rule_refusals = 0;
+    depth_refusals = 0;
     power_enable_rtl = 0;
     baseline_enable_rtl = 0;
     block_done_pulse = 1'b0;

@@ -83,9 +83,18 @@
     return int'(enc_block[block][95:64]);
   endfunction
 
+  // 3D blocks send a twelfth status beat, the plane map
+  function automatic logic third_block(int unsigned block);
+    return block < num_dec_blocks && dec_desc[block][DESC_DEPTH_CODE+:2] != 2'd0;
+  endfunction
+
+  function automatic int unsigned status_count(int unsigned block);
+    return status_beat_count(third_block(block));
+  endfunction
+
   // first status beat of a decoded block
   function automatic int unsigned status_start(int unsigned block);
-    return out_start(block) + out_count(block) - STATUS_BEATS_2D;
+    return out_start(block) + out_count(block) - status_count(block);
   endfunction
 
   // return frame of a block, and the llr beats of the next round and its channel in the loop
