@@ -36,7 +36,7 @@ STRESS_WORDS = (
 )
 
 # registered tests: name, seed and simulated cycle budget. Seed 6 draws no reset.
-CI_TESTS = [(f"top_random_{seed}", seed) for seed in (1, 2, 3, 4, 5, 7)]
+CI_TESTS = [(f"top_random_{seed}", seed) for seed in (1, 2, 3, 4, 5, 7, 8)]
 CI_BUDGET = 300000
 REGRESSION_BUDGET = 300000
 SEED_BASE = 0x5EED0000
@@ -81,11 +81,26 @@ ROW_PROBABILITY = 0.15
 ROW_MAPS = ("one", "spread", "group", "scattered", "parity", "every")
 ROW_MAP_WEIGHTS = (0.15, 0.25, 0.15, 0.25, 0.1, 0.1)
 
+# 3D blocks come from a sixth generator and start at seed 8, so that seeds 1
+# to 7 keep every block. A 3D block takes the place of a drawn block that is
+# neither the first nor row-only, with a shape of (64,57) shortened by 0 to 4
+# units or (128,120) shortened by 8 in each dimension and at most 65,536
+# positions, and its own channel and erasures.
+THIRD_STREAM = 5
+THIRD_FIRST_SEED = 8
+THIRD_PROBABILITY = 0.12
+THIRD_DIMENSIONS = ((0, 0), (0, 1), (0, 2), (0, 3), (0, 4), (1, 8))
+THIRD_ERASURES = ("none", "scattered", "plane", "box")
+THIRD_ERASURE_WEIGHTS = (0.5, 0.25, 0.15, 0.1)
+
 
 def estimate_cycles(desc, rates):
     """Rough simulated cycles of one decoder block, for sizing a test."""
     n_c, n_r = vectors.block_shape(desc)
     load = vectors.llr_block_beats(desc) * 100 // max(rates[0], 1)
+    if vectors.is_3d(desc):
+        unload = (vectors.user_beats(desc) + 12) * 100 // max(rates[1], 1)
+        return max(load, vectors.schedule_estimate_3d(desc), unload) + 200
     decode = 0
     if vectors.row_only(desc):
         n_c = model.NUM_ENGINES * len(model.dispatched_groups(vectors.listed_mask(desc)))
@@ -174,6 +189,43 @@ def row_only_fields(rows, desc):
         listed = list(range(n_c))
     desc.update(row_only=1, row_map=sum(1 << row for row in listed), max_half_iters=int(rows.random() < 0.8))
     return kind
+
+
+def third_descriptor(third, desc):
+    """Turn a drawn descriptor into a 3D one of a drawn shape, keeping its
+    decoding fields, with a stride coprime with its n_d' n_c' lines."""
+    while True:
+        dimensions = [THIRD_DIMENSIONS[int(index)] for index in third.integers(0, len(THIRD_DIMENSIONS), 3)]
+        lengths = [vectors.line_length(code, short) for code, short in dimensions]
+        if np.prod(lengths) <= vectors.MAX_POSITIONS:
+            break
+    (row_code, row_short), (col_code, col_short), (depth_parent, depth_short) = dimensions
+    desc.update(row_code=row_code, row_short=row_short, col_code=col_code, col_short=col_short,
+                depth_code=depth_parent + 1, depth_short=depth_short, offset=int(third.integers(0, 256)))
+    desc["stride"] = vectors.stride_3d(third, desc)
+    assert vectors.refusal(desc) == 0 and not model.push_refusals(desc), desc
+    return "x".join(str(length) for length in lengths)
+
+
+def third_block(third, desc):
+    """Channel and erasures of a 3D block: none, scattered, a whole plane or a box of 4 x 4 x 4."""
+    _, codeword = vectors.desc_codeword(desc, third)
+    ebn0_db = EBN0_CHOICES[int(third.choice(len(EBN0_CHOICES), p=EBN0_WEIGHTS))]
+    if ebn0_db is None:
+        soft = vectors.clean_soft(codeword, third)
+    else:
+        soft = vectors.noisy_soft(codeword, vectors.desc_sigma(desc, ebn0_db), third)
+    erased = np.zeros(codeword.shape, dtype=bool)
+    kind = THIRD_ERASURES[int(third.choice(len(THIRD_ERASURES), p=THIRD_ERASURE_WEIGHTS))]
+    n_d, n_c, n_r = codeword.shape
+    if kind == "scattered":
+        erased = third.random(codeword.shape) < third.uniform(0.005, 0.03)
+    elif kind == "plane":
+        erased[int(third.integers(0, n_d))] = True
+    elif kind == "box":
+        z, r, c = (int(third.integers(0, length - 3)) for length in (n_d, n_c, n_r))
+        erased[z : z + 4, r : r + 4, c : c + 4] = True
+    return soft, erased, kind
 
 
 def random_erasures(rng, desc):
@@ -372,6 +424,7 @@ def case_random(name, seed, budget, registered=False):
     returns = np.random.default_rng([SEED_BASE + seed, RETURN_STREAM])
     hints = np.random.default_rng([SEED_BASE + seed, HINT_STREAM])
     rows = np.random.default_rng([SEED_BASE + seed, ROW_STREAM]) if seed >= ROW_FIRST_SEED else None
+    third = np.random.default_rng([SEED_BASE + seed, THIRD_STREAM]) if seed >= THIRD_FIRST_SEED else None
     case = vectors.Case(name)
     low, high = random_rates(rng)
     mean_rates = [(a + b) // 2 for a, b in zip(low, high)]
@@ -383,15 +436,23 @@ def case_random(name, seed, budget, registered=False):
         row_kind = None
         if rows is not None and blocks and rows.random() < ROW_PROBABILITY:
             row_kind = row_only_fields(rows, desc)
+        third_shape = None
+        if third is not None and blocks and row_kind is None and third.random() < THIRD_PROBABILITY:
+            third_shape = third_descriptor(third, desc)
         if len(blocks) >= 4 and used + estimate_cycles(desc, mean_rates) > budget:
             break
-        erased, kind = random_erasures(rng, desc)
+        erased, kind = random_erasures(rng, desc) if third_shape is None else (None, None)
         desc["return_en"] = int(returns.random() < RETURN_PROBABILITY and row_kind is None)
         if row_kind is not None:
             kind = f"rows_{row_kind}+{kind}"
         if hints.random() < HINT_PROBABILITY:
             desc.update(hint_en=1, tracks_minus_one=int(hints.integers(0, model.MAX_TRACKS)))
-        blocks.append((random_channel(rng, desc), erased, desc, kind))
+        if third_shape is not None:
+            soft, erased, third_kind = third_block(third, desc)
+            kind = f"3d_{third_shape}+{third_kind}"
+            blocks.append((soft, erased, desc, kind))
+        else:
+            blocks.append((random_channel(rng, desc), erased, desc, kind))
         used += estimate_cycles(desc, mean_rates)
 
     # encoder blocks beside the decoder blocks
@@ -506,6 +567,8 @@ def case_random(name, seed, budget, registered=False):
     mismatches = sum(1 for result in results if result.hint_mismatch)
     hint_resets = sum(1 for reset in case.resets if reset["at"][0] == vectors.STREAM_HINT)
     rows_text = f", {row_blocks} row-only blocks" if rows is not None else ""
+    if third is not None:
+        rows_text += f", {sum(1 for desc in case.dec_descs if vectors.is_3d(desc))} 3D blocks"
     print(f"{name}: seed {seed}, about {used} cycles, {len(case.resets)} resets ({hint_resets} on the hint input), "
           f"{framing} framing errors, {frames} return frames, {hinted} blocks hinted, {hint_framing} hint framing "
           f"errors, {mismatches} hint mismatches{rows_text}, {summary}")
@@ -514,6 +577,8 @@ def case_random(name, seed, budget, registered=False):
         assert case.resets and sent, f"{name} has no reset or no framing error that is sure to be sent"
         if rows is not None:
             assert any(results[block].row_only for block in checked), f"{name} sends no row-only block for sure"
+        if third is not None:
+            assert any(vectors.is_3d(case.dec_descs[block]) for block in checked), f"{name} sends no 3D block for sure"
     markers = sum(1 for block in checked if kinds[block].endswith("/start_marker"))
     return case, markers
 

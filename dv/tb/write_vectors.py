@@ -21,6 +21,7 @@ ENGINE_BITS = model.NUM_ENGINES * (model.LANES + model.LANES * 6)
 # engine beat rows: the sixteen engine outputs, then the engines that must be valid and the dimension
 ENGINE_MASK_SHIFT = ENGINE_BITS
 ENGINE_COLUMN_SHIFT = ENGINE_BITS + model.NUM_ENGINES
+ENGINE_DEPTH_SHIFT = ENGINE_BITS + model.NUM_ENGINES + 1
 ENGINE_ROW_BITS = ENGINE_BITS + 32
 SHORT_UNIT = 8
 ODD_PRIMES = (3, 5, 7, 11, 13, 17, 19, 23, 29, 31)
@@ -63,6 +64,10 @@ FLAG_ROW_ONLY = 1 << 27
 FLAG_ROWS_VALID = 1 << 28
 FLAG_NO_DATA = 1 << 29
 FLAG_DEAD_ROW = 1 << 30
+FLAG_THIRD = 1 << 12
+FLAG_DEPTH_SHORT = 1 << 13
+FLAG_DEPTH_ODD = 1 << 14
+FLAG_DEPTH_LONG = 1 << 15
 
 # hint beat marks: dropped while the input unit seeks a header, and a delay
 # before the beat in which the LLR input must stall
@@ -99,6 +104,9 @@ REASON_OTHER = 4
 REASON_ROW_ONLY = 8
 ROW_ONLY_REFUSALS = {"row_only_return", "row_only_half_iters", "row_map_empty", "row_map_range"}
 ERROR_DEC_INVALID = 1 << 1
+# depth code field: 0 no depth code, then the parent code plus one
+DEPTH_PARENT = {1: 0, 2: 1, 3: 2}
+MAX_POSITIONS = 1 << 16
 ERROR_ENC_INVALID = 1 << 3
 
 RECOMMENDED = {
@@ -199,6 +207,37 @@ def user_shape(desc):
             data_length(desc["row_code"], desc.get("row_short", 0)))
 
 
+def is_3d(desc):
+    return bool(desc.get("depth_code", 0))
+
+
+def depth_length(desc):
+    return line_length(DEPTH_PARENT[desc["depth_code"]], desc.get("depth_short", 0))
+
+
+def depth_data_length(desc):
+    return data_length(DEPTH_PARENT[desc["depth_code"]], desc.get("depth_short", 0))
+
+
+def array_shape(desc):
+    """(n_d', n_c', n_r') of a 3D block, (n_c', n_r') of a 2D one."""
+    if is_3d(desc):
+        return (depth_length(desc),) + block_shape(desc)
+    return block_shape(desc)
+
+
+def user_array_shape(desc):
+    if is_3d(desc):
+        return (depth_data_length(desc),) + user_shape(desc)
+    return user_shape(desc)
+
+
+def flat_rows(desc):
+    """Lines of the block on the streams, n_d' n_c' for a 3D block."""
+    shape = array_shape(desc)
+    return shape[0] * shape[1] if is_3d(desc) else shape[0]
+
+
 def line_in_beats(desc):
     return -(-block_shape(desc)[1] // model.IN_LANES)
 
@@ -209,7 +248,7 @@ def row_only(desc):
 
 def listed_mask(desc):
     """Rows of the block that its frame carries, every row unless row-only."""
-    n_c = block_shape(desc)[0]
+    n_c = flat_rows(desc)
     if not row_only(desc):
         return np.ones(n_c, dtype=bool)
     return np.array([(desc["row_map"] >> row) & 1 for row in range(n_c)], dtype=bool)
@@ -224,10 +263,12 @@ def line_out_beats(desc):
 
 
 def enc_out_beat_count(desc):
-    return block_shape(desc)[0] * line_out_beats(desc)
+    return flat_rows(desc) * line_out_beats(desc)
 
 
 def user_beats(desc):
+    if is_3d(desc):
+        return -(-int(np.prod(user_array_shape(desc))) // model.OUT_BEAT_BITS)
     rows, columns = user_shape(desc)
     if row_only(desc):
         rows = int(listed_mask(desc)[:rows].sum())
@@ -236,8 +277,9 @@ def user_beats(desc):
 
 def line_rows(desc):
     """Row of every line on a stream, stride and offset taken modulo n_c',
-    or the listed rows of a row-only block in increasing order."""
-    n_c = block_shape(desc)[0]
+    or the listed rows of a row-only block in increasing order. The lines of a
+    3D block are its flat rows."""
+    n_c = flat_rows(desc)
     if row_only(desc):
         return [int(row) for row in np.flatnonzero(listed_mask(desc))]
     stride = desc["stride"] % n_c
@@ -257,6 +299,8 @@ def refusal(desc, decoder=True):
     if desc["row_code"] > 2 or desc["col_code"] > 2:
         return REASON_OTHER
     rows_only = decoder and row_only(desc)
+    if is_3d(desc):
+        return refusal_3d(desc, decoder)
     if desc.get("row_short", 0) > short_max(desc["row_code"]) or desc.get("col_short", 0) > short_max(desc["col_code"]):
         reasons |= REASON_SHORTENING
     elif rows_only:
@@ -267,6 +311,30 @@ def refusal(desc, decoder=True):
     if decoder and not (3 <= desc["p"] <= 5 and 3 <= desc["reduced_p"] <= desc["p"] and desc["max_half_iters"] <= 8):
         reasons |= REASON_OTHER
     if rows_only and (desc.get("return_en", 0) or desc["max_half_iters"] > 1):
+        reasons |= REASON_ROW_ONLY
+    return reasons
+
+
+def refusal_3d(desc, decoder=True):
+    """Refusal of a descriptor with a depth code: the size of the block, the
+    depth shortening, a stride against the n_d' n_c' lines and the row-only bit."""
+    reasons = 0
+    depth_parent = DEPTH_PARENT[desc["depth_code"]]
+    shortenings = ((desc["row_code"], desc.get("row_short", 0)), (desc["col_code"], desc.get("col_short", 0)),
+                   (depth_parent, desc.get("depth_short", 0)))
+    if any(short > short_max(code) for code, short in shortenings):
+        reasons |= REASON_SHORTENING
+    else:
+        n_d, n_c, n_r = array_shape(desc)
+        if n_d * n_c * n_r > MAX_POSITIONS:
+            reasons |= REASON_OTHER
+        # a row-only descriptor's stride is not checked
+        rows_only = decoder and row_only(desc)
+        if not rows_only and not (stride_allowed(desc["stride"], n_c) and stride_allowed(desc["stride"], n_d)):
+            reasons |= REASON_STRIDE
+    if decoder and not (3 <= desc["p"] <= 5 and 3 <= desc["reduced_p"] <= desc["p"] and desc["max_half_iters"] <= 8):
+        reasons |= REASON_OTHER
+    if decoder and row_only(desc):
         reasons |= REASON_ROW_ONLY
     return reasons
 
@@ -332,6 +400,7 @@ def dec_registers(desc):
     )
     desc1 = desc["stride"] | desc["offset"] << 8 | desc["tag"] << 16
     desc2 = desc["reduce_threshold"] | desc["skip_threshold"] << 16 | desc.get("tracks_minus_one", 0) << 24
+    desc2 |= desc.get("depth_short", 0) << 10 | desc.get("depth_code", 0) << 30
     desc3 = sum(value << (4 * h) for h, value in enumerate(desc["alpha_table"]))
     desc4 = sum(value << (4 * h) for h, value in enumerate(desc["beta_table"]))
     registers = [desc0, desc1, desc2, desc3, desc4]
@@ -342,6 +411,7 @@ def dec_registers(desc):
 
 def enc_registers(desc):
     desc0 = desc["row_code"] | desc["col_code"] << 2 | shortening_bits(desc)
+    desc0 |= desc.get("depth_short", 0) << 10 | desc.get("depth_code", 0) << 30
     desc1 = desc["stride"] | desc["offset"] << 8 | desc["tag"] << 16
     return [desc0, desc1]
 
@@ -353,6 +423,9 @@ def sigma_for(row_code, col_code, ebn0_db, row_short=0, col_short=0):
 
 
 def desc_sigma(desc, ebn0_db):
+    if is_3d(desc):
+        rate = np.prod(user_array_shape(desc)) / np.prod(array_shape(desc))
+        return math.sqrt(1.0 / (2.0 * rate * 10.0 ** (ebn0_db / 10.0)))
     return sigma_for(desc["row_code"], desc["col_code"], ebn0_db, desc.get("row_short", 0), desc.get("col_short", 0))
 
 
@@ -365,6 +438,11 @@ def random_codeword(row_code, col_code, rng, row_short=0, col_short=0):
 
 
 def desc_codeword(desc, rng):
+    if is_3d(desc):
+        user = rng.integers(0, 2, user_array_shape(desc)).astype(np.uint8)
+        codeword = model.encode_block(user, desc)
+        assert codeword.shape == array_shape(desc), (codeword.shape, desc)
+        return user, codeword
     return random_codeword(desc["row_code"], desc["col_code"], rng, desc.get("row_short", 0), desc.get("col_short", 0))
 
 
@@ -380,8 +458,10 @@ def llr_beats(soft, erased, desc, garbage=None):
     generator is given."""
     soft = np.asarray(soft, dtype=np.int64)
     erased = np.asarray(erased, dtype=bool)
-    n_c, n_r = block_shape(desc)
-    assert soft.shape == (n_c, n_r), (soft.shape, desc)
+    assert soft.shape == array_shape(desc), (soft.shape, desc)
+    n_r = soft.shape[-1]
+    soft = soft.reshape(-1, n_r)
+    erased = erased.reshape(soft.shape)
     assert np.all((soft >= -64) & (soft <= 63))
     width = line_in_beats(desc) * model.IN_LANES
     rows = line_rows(desc)
@@ -400,6 +480,7 @@ def llr_beats(soft, erased, desc, garbage=None):
 
 def encoder_out_beats(codeword, desc):
     """Coded lines in channel order, each line starting on a new beat."""
+    codeword = np.asarray(codeword).reshape(-1, np.asarray(codeword).shape[-1])
     beats = []
     for row in line_rows(desc):
         beats.extend({"tdata": word, "tuser": 0, "tlast": 0} for word in model.pack_bits(codeword[row]))
@@ -449,6 +530,90 @@ def engine_words(result):
             word &= lane_masks[group]
             words.append(word | engine_masks[group] << ENGINE_MASK_SHIFT | int(column) << ENGINE_COLUMN_SHIFT)
     return words
+
+
+def half_lines(array, dimension):
+    """Lines of one dimension of an (n_d', n_c', n_r') array: row (z, r) is
+    line z n_c' + r, column (z, c) line z n_r' + c and depth line (r, c) line
+    r n_r' + c, position j of a line being the column, the row or the plane."""
+    n_d, n_c, n_r = array.shape
+    if dimension == "row":
+        return array.reshape(n_d * n_c, n_r)
+    if dimension == "col":
+        return array.transpose(0, 2, 1).reshape(n_d * n_r, n_c)
+    return array.transpose(1, 2, 0).reshape(n_c * n_r, n_d)
+
+
+def dispatch_3d(shape, dimension):
+    """Slot and engine of every line of one dimension, in the line order of
+    half_lines. Rows and columns go in groups of sixteen lines of one plane,
+    plane after plane, and a plane whose lines are an odd multiple of eight
+    ends with a group of eight. Depth line (2 g + e div 8, 8 s + e mod 8)
+    goes to engine e in slot (g, s), g outer."""
+    n_d, n_c, n_r = shape
+    engines = model.NUM_ENGINES
+    if dimension in ("row", "col"):
+        per_plane = n_c if dimension == "row" else n_r
+        groups = -(-per_plane // engines)
+        plane, index = np.divmod(np.arange(n_d * per_plane), per_plane)
+        return plane * groups + index // engines, index % engines, n_d * groups
+    row, column = np.divmod(np.arange(n_c * n_r), n_r)
+    steps = n_r // model.LANES
+    slot = (row // 2) * steps + column // model.LANES
+    engine = (row % 2) * model.LANES + column % model.LANES
+    return slot, engine, (n_c // 2) * steps
+
+
+def engine_words_3d(result, desc):
+    """Engine output beats of a 3D block in schedule order, slot after slot
+    and beat after beat, lane k of beat s being position 8 s + k of the line."""
+    shape = array_shape(desc)
+    words = []
+    lanes = np.arange(model.LANES)
+    for half in result.halves:
+        dimension = {"row": "row", "column": "col", "col": "col", "depth": "depth"}[half.dimension]
+        decisions = half_lines(np.asarray(half.decisions).reshape(shape), dimension)
+        extrinsics = half_lines(np.asarray(half.extrinsics).reshape(shape), dimension)
+        slot, engine, slots = dispatch_3d(shape, dimension)
+        beats = decisions.shape[1] // model.LANES
+        ext = (extrinsics.astype(np.int64) & 0x3F).astype(np.uint64).reshape(-1, beats, model.LANES)
+        bits = decisions.astype(np.uint64).reshape(-1, beats, model.LANES)
+        values = (ext << (6 * lanes).astype(np.uint64)).sum(axis=2) | (bits << (48 + lanes).astype(np.uint64)).sum(axis=2)
+        grid = np.zeros((slots, beats, model.NUM_ENGINES), dtype="<u8")
+        grid[slot, :, engine] = values
+        present = np.zeros((slots, model.NUM_ENGINES), dtype=bool)
+        present[slot, engine] = True
+        flag = {"row": 0, "col": 1 << ENGINE_COLUMN_SHIFT, "depth": 1 << ENGINE_DEPTH_SHIFT}[dimension]
+        raw = grid.view(np.uint8).reshape(slots, beats, model.NUM_ENGINES, 8)[..., :7].tobytes()
+        size = 7 * model.NUM_ENGINES
+        for group in range(slots):
+            mask = sum(1 << int(e) for e in np.flatnonzero(present[group]))
+            for beat in range(beats):
+                index = group * beats + beat
+                word = int.from_bytes(raw[size * index : size * (index + 1)], "little")
+                words.append(word | mask << ENGINE_MASK_SHIFT | flag)
+    return words
+
+
+def overload_3d(erased, desc):
+    """The 3D peeling rule on an (n_d', n_c', n_r') erasure array: dead rows
+    (z, r), dead columns (z, c), dead depth lines (r, c) and the overload."""
+    erased = np.asarray(erased, dtype=bool)
+    d_r = model.CODES[desc["row_code"]].d
+    d_c = model.CODES[desc["col_code"]].d
+    d_d = model.CODES[DEPTH_PARENT[desc["depth_code"]]].d
+    heavy = erased.sum(axis=2) >= d_r
+    in_heavy = erased & heavy[:, :, None]
+    stuck_columns = in_heavy.sum(axis=1) >= d_c
+    stuck_depth = in_heavy.sum(axis=0) >= d_d
+    both = stuck_columns[:, None, :] & stuck_depth[None, :, :]
+    dead_rows = (erased & both).sum(axis=2) >= d_r
+    in_dead = erased & dead_rows[:, :, None]
+    dead_columns = in_dead.sum(axis=1) >= d_c
+    dead_depth = in_dead.sum(axis=0) >= d_d
+    overload = (dead_rows.sum() >= d_c * d_d and dead_columns.sum() >= d_r * d_d
+                and dead_depth.sum() >= d_r * d_c)
+    return dead_rows, dead_columns, dead_depth, bool(overload)
 
 
 def decode_job(job):
@@ -514,6 +679,14 @@ def block_flags(result, desc):
         flags |= FLAG_RETURN_EN
     if result.return_frame:
         flags |= FLAG_RETURN_FRAME
+    if is_3d(desc):
+        flags |= FLAG_THIRD
+        if desc.get("depth_short", 0):
+            flags |= FLAG_DEPTH_SHORT
+        if depth_length(desc) // SHORT_UNIT % 2:
+            flags |= FLAG_DEPTH_ODD
+        if desc["depth_code"] == 2:
+            flags |= FLAG_DEPTH_LONG
     if result.row_only:
         flags |= FLAG_ROW_ONLY
         if result.rows_valid:
@@ -672,7 +845,7 @@ class Case:
 
         # the model must read back what the stream carries, whatever the ignored lanes hold
         llr, erased_read, framing_error = model.llr_block_from_beats(beats, desc)
-        listed = listed_mask(desc)[:, None]
+        listed = listed_mask(desc).reshape(array_shape(desc)[:-1] + (1,))
         sent = model.formatter_llr(soft, erased)
         assert not framing_error and np.array_equal(erased_read, erased & listed), (self.name, desc["tag"])
         assert np.array_equal(llr, np.where(listed, sent, 0)), (self.name, desc["tag"])
@@ -743,6 +916,12 @@ class Case:
             llr, erased, framing_error = model.llr_block_from_beats(beats, desc)
             if not take or not take["records"]:
                 assert np.array_equal(view["llr"], llr) and np.array_equal(view["erased"], erased), (self.name, index)
+            if is_3d(desc):
+                self.hint_overload.append(overload_3d(view["erased"], desc)[3] and not overload_3d(erased, desc)[3])
+                jobs.append((view["llr"], view["erased"], dict(desc, framing_error=view["framing_error"],
+                            hinted_count=view["hinted_count"], hint_framing=view["hint_framing"],
+                            hint_mismatch=view["hint_mismatch"]), self.engine_check))
+                continue
             self.hint_overload.append(
                 not row_only(desc)
                 and view["erased"].sum() > erased.sum()
@@ -753,6 +932,11 @@ class Case:
                           hint_framing=view["hint_framing"], hint_mismatch=view["hint_mismatch"])
             jobs.append((view["llr"], view["erased"], loaded, self.engine_check))
         self.dec_results = decode_all(jobs)
+
+        # the model's 3D overload against the peeling rule worked out here
+        for (_, erased, desc, _), result in zip(jobs, self.dec_results):
+            if is_3d(desc):
+                assert overload_3d(erased, desc)[3] == bool(result.erasure_overload), (self.name, desc["tag"])
         for index, desc in enumerate(self.dec_descs):
             if index in self.hint_cases and self.hint_takes[index] and not self.hint_takes[index]["hint_mismatch"]:
                 assert self.hint_takes[index]["hint_framing"], (self.name, index, self.hint_cases[index])
@@ -760,7 +944,7 @@ class Case:
     # encoder blocks
     def add_encoder_block(self, user, desc):
         self.enc_descs.append(desc)
-        assert user.shape == user_shape(desc), (self.name, user.shape, desc)
+        assert user.shape == user_array_shape(desc), (self.name, user.shape, desc)
         beats = model.encoder_input_beats(user)
         assert len(beats) == user_beats(desc)
         self.enc_in_blocks.append((len(self.enc_in), len(beats)))
@@ -816,10 +1000,12 @@ class Case:
         """A loop block of any size. The read channel takes one noise sample
         for every bit of an encoder beat, so a line has ceil(n_r'/64) x 64
         samples, of which those past n_r'-1 reach only ignored lanes."""
-        user = rng.integers(0, 2, user_shape(enc_desc)).astype(np.uint8)
+        user = rng.integers(0, 2, user_array_shape(enc_desc)).astype(np.uint8)
         codeword = self.add_encoder_block(user, enc_desc)
-        n_c, n_r = block_shape(enc_desc)
-        assert block_shape(desc) == (n_c, n_r) and line_rows(desc) == line_rows(enc_desc)
+        shape = array_shape(enc_desc)
+        n_c, n_r = flat_rows(enc_desc), shape[-1]
+        assert array_shape(desc) == shape and line_rows(desc) == line_rows(enc_desc)
+        codeword = codeword.reshape(n_c, n_r)
         width = line_out_beats(enc_desc) * model.OUT_BEAT_BITS
         noise = np.clip(np.rint(make_noise(codeword)).astype(np.int64), -64, 63)
         assert noise.shape == (n_c * width,)
@@ -829,7 +1015,9 @@ class Case:
             soft[row] = np.clip(CHANNEL_SCALE * (1 - 2 * codeword[row].astype(np.int64)) + sample, -31, 31)
         self.noise.extend(int(value) for value in noise)
         self.dec_descs.append(desc)
-        erased = np.zeros((n_c, n_r), dtype=bool)
+        soft = soft.reshape(shape)
+        codeword = codeword.reshape(shape)
+        erased = np.zeros(shape, dtype=bool)
         self.loop_blocks.append((soft, erased, desc))
         return codeword
 
@@ -871,9 +1059,14 @@ class Case:
         engine = []
         table = []
         post = self.dec_results[self.first_after_reset :]
-        for result in self.dec_results:
+        for result, desc in zip(self.dec_results, self.dec_descs):
             beats = model.decoded_output_beats(result)
-            words = engine_words(result) if self.engine_check else []
+            if not self.engine_check:
+                words = []
+            elif is_3d(desc):
+                words = engine_words_3d(result, desc)
+            else:
+                words = engine_words(result)
             table.append(len(out_words) | len(beats) << 32 | len(engine) << 64 | len(words) << 96)
             out_words.extend(beat["tdata"] | (beat["tuser"] | beat["tlast"] << 2) << 64 for beat in beats)
             engine.extend(words)
@@ -948,9 +1141,9 @@ class Case:
         previous = None
         for result, desc, framing in zip(self.dec_results, self.dec_descs, self.block_framing or [0] * len(self.dec_descs)):
             flags.append(block_flags(result, desc) | framing)
-            if previous is not None and block_shape(desc) != previous:
+            if previous is not None and array_shape(desc) != previous:
                 flags[-1] |= FLAG_SIZE_CHANGE
-            previous = block_shape(desc)
+            previous = array_shape(desc)
 
         power_enable = sum(result.enable_cycles for result in self.dec_results[: self.power_blocks])
         baseline_enable = sum(result.enable_cycles for result in self.dec_results[self.power_blocks :])
@@ -1762,7 +1955,7 @@ def add_noisy(case, desc, ebn0_db, rng, erased=None):
 
 
 def add_encoder(case, enc_desc, rng):
-    user = rng.integers(0, 2, user_shape(enc_desc)).astype(np.uint8)
+    user = rng.integers(0, 2, user_array_shape(enc_desc)).astype(np.uint8)
     return case.add_encoder_block(user, enc_desc)
 
 
@@ -3494,6 +3687,516 @@ def case_row_framing():
     return case
 
 
+# 3D blocks, n_r' x n_c' x n_d': row code and shortening, column code and
+# shortening, depth code field and depth shortening
+SHAPES_3D = {
+    "40x40x40": (0, 3, 0, 3, 1, 3),
+    "48x40x32": (0, 2, 0, 3, 1, 4),
+    "32x32x64": (0, 4, 0, 4, 2, 8),
+    "64x32x32": (1, 8, 0, 4, 1, 4),
+}
+
+
+def stride_3d(rng, desc):
+    """An odd stride coprime with the n_d' n_c' lines of a 3D block."""
+    n_d, n_c, _ = array_shape(desc)
+    while True:
+        stride = int(rng.integers(0, 128)) * 2 + 1
+        if stride_allowed(stride, n_c) and stride_allowed(stride, n_d):
+            return stride
+
+
+def descriptor_3d(shape, tag, rng, **fields):
+    """A decoder descriptor of one of the 3D shapes. The shapes need their
+    shortening, so --no-shortening leaves them as they are."""
+    row_code, row_short, col_code, col_short, depth_code, depth_short = SHAPES_3D[shape]
+    desc = dict(RECOMMENDED, row_code=row_code, col_code=col_code, tag=tag, row_short=row_short,
+                col_short=col_short, depth_code=depth_code, depth_short=depth_short)
+    if "stride" not in fields:
+        desc["stride"] = stride_3d(rng, desc)
+    desc.setdefault("offset", int(rng.integers(0, 256)))
+    desc.update(fields)
+    if half_iteration_limit is not None:
+        desc["max_half_iters"] = min(desc["max_half_iters"], half_iteration_limit)
+    assert refusal(desc) == 0 and not model.push_refusals(desc), desc
+    return desc
+
+
+def encoder_3d(desc, tag):
+    enc_desc = {name: desc[name] for name in ("row_code", "col_code", "stride", "offset", "row_short", "col_short",
+                                              "depth_code", "depth_short")}
+    enc_desc["tag"] = tag
+    assert refusal(enc_desc, decoder=False) == 0 and not model.push_refusals(enc_desc, decoder=False), enc_desc
+    return enc_desc
+
+
+def add_3d(case, desc, ebn0_db, rng, erased=None, low=0, high=8, success=None, tries=12):
+    """A noisy 3D block whose model decoding runs low to high half-iterations,
+    and succeeds or fails as asked (either when success is None)."""
+    for _ in range(tries):
+        _, codeword = desc_codeword(desc, rng)
+        soft = noisy_soft(codeword, desc_sigma(desc, ebn0_db), rng)
+        erased_now = np.zeros(soft.shape, dtype=bool) if erased is None else erased
+        result = model.decode_block(model.formatter_llr(soft, erased_now), erased_now, desc)
+        if half_iteration_limit is not None or (
+                low <= result.half_iters <= high and (success is None or bool(result.success) == success)):
+            case.add_block(soft, erased_now, desc)
+            return codeword
+    raise SystemExit(f"{case.name}: no 3D block of {low} to {high} half-iterations at {ebn0_db} dB for {desc}")
+
+
+def add_clean_3d(case, desc, rng, erased=None):
+    _, codeword = desc_codeword(desc, rng)
+    soft = clean_soft(codeword, rng)
+    case.add_block(soft, np.zeros(soft.shape, dtype=bool) if erased is None else erased, desc)
+    return codeword
+
+
+def decoded_user(result, desc):
+    """User bits of the decoded output of a block, in the order of the interface."""
+    beats = model.decoded_output_beats(result)[: user_beats(desc)]
+    count = int(np.prod(user_array_shape(desc)))
+    return model.unpack_bits([beat["tdata"] for beat in beats], count).reshape(user_array_shape(desc))
+
+
+def case_3d_shapes():
+    """The four 3D shapes at p = 3 and p = 5, noisy enough for several half-iterations."""
+    rng = np.random.default_rng(3101)
+    case = Case("top_3d_shapes")
+    tag = 0x3D00
+    for shape in SHAPES_3D:
+        for p in (3, 5):
+            desc = descriptor_3d(shape, tag, rng, p=p, reduced_p=3)
+            add_3d(case, desc, 3.5, rng, low=3, high=8, success=True)
+            tag += 1
+    case.decode_stream()
+    results = case.dec_results
+    assert half_iteration_limit is not None or all(result.success and result.half_iters >= 3 for result in results)
+    case.irq_enable = 0x7
+    case.watchdog = 1500000
+    return case
+
+
+def case_3d_loop():
+    """Encoder output of every 3D shape through the read channel into the decoder."""
+    rng = np.random.default_rng(3102)
+    case = Case("top_3d_loop")
+    case.loop = 1
+    for index, shape in enumerate(SHAPES_3D):
+        desc = descriptor_3d(shape, 0x3D10 + index, rng, p=3 + index % 3)
+        enc_desc = encoder_3d(desc, 0x3D90 + index)
+        codeword = case.add_loop(desc, enc_desc, gaussian_noise(rng, desc_sigma(desc, 3.5)), rng)
+        assert codeword.shape == array_shape(desc)
+    finish_loop(case)
+    for (soft, _, desc), result in zip(case.loop_blocks, case.dec_results):
+        assert half_iteration_limit is not None or result.success, (case.name, desc["tag"])
+    case.watchdog = 1500000
+    return case
+
+
+def case_3d_clean():
+    """Clean 3D blocks leave after zero half-iterations with their data unchanged."""
+    rng = np.random.default_rng(3103)
+    case = Case("top_3d_clean")
+    user_bits = []
+    for index, shape in enumerate(SHAPES_3D):
+        desc = descriptor_3d(shape, 0x3D20 + index, rng, p=3 + index % 3, skip_en=index % 2)
+        user = rng.integers(0, 2, user_array_shape(desc)).astype(np.uint8)
+        codeword = model.encode_block(user, desc)
+        case.add_block(clean_soft(codeword, rng), np.zeros(codeword.shape, dtype=bool), desc)
+        user_bits.append(user)
+    case.decode_stream()
+    for user, desc, result in zip(user_bits, case.dec_descs, case.dec_results):
+        assert result.half_iters == 0 and result.success and result.corrected_bits == 0, desc["tag"]
+        assert np.array_equal(decoded_user(result, desc), user), desc["tag"]
+    case.irq_enable = 0x7
+    case.watchdog = 400000
+    return case
+
+
+def case_3d_plane():
+    """A fully erased plane, a data plane and the extension plane, decodes."""
+    rng = np.random.default_rng(3104)
+    case = Case("top_3d_plane")
+    for index, (shape, plane) in enumerate([("40x40x40", 7), ("64x32x32", 31), ("32x32x64", 0)]):
+        desc = descriptor_3d(shape, 0x3D30 + index, rng)
+        erased = np.zeros(array_shape(desc), dtype=bool)
+        erased[plane] = True
+        add_3d(case, desc, 5.0, rng, erased=erased, success=True)
+    case.decode_stream()
+    assert all(not result.erasure_overload for result in case.dec_results)
+    assert half_iteration_limit is not None or all(result.success for result in case.dec_results)
+    case.irq_enable = 0x7
+    case.watchdog = 600000
+    return case
+
+
+def case_3d_erasures():
+    """Scattered erasures at about 2.5% decode without overload, and an erased 4 x 4 x 4 box is an overload."""
+    rng = np.random.default_rng(3105)
+    case = Case("top_3d_erasures")
+    tag = 0x3D40
+    for shape in ("40x40x40", "40x40x40", "48x40x32", "64x32x32"):
+        desc = descriptor_3d(shape, tag, rng)
+        erased = rng.random(array_shape(desc)) < 0.025
+        assert not overload_3d(erased, desc)[3]
+        add_3d(case, desc, 5.0, rng, erased=erased, success=True)
+        tag += 1
+    for shape, corner in [("40x40x40", (3, 17, 30)), ("32x32x64", (60, 28, 0))]:
+        desc = descriptor_3d(shape, tag, rng)
+        erased = np.zeros(array_shape(desc), dtype=bool)
+        z, r, c = corner
+        erased[z : z + 4, r : r + 4, c : c + 4] = True
+        assert overload_3d(erased, desc)[3]
+        add_3d(case, desc, 5.0, rng, erased=erased)
+        tag += 1
+    case.decode_stream()
+    overloads = [bool(result.erasure_overload) for result in case.dec_results]
+    assert overloads == [False] * 4 + [True] * 2, overloads
+    assert half_iteration_limit is not None or all(result.success for result in case.dec_results[:4])
+    assert all(not result.success for result in case.dec_results[4:])
+    case.irq_enable = 0x7
+    case.watchdog = 800000
+    return case
+
+
+def failing_depth_line(rng, desc, codeword, soft, tries=4000):
+    """Put three strong wrong signs on a depth line, so that no test pattern of
+    the line gives a codeword of the shortened depth code on the channel
+    values. Returns the depth line (r, c)."""
+    n_d, n_c, n_r = codeword.shape
+    rows, columns = rng.integers(0, n_c, tries), rng.integers(0, n_r, tries)
+    lines = soft[:, rows, columns].T.copy()
+    for index in range(tries):
+        planes = rng.choice(n_d, 3, replace=False)
+        lines[index, planes] = np.where(codeword[planes, rows[index], columns[index]] == 1, 40, -40)
+    erased = np.zeros(lines.shape, dtype=bool)
+    batch = model.decode_lines(model.formatter_llr(lines, erased), np.zeros(lines.shape, dtype=np.int64),
+                               DEPTH_PARENT[desc["depth_code"]], desc["p"], shortening=desc.get("depth_short", 0))
+    failing = np.flatnonzero(~batch.any_valid)
+    if not failing.size:
+        raise SystemExit(f"no depth line without a valid pattern for {desc}")
+    index = int(failing[0])
+    soft[:, rows[index], columns[index]] = lines[index]
+    return int(rows[index]), int(columns[index])
+
+
+def case_3d_corners():
+    """A fully erased row, a depth line on which every test pattern fails, and
+    saturated inputs of the wrong sign."""
+    rng = np.random.default_rng(3106)
+    case = Case("top_3d_corners")
+    tag = 0x3D50
+
+    # a fully erased flat row in the half-empty last row group of a plane
+    desc = descriptor_3d("40x40x40", tag, rng)
+    erased = np.zeros(array_shape(desc), dtype=bool)
+    erased[21, 38] = True
+    add_3d(case, desc, 5.0, rng, erased=erased, success=True)
+    tag += 1
+
+    # a depth line whose every pattern fails on the channel values
+    for shape in ("48x40x32", "32x32x64"):
+        desc = descriptor_3d(shape, tag, rng, p=3)
+        _, codeword = desc_codeword(desc, rng)
+        soft = noisy_soft(codeword, desc_sigma(desc, 5.0), rng)
+        failing_depth_line(rng, desc, codeword, soft)
+        case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
+        tag += 1
+
+    # saturated values, a few of the wrong sign on planes, rows and columns at the edges
+    for shape in ("40x40x40", "64x32x32"):
+        desc = descriptor_3d(shape, tag, rng)
+        _, codeword = desc_codeword(desc, rng)
+        n_d, n_c, n_r = codeword.shape
+        soft = np.where(codeword == 1, -64, 63)
+        for z, r, c in [(n_d - 1, n_c - 1, n_r - 1), (0, 0, 0), (n_d - 8, 5, n_r - 8), (9, n_c - 3, 2)]:
+            soft[z, r, c] = 63 if codeword[z, r, c] else -64
+        case.add_block(soft, np.zeros(soft.shape, dtype=bool), desc)
+        tag += 1
+    case.decode_stream()
+    results = case.dec_results
+    assert not results[0].erasure_overload
+    assert half_iteration_limit is not None or (results[0].success and results[3].success and results[4].success)
+    case.irq_enable = 0x7
+    case.watchdog = 800000
+    return case
+
+
+def case_3d_return():
+    """Return frames of failing 3D blocks, and a 3D block that succeeds with the return enabled."""
+    rng = np.random.default_rng(3107)
+    case = Case("top_3d_return")
+    tag = 0x3D60
+    for shape, limit in [("40x40x40", 1), ("48x40x32", 2), ("32x32x64", 3), ("64x32x32", 8)]:
+        desc = descriptor_3d(shape, tag, rng, return_en=1, max_half_iters=limit)
+        add_3d(case, desc, 1.5, rng, success=False)
+        tag += 1
+    desc = descriptor_3d("40x40x40", tag, rng, return_en=1)
+    add_3d(case, desc, 5.0, rng, success=True)
+    desc = descriptor_3d("48x40x32", tag + 1, rng, return_en=1, max_half_iters=0)
+    add_3d(case, desc, 3.0, rng, success=False)
+    case.decode_stream()
+    frames = [bool(result.return_frame) for result in case.dec_results]
+    assert half_iteration_limit is not None or frames == [True] * 4 + [False, True], frames
+    case.ret_ready = 60
+    case.irq_enable = 0x7
+    case.watchdog = 1000000
+    return case
+
+
+def case_3d_hint():
+    """Hint lists on 3D blocks, whose line index counts the n_d' n_c' lines of the frame."""
+    rng = np.random.default_rng(3108)
+    case = hint_case("top_3d_hint", watchdog=900000)
+    tag = 0x3D70
+    settings = [
+        ("40x40x40", 1, [(1, 40 * 100 + 3, 40 * 100 + 39), (1, 1599 * 40, 1599 * 40 + 39)]),
+        ("64x32x32", 4, [(0x5, 64 * 10, 64 * 13 + 20), (0x8, 0, 63)]),
+        ("32x32x64", 32, [(1 << 31, 0, 0xFFFF), (0x3, 32 * 40, 32 * 41)]),
+    ]
+    for shape, tracks, records in settings:
+        desc = descriptor_3d(shape, tag, rng, hint_en=1, tracks_minus_one=tracks - 1)
+        case.add_hint_list(tag, records)
+        _, codeword = desc_codeword(desc, rng)
+        case.add_block(noisy_soft(codeword, desc_sigma(desc, 4.5), rng), np.zeros(codeword.shape, dtype=bool), desc)
+        tag += 1
+    desc = descriptor_3d("48x40x32", tag, rng)
+    add_3d(case, desc, 4.5, rng)
+    case.decode_stream()
+    hinted = [result.hinted_count for result in case.dec_results]
+    assert all(count > 0 for count in hinted[:3]) and hinted[3] == 0, hinted
+    assert all(not result.hint_framing and not result.hint_mismatch for result in case.dec_results)
+
+    # hinted positions from the records alone
+    for block, (shape, tracks, records) in enumerate(settings):
+        desc = case.dec_descs[block]
+        n_r = array_shape(desc)[-1]
+        lines = line_rows(desc)
+        hinted_here = np.zeros((flat_rows(desc), n_r), dtype=bool)
+        for mask, first, last in records:
+            for line, flat in enumerate(lines):
+                track, base = line % tracks, (line // tracks) * n_r
+                if mask >> track & 1:
+                    along = base + np.arange(n_r)
+                    hinted_here[flat] |= (along >= first) & (along <= last)
+        assert case.dec_results[block].hinted_count == int(hinted_here.sum()), (block, case.dec_results[block].hinted_count)
+    return case
+
+
+def case_3d_maps():
+    """Status maps and counts of failing 3D blocks: at the limit, after zero
+    half-iterations and in an erasure overload."""
+    rng = np.random.default_rng(3109)
+    case = Case("top_3d_maps")
+    tag = 0x3D80
+    for shape, limit in [("40x40x40", 2), ("48x40x32", 4), ("64x32x32", 5), ("32x32x64", 6)]:
+        desc = descriptor_3d(shape, tag, rng, max_half_iters=limit)
+        add_3d(case, desc, 2.0, rng, success=False)
+        tag += 1
+    desc = descriptor_3d("40x40x40", tag, rng, max_half_iters=0)
+    add_3d(case, desc, 3.0, rng, success=False)
+    tag += 1
+    boxes = []
+    for shape, corner in [("48x40x32", (10, 20, 30)), ("40x40x40", (30, 0, 36))]:
+        desc = descriptor_3d(shape, tag, rng)
+        erased = np.zeros(array_shape(desc), dtype=bool)
+        z, r, c = corner
+        erased[z : z + 5, r : r + 4, c : c + 4] = True
+        boxes.append(erased)
+        add_3d(case, desc, 4.0, rng, erased=erased)
+        tag += 1
+    case.decode_stream()
+    results = case.dec_results
+    assert all(not result.success for result in results)
+    for result in results[:5]:
+        assert (result.fail_row_map or result.fail_col_map) and result.fail_plane_map, result.tag
+        assert result.fail_row_count + result.fail_col_count + result.fail_depth_count > 0
+    assert results[4].half_iters == 0
+
+    # an overload reports its dead lines, checked against the peeling rule here
+    for erased, desc, result in zip(boxes, case.dec_descs[5:], results[5:]):
+        dead_rows, dead_columns, dead_depth, overload = overload_3d(erased, desc)
+        assert overload and result.erasure_overload
+        assert (result.fail_row_count, result.fail_col_count, result.fail_depth_count) == (
+            int(dead_rows.sum()), int(dead_columns.sum()), int(dead_depth.sum())), result.tag
+        assert result.fail_row_map == model.bits_to_int(dead_rows.any(axis=0))
+        assert result.fail_col_map == model.bits_to_int(dead_columns.any(axis=0))
+        assert result.fail_plane_map == model.bits_to_int(dead_rows.any(axis=1) | dead_columns.any(axis=1))
+    case.irq_enable = 0x7
+    case.watchdog = 900000
+    return case
+
+
+def case_3d_mixed():
+    """2D, shortened and 3D blocks back to back with no drain, on the decoder
+    and the encoder, with backpressure on every stream."""
+    rng = np.random.default_rng(3110)
+    case = Case("top_3d_mixed")
+    tag = 0x3DA0
+    order = ["2d", "40x40x40", "short", "64x32x32", "3d_return", "2d", "32x32x64", "48x40x32", "short"]
+    for index, kind in enumerate(order):
+        if kind == "2d":
+            desc = dec_descriptor(index % 3, (index + 1) % 3, tag, stride=3, offset=index, p=4)
+            add_noisy(case, desc, 4.5, rng)
+        elif kind == "short":
+            desc = short_descriptor(rng, 2, 1, 7, 3, tag, p=5)
+            add_noisy(case, desc, 4.5, rng)
+        elif kind == "3d_return":
+            desc = descriptor_3d("40x40x40", tag, rng, return_en=1, max_half_iters=3)
+            add_3d(case, desc, 1.5, rng, success=False)
+        else:
+            desc = descriptor_3d(kind, tag, rng, p=3 + index % 3)
+            add_3d(case, desc, 4.0, rng)
+        tag += 1
+    encoders = [enc_descriptor(0, 0, 0x3DE0, 3, 4), None, short_encoder(rng, 1, 2, 3, 5, 0x3DE2), None,
+                enc_descriptor(2, 2, 0x3DE4, 1, 0), None]
+    for index, enc_desc in enumerate(encoders):
+        if enc_desc is None:
+            shape = list(SHAPES_3D)[index % 4]
+            enc_desc = encoder_3d(descriptor_3d(shape, 0, rng), 0x3DE0 + index)
+        add_encoder(case, enc_desc, rng)
+    case.decode_stream()
+    assert any(result.return_frame for result in case.dec_results)
+    case.percents = (75, 60, 75, 60)
+    case.ret_ready = 55
+    case.irq_enable = 0x7
+    case.watchdog = 2000000
+    return case
+
+
+def case_3d_reset():
+    """A reset inside a 3D block on the LLR input, with the rest of the block
+    and an APB access offered in the first cycle after it."""
+    rng = np.random.default_rng(3111)
+    case = Case("top_3d_reset")
+    tag = 0x3DC0
+    for shape in ("40x40x40", "64x32x32"):
+        add_3d(case, descriptor_3d(shape, tag, rng), 4.0, rng)
+        tag += 1
+    add_noisy(case, dec_descriptor(0, 0, tag, stride=5), 4.5, rng)
+    tag += 1
+    add_encoder(case, encoder_3d(descriptor_3d("48x40x32", 0, rng), 0x3DF0), rng)
+    add_encoder(case, encoder_3d(descriptor_3d("32x32x64", 0, rng), 0x3DF1), rng)
+    desc = descriptor_3d("32x32x64", tag, rng)
+    add_3d(case, desc, 4.0, rng)
+    tag += 1
+    case.mark_reset((STREAM_LLR, 3, int(rng.integers(1000, 3000))), tail=1, apb=1)
+
+    # after the reset, 3D and 2D blocks on both sides
+    for shape in ("48x40x32", "40x40x40"):
+        add_3d(case, descriptor_3d(shape, tag, rng, p=3), 4.0, rng)
+        tag += 1
+    add_noisy(case, short_descriptor(rng, 1, 0, 5, 1, tag), 4.5, rng)
+    add_encoder(case, encoder_3d(descriptor_3d("64x32x32", 0, rng), 0x3DF2), rng)
+    add_encoder(case, enc_descriptor(1, 1, 0x3DF3, 7, 9), rng)
+    case.decode_stream()
+    case.irq_enable = 0x7
+    case.watchdog = 1500000
+    return case
+
+
+def case_3d_refused():
+    """Every refusal of a 3D descriptor, on the decoder and the encoder, then
+    accepted 3D blocks at the limits of the rules."""
+    rng = np.random.default_rng(3112)
+    case = Case("top_3d_refused")
+    base = dict(RECOMMENDED, row_code=0, col_code=0, row_short=3, col_short=3, depth_code=1, depth_short=3,
+                stride=1, offset=0)
+    decoder = [
+        # more than 65,536 positions
+        dict(base, row_short=0, col_short=0, depth_short=0),
+        dict(base, depth_code=2, depth_short=7),
+        dict(base, depth_code=3, depth_short=16),
+        dict(base, row_code=1, row_short=7, col_short=0, depth_short=4),
+        # depth shortening out of range
+        dict(base, depth_short=5),
+        dict(base, row_short=4, col_short=4, depth_code=2, depth_short=9),
+        dict(base, depth_short=31),
+        # strides against n_d' n_c': even, and odd primes of n_d'/8 and of n_c'/8
+        dict(base, stride=2),
+        dict(base, col_short=4, stride=5),
+        dict(base, row_short=4, col_short=4, depth_short=2, stride=3),
+        dict(base, row_short=4, col_short=2, depth_short=4, stride=75),
+        dict(base, row_short=4, col_short=4, depth_code=2, depth_short=8, stride=128),
+        # row-only with a depth code
+        dict(base, row_only=1, max_half_iters=1, row_map=0x3),
+    ]
+    for index, desc in enumerate(decoder):
+        desc = dict(desc, tag=0x3E00 + index)
+        reasons = refusal(desc)
+        assert reasons and model.push_refusals(desc), (desc, reasons)
+        case.refused.append((REFUSED_DECODER, desc, reasons))
+    encoder = [
+        dict(base, row_short=0, col_short=0, depth_short=0),
+        dict(base, depth_code=3),
+        dict(base, depth_short=6),
+        dict(base, stride=4),
+        dict(base, col_short=4, depth_short=2, stride=3),
+        dict(base, row_short=4, col_short=2, depth_short=3, stride=15),
+    ]
+    for index, desc in enumerate(encoder):
+        desc = {name: desc[name] for name in ("row_code", "col_code", "stride", "offset", "row_short", "col_short",
+                                              "depth_code", "depth_short")}
+        desc["tag"] = 0x3E40 + index
+        reasons = refusal(desc, decoder=False)
+        assert reasons and model.push_refusals(desc, decoder=False), (desc, reasons)
+        case.refused.append((REFUSED_ENCODER, desc, reasons))
+
+    # accepted at the limits: the largest strides and offsets, and 65,536 positions
+    accepted = [("32x32x64", dict(stride=255, offset=255)), ("64x32x32", dict(stride=253, offset=254)),
+                ("40x40x40", dict(stride=1, offset=0)), ("48x40x32", dict(stride=7, offset=129))]
+    for index, (shape, fields) in enumerate(accepted):
+        desc = descriptor_3d(shape, 0x3E80 + index, rng, **fields)
+        add_3d(case, desc, 4.5, rng)
+    add_encoder(case, encoder_3d(descriptor_3d("32x32x64", 0, rng, stride=255, offset=255), 0x3EC0), rng)
+    add_noisy(case, dec_descriptor(1, 1, 0x3E90, stride=3), 4.5, rng)
+    case.decode_stream()
+    case.irq_enable = 0xF
+    case.watchdog = 900000
+    return case
+
+
+def schedule_estimate_3d(desc):
+    """Cycles of a 3D block at its half-iteration limit, as schedule_estimate
+    with each half-iteration's own line length and slots."""
+    shape = array_shape(desc)
+    total = 0
+    for half in range(desc["max_half_iters"]):
+        dimension = ("row", "col", "depth")[half % 3]
+        n = {"row": shape[2], "col": shape[1], "depth": shape[0]}[dimension]
+        slots = dispatch_3d(shape, dimension)[2]
+        slot = max(n // model.LANES, 1 << desc["p"])
+        latency = 1 + 3 * (slot + model.ENGINE_STAGE_TAIL) + 4
+        total += (slots - 1) * slot + n // model.LANES + 5 + latency
+    return total
+
+
+def case_3d_rate():
+    """Cycles per block of the 3D shapes at eight half-iterations, streams not limiting."""
+    rng = np.random.default_rng(3113)
+    case = Case("top_3d_rate")
+    blocks = 3
+    tag = 0x3F00
+    for shape in SHAPES_3D:
+        for p in (3, 5):
+            first = len(case.dec_descs)
+            for _ in range(blocks):
+                fields = dict(p=p, reduced_p=3, early_term_en=0, skip_en=0, reduce_en=0, max_half_iters=8)
+                desc = descriptor_3d(shape, tag, rng, **fields)
+                _, codeword = desc_codeword(desc, rng)
+                case.add_block(noisy_soft(codeword, desc_sigma(desc, 3.0), rng), np.zeros(codeword.shape, dtype=bool),
+                               desc)
+                tag += 1
+            bits = int(np.prod(user_array_shape(desc)))
+            case.rate_groups.append((first + 1, blocks - 1, bits | schedule_estimate_3d(desc) << 32))
+    case.decode_stream()
+    assert half_iteration_limit is not None or all(result.half_iters == 8 for result in case.dec_results)
+    case.percents = (100, 100, 90, 90)
+    case.watchdog = 300000 + 60000 * len(case.dec_descs)
+    return case
+
+
 CASES = {
     "top_smoke": case_smoke,
     "top_modes": case_modes,
@@ -3563,6 +4266,19 @@ CASES = {
     "top_row_rewrite": case_row_rewrite,
     "top_row_refused": case_row_refused,
     "top_row_framing": case_row_framing,
+    "top_3d_shapes": case_3d_shapes,
+    "top_3d_loop": case_3d_loop,
+    "top_3d_clean": case_3d_clean,
+    "top_3d_plane": case_3d_plane,
+    "top_3d_erasures": case_3d_erasures,
+    "top_3d_corners": case_3d_corners,
+    "top_3d_return": case_3d_return,
+    "top_3d_hint": case_3d_hint,
+    "top_3d_maps": case_3d_maps,
+    "top_3d_mixed": case_3d_mixed,
+    "top_3d_reset": case_3d_reset,
+    "top_3d_refused": case_3d_refused,
+    "top_3d_rate": case_3d_rate,
 }
 
 
