@@ -32,14 +32,20 @@ rtl/array/vx_array_lane_select.sv
 rtl/array/vx_array_region_check.sv
 rtl/array/vx_array_beat_check.sv
 rtl/array/vx_soft_array.sv
+rtl/decoder/vx_formatter_rmw_file.sv
 rtl/decoder/vx_formatter_syndromes.sv
 rtl/decoder/vx_formatter_erasures.sv
+rtl/decoder/vx_formatter_depth_syndromes.sv
+rtl/decoder/vx_formatter_peel.sv
 rtl/decoder/vx_formatter_checks.sv
 rtl/decoder/vx_formatter_hint_intake.sv
 rtl/decoder/vx_formatter_hint_masks.sv
 rtl/decoder/vx_formatter_row_pick.sv
+rtl/decoder/vx_formatter_position.sv
 rtl/decoder/vx_input_formatter.sv
 rtl/decoder/vx_read_pipeline.sv
+rtl/decoder/vx_output_packer.sv
+rtl/decoder/vx_output_row_seek.sv
 rtl/decoder/vx_output_unit.sv
 rtl/decoder/vx_return_unit.sv
 rtl/decoder/vx_scheduler_slot_counter.sv
@@ -49,6 +55,13 @@ rtl/decoder/vx_iteration_scheduler.sv
 rtl/decoder/vx_convergence_popcount.sv
 rtl/decoder/vx_convergence_syndrome.sv
 rtl/decoder/vx_convergence_enable_counter.sv
+rtl/decoder/vx_convergence_reports.sv
+rtl/decoder/vx_convergence_maps.sv
+rtl/decoder/vx_convergence_cube_terms.sv
+rtl/decoder/vx_convergence_cube_store.sv
+rtl/decoder/vx_convergence_cube_pass.sv
+rtl/decoder/vx_convergence_cube_verdict.sv
+rtl/decoder/vx_convergence_cube.sv
 rtl/decoder/vx_convergence_ctrl.sv
 rtl/encoder/vx_encoder_divider.sv
 rtl/encoder/vx_encoder_parity_tail.sv
