@@ -38,36 +38,36 @@ module tb_scheduler;
 
   always #1 clk = !clk;
 
-  logic                   load_ready;
-  logic [            1:0] load_buffer;
-  logic                   load_start;
-  logic                   load_done;
-  load_info_t             load_info;
-  logic                   unload_ready;
-  logic [            1:0] unload_buffer;
-  dec_desc_t              unload_desc;
-  status_t                unload_status;
-  logic                   unload_done;
-  decode_shape_t          decode_shape;
-  region_req_t            read_req;
-  region_req_t            write_req;
-  logic [NUM_ENGINES-1:0] line_start;
-  half_cfg_t              line_cfg;
-  logic [NUM_ENGINES-1:0] engine_in_valid;
-  logic                   engine_out_valid;
-  logic [NUM_ENGINES-1:0] report_valid;
-  logic                   block_start;
-  load_info_t             block_info;
-  logic                   half_start;
-  logic [HALF_ITER_W-1:0] half_index;
-  logic                   half_end;
-  logic                   decision_valid;
-  logic                   decision_stop;
-  logic                   block_done;
-  status_t                block_status;
-  region_req_t            pass_req;
-  logic                   return_ready;
-  logic                   return_done;
+  logic                            load_ready;
+  logic          [            1:0] load_buffer;
+  logic                            load_start;
+  logic                            load_done;
+  load_info_t                      load_info;
+  logic                            unload_ready;
+  logic          [            1:0] unload_buffer;
+  dec_desc_t                       unload_desc;
+  status_t                         unload_status;
+  logic                            unload_done;
+  decode_shape_t                   decode_shape;
+  region_req_t                     read_req;
+  region_req_t                     write_req;
+  logic          [NUM_ENGINES-1:0] line_start;
+  half_cfg_t                       line_cfg;
+  logic          [NUM_ENGINES-1:0] engine_in_valid;
+  logic                            engine_out_valid;
+  logic          [NUM_ENGINES-1:0] report_valid;
+  logic                            block_start;
+  load_info_t                      block_info;
+  logic                            half_start;
+  logic          [HALF_ITER_W-1:0] half_index;
+  logic                            half_end;
+  logic                            decision_valid;
+  logic                            decision_stop;
+  logic                            block_done;
+  status_t                         block_status;
+  region_req_t                     pass_req;
+  logic                            return_ready;
+  logic                            return_done;
 
   vx_iteration_scheduler u_scheduler (
       .clk             (clk),
@@ -207,9 +207,9 @@ module tb_scheduler;
 
   // inputs
   initial begin
-    load_start = 1'b0;
-    load_done = 1'b0;
-    load_info = '0;
+    load_start  = 1'b0;
+    load_done   = 1'b0;
+    load_info   = '0;
     unload_done = 1'b0;
     return_done = 1'b0;
   end
@@ -278,9 +278,13 @@ module tb_scheduler;
            "%s beat %0d: %s lines %h, expected %s lines %h",
            port,
            index,
-           show(request.region),
+           show(
+               request.region
+           ),
            request.lines,
-           show(expected[index].region),
+           show(
+               expected[index].region
+           ),
            expected[index].lines
            ));
     end
@@ -296,9 +300,9 @@ module tb_scheduler;
       if (half_start) begin
         dimension = half_dim(half_index, current.depth_en);
         plan_half(dimension);
-        read_index = 0;
+        read_index  = 0;
         write_index = 0;
-        half_began = cycle;
+        half_began  = cycle;
       end
       if (read_req.valid) begin
         if (read_index == 0) begin
