@@ -2308,11 +2308,16 @@ class ThirdDimension(unittest.TestCase):
         llr = codeword_soft(word, 10)
         for z, r, c in ((0, 0, 0), (5, 7, 9), (5, 8, 9), (47, 39, 31), (20, 3, 30)):
             llr[z, r, c] = -llr[z, r, c]
+
+        # a row codeword added to row (30, 10) fails four columns of plane 30 and no row
+        support = weight_four_support(model.row_code_of(desc_3d(shape)))
+        llr[30, 10, support] = -llr[30, 10, support]
         result = model.decode_block(llr, np.zeros(shape, dtype=bool), desc_3d(shape, max_half_iters=0))
         self.assertEqual(result.half_iters, 0)
         self.assertFalse(result.success)
         valid = galois_validity((llr < 0).astype(np.uint8), desc_3d(shape))
-        self.assertEqual((result.fail_row_count, result.fail_col_count, result.fail_depth_count), (5, 4, 5))
+        self.assertEqual((result.fail_row_count, result.fail_col_count, result.fail_depth_count), (5, 8, 9))
+        self.assertEqual(result.fail_plane_map, (1 << 0) | (1 << 5) | (1 << 20) | (1 << 30) | (1 << 47))
         self.check_status(result, valid)
 
     def check_status(self, result, valid):
@@ -2484,6 +2489,23 @@ class ThirdDimension(unittest.TestCase):
         state = model.erasure_state_3d(erased, codes["row"], codes["col"], codes["depth"])
         self.assertTrue(state.overload)
         self.assertEqual((int(state.dead_rows.sum()), int(state.dead_cols.sum()), int(state.dead_depth.sum())), (16, 16, 16))
+
+    def test_dead_rows_below_threshold(self):
+        # 7 dead rows beside 16 dead columns and 20 dead depth lines
+        shape = (40, 40, 40)
+        codes = codes_3d(desc_3d(shape))
+        erased = np.zeros(shape, dtype=bool)
+        erased[0, 0:4, 0:16] = True
+        erased[1:4, 0, 0:16] = True
+        for r in range(1, 4):
+            erased[1:4, r, 4 * (r - 1) : 4 * r] = True
+        erased[1:4, 0:4, 16:20] = True
+        erased[0, 0, 16:20] = True
+        state = model.erasure_state_3d(erased, codes["row"], codes["col"], codes["depth"])
+        self.assertEqual((int(state.dead_rows.sum()), int(state.dead_cols.sum()), int(state.dead_depth.sum())), (7, 16, 20))
+        self.assertFalse(state.overload)
+        dead_rows, dead_cols, dead_depth, overload = peeling_by_loops(erased, 4, 4, 4)
+        self.assertEqual((cells_of(state.dead_rows), cells_of(state.dead_cols), cells_of(state.dead_depth), overload), (dead_rows, dead_cols, dead_depth, False))
 
     def test_peeling_rule(self):
         rng = np.random.default_rng(73)
