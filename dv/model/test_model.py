@@ -2016,7 +2016,7 @@ def bit_map(flags):
     return sum(1 << int(i) for i in np.flatnonzero(flags))
 
 
-def contract_slots(shape, dimension):
+def slot_lines(shape, dimension):
     """The lines of each slot, engine by engine, None for an idle engine."""
     n_d, n_c, n_r = shape
     slots = []
@@ -2038,7 +2038,7 @@ def marked_enable_cycles_3d(shape, dimension, p, skipped):
     n = {"row": shape[2], "col": shape[1], "depth": shape[0]}[dimension]
     slot = max(n // 8, 1 << p)
     windows = {"A": n // 8 + 5, "B": (1 << p) + 11, "C": max((1 << p) + 2, n // 8 + 1), "D": n // 8 + 5}
-    slots = contract_slots(shape, dimension)
+    slots = slot_lines(shape, dimension)
     total = 0
     for engine in range(16):
         for number, stage in enumerate("ABCD"):
@@ -2156,7 +2156,7 @@ class ThirdDimension(unittest.TestCase):
             expected_slots = {"row": n_d * -(-n_c // 16), "col": n_d * -(-n_r // 16), "depth": (n_c // 2) * (n_r // 8)}
             for dimension in model.DIMENSIONS:
                 dispatch = model.dispatch_lines(shape, dimension)
-                slots = contract_slots(shape, dimension)
+                slots = slot_lines(shape, dimension)
                 self.assertEqual(dispatch.slots, expected_slots[dimension])
                 self.assertEqual(len(slots), dispatch.slots)
                 order = [(k, e, line) for k, lines in enumerate(slots) for e, line in enumerate(lines) if line is not None]

@@ -689,9 +689,9 @@ def user_bit_count(desc):
 DIMENSIONS = ("row", "col", "depth")
 
 
-def half_dimension(h, three=True):
-    """Dimension of half-iteration h."""
-    return DIMENSIONS[h % 3] if three else DIMENSIONS[h % 2]
+def half_dimension(h):
+    """Dimension of half-iteration h of a 3D block."""
+    return DIMENSIONS[h % 3]
 
 
 def lines_of(array, dimension):
