@@ -42,17 +42,19 @@ module vx_convergence_cube_terms
 
   localparam int unsigned GF_W = ROW_ENTRY_W - 1;
   localparam int unsigned NUM_FIELDS = 3;
+  localparam int unsigned TABLE_ENTRIES = 4;
   localparam int unsigned NUM_POSITIONS = MAX_3D_N;
 
   typedef logic [GF_W-1:0] element_t;
   typedef logic [ROW_ENTRY_W-1:0] entry_t;
-  typedef element_t [NUM_FIELDS-1:0][NUM_POSITIONS-1:0] weight_table_t;
+  typedef element_t [TABLE_ENTRIES-1:0][NUM_POSITIONS-1:0] weight_table_t;
 
-  // alpha^-pos of every field, which weights a line position like
-  // alpha^(n'-2-pos) up to a constant factor
+  // alpha^-pos of every field weights a line position like alpha^(n'-2-pos)
+  // up to a constant factor, and the reserved code selects an empty entry
   function automatic weight_table_t build_weights();
     weight_table_t table_out;
     int unsigned   m;
+    table_out = '0;
     for (int f = 0; f < NUM_FIELDS; f++) begin
       m = code_m(code_e'(f));
       for (int unsigned p = 0; p < NUM_POSITIONS; p++) begin
