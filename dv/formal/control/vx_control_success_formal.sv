@@ -584,6 +584,8 @@ module vx_control_success_formal (
           )));
         end
       end
+      // every block of this harness is 2D, which keeps the 3D stores idle
+      assert (!u_convergence.depth);
       if (in_half || after_half) begin
         assert (written == added + 6'(sum_valid) + 6'(term_valid));
         assert (!term_valid || term_step == added_step);
