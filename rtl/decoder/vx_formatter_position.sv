@@ -32,6 +32,7 @@ module vx_formatter_position (
 
   localparam int unsigned BEAT_W = 4;
   localparam int unsigned PLANE_SUM_W = PLANE_W + 1;
+  localparam int unsigned WORDS_W = 4;
 
   // block geometry
   // The registers follow the head descriptor while the unit waits, so that
@@ -51,26 +52,44 @@ module vx_formatter_position (
 
   logic [COUNT_W-1:0] desc_rows;
   logic [PLANE_SUM_W-1:0] desc_planes;
+  logic [WORDS_W-1:0] desc_row_words;
+  logic [WORDS_W-1:0] desc_plane_words;
   line_count_t desc_flat_rows;
   line_count_t desc_stride_flat;
   flat_row_t desc_offset_flat;
 
+  // A 3D stride and offset lie below 256 and every dimension of a 3D block
+  // has at most eight words, so the flat stride, offset and line count are
+  // formed from small products of word counts. The descriptor arrives late
+  // in the cycle, and a full product would not fit on the start path.
   always_comb begin
     desc_rows = COUNT_W'(line_n(desc_col_code, desc_col_short));
     desc_planes = desc_depth_en ? PLANE_SUM_W'(line_n(desc_depth_code, desc_depth_short)) :
         PLANE_SUM_W'(1);
-    desc_flat_rows = LINE_COUNT_W'(desc_planes) * LINE_COUNT_W'(desc_rows);
-    desc_stride_flat = LINE_COUNT_W'(desc_stride_planes) * LINE_COUNT_W'(desc_rows)
-        + LINE_COUNT_W'(desc_stride);
-    desc_offset_flat = FLAT_ROW_W'(desc_offset_planes) * FLAT_ROW_W'(desc_rows)
-        + FLAT_ROW_W'(desc_offset);
+    desc_row_words = WORDS_W'(line_words(desc_col_code, desc_col_short));
+    desc_plane_words = WORDS_W'(line_words(desc_depth_code, desc_depth_short));
+
+    desc_flat_rows = LINE_COUNT_W'(desc_rows);
+    desc_stride_flat = LINE_COUNT_W'(desc_stride);
+    desc_offset_flat = FLAT_ROW_W'(desc_offset);
+    if (desc_depth_en) begin
+      desc_flat_rows = (LINE_COUNT_W'(desc_plane_words) * LINE_COUNT_W'(desc_row_words)) << 6;
+      desc_stride_flat = LINE_COUNT_W'({
+        desc_stride[POS_W-1:3] + PLANE_W'(desc_stride_planes) * PLANE_W'(desc_row_words),
+        desc_stride[2:0]
+      });
+      desc_offset_flat = FLAT_ROW_W'({
+        desc_offset[POS_W-1:3] + PLANE_W'(desc_offset_planes) * PLANE_W'(desc_row_words),
+        desc_offset[2:0]
+      });
+    end
   end
 
   always_ff @(posedge clk) begin
     if (block_waiting) begin
       stride_q <= desc_stride;
       stride_planes_q <= desc_depth_en ? desc_stride_planes : '0;
-      stride_flat_q <= desc_depth_en ? desc_stride_flat : LINE_COUNT_W'(desc_stride);
+      stride_flat_q <= desc_stride_flat;
       row_count_q <= desc_rows;
       plane_count_q <= desc_planes;
       flat_count_q <= desc_flat_rows;
@@ -104,10 +123,9 @@ module vx_formatter_position (
   flat_row_t start_flat;
 
   always_comb begin
-    start_row = desc_row_only ? pick_first : desc_offset;
+    start_row   = desc_row_only ? pick_first : desc_offset;
     start_plane = desc_depth_en ? plane_t'(desc_offset_planes) : '0;
-    start_flat = desc_row_only ? FLAT_ROW_W'(pick_first) : desc_depth_en ?
-        desc_offset_flat : FLAT_ROW_W'(desc_offset);
+    start_flat  = desc_row_only ? FLAT_ROW_W'(pick_first) : desc_offset_flat;
   end
 
   // position of the beat
@@ -216,6 +234,11 @@ module vx_formatter_position (
       start_beat && !desc_row_only |-> 32'(start_flat) == 32'(start_plane) * line_n(
       desc_col_code, desc_col_short
   ) + 32'(start_row));
+
+  a_stride_below_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance && !start_beat |-> stride_flat_q < flat_count_q
+      && 32'(stride_flat_q) == 32'(stride_planes_q) * 32'(row_count_q) + 32'(stride_q));
 
   a_line_in_block :
   assert property (@(posedge clk) disable iff (!rst_n)
