@@ -2,8 +2,15 @@
 """Reference product encoder and stimulus writer for the encoder testbench."""
 
 import argparse
+import math
+import os
 import random
 import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+import vx_model as model  # noqa: E402
 
 CODES = {
     0: dict(n=64, k=57, m=6, poly=0b1000011, t=1),
@@ -115,8 +122,62 @@ def output_beats(array, stride, offset):
     return beats
 
 
+def model_desc(desc):
+    """Encoder descriptor in the model's terms, with the pushed stride and offset."""
+    return dict(row_code=desc["row"], col_code=desc["col"], row_short=desc["row_short"],
+                col_short=desc["col_short"], depth_code=desc["depth"],
+                depth_short=desc["depth_short"], stride=desc["stride"], offset=desc["offset"],
+                tag=desc["tag"])
+
+
 def user_bit_count(desc):
-    return CODES[desc["row"]]["k"] * CODES[desc["col"]]["k"]
+    return model.user_bit_count(model_desc(desc))
+
+
+def queued_fields(desc):
+    """Stride and offset as the register block queues them: reduced modulo n_c',
+    and for a 3D block split into a row part and a plane part."""
+    n_c = CODES[desc["col"]]["n"] - 8 * desc["col_short"]
+    if desc["depth"]:
+        return dict(stride=desc["stride"] % n_c, offset=desc["offset"] % n_c,
+                    stride_planes=desc["stride"] // n_c, offset_planes=desc["offset"] // n_c)
+    return dict(stride=desc["stride"] % n_c, offset=desc["offset"] % n_c, stride_planes=0,
+                offset_planes=0)
+
+
+def encode_short_line(data, code, shortening):
+    """Shortened line: the parent line of s leading zeros, without them."""
+    return encode_line([0] * (8 * shortening) + [int(bit) for bit in data], code)[8 * shortening:]
+
+
+def check_3d_codeword(codeword, user_bits, desc):
+    """Every row, column and depth line of the model's codeword against this
+    file's own line encoder, and the user bits in place."""
+    n_d, n_c, n_r = codeword.shape
+    k_d, k_c, k_r = user_bits.shape
+    if not np.array_equal(codeword[:k_d, :k_c, :k_r], user_bits):
+        raise SystemExit("model codeword does not hold the user bits")
+    lines = [(codeword[z, r, :], desc["row"], desc["row_short"]) for z in range(n_d) for r in range(n_c)]
+    lines += [(codeword[z, :, c], desc["col"], desc["col_short"]) for z in range(n_d) for c in range(n_r)]
+    lines += [(codeword[:, r, c], model.DEPTH_CODES[desc["depth"]], desc["depth_short"])
+              for r in range(n_c) for c in range(n_r)]
+    for line, code, shortening in lines:
+        k = CODES[code]["k"] - 8 * shortening
+        if encode_short_line(line[:k], code, shortening) != [int(bit) for bit in line]:
+            raise SystemExit("model codeword has a line that is not a codeword")
+
+
+def expected_beats(desc, bits):
+    """Output words of one block. A 2D block is encoded here, a 3D block by the
+    model's 3D encoder and checked line by line."""
+    if not desc["depth"]:
+        array = product_encode(bits, desc["row"], desc["col"])
+        return output_beats(array, desc["stride"], desc["offset"])
+    mdesc = model_desc(desc)
+    user_bits = np.asarray(bits, dtype=np.uint8).reshape(model.user_shape(mdesc))
+    codeword = model.encode_block(user_bits, mdesc)
+    check_3d_codeword(codeword, user_bits, desc)
+    return [beat["tdata"] for beat in model.encoder_output_beats(codeword, mdesc)]
 
 
 def frame_stream(stream, descs):
@@ -181,10 +242,32 @@ def build(seed):
 
     def new_desc(row, col, stride=None, offset=None):
         nonlocal tag
-        desc = dict(row=row, col=col,
+        desc = dict(row=row, col=col, row_short=0, col_short=0, depth=0, depth_short=0,
                     stride=stride if stride is not None else rng.randrange(1, 256, 2),
                     offset=offset if offset is not None else rng.randrange(256),
                     tag=tag)
+        tag += 1
+        descs.append(desc)
+        return desc
+
+    # shape n_r' x n_c' x n_d', a dimension of 64 being (128,120) shortened by 8
+    # units, and 40, 48 and 32 being (64,57) shortened by 3, 2 and 4 units
+    dimension = {64: (1, 8), 48: (0, 2), 40: (0, 3), 32: (0, 4)}
+
+    def new_3d_desc(shape, stride=None, offset=None):
+        nonlocal tag
+        n_r, n_c, n_d = shape
+        lines = n_c * n_d
+        if stride is None:
+            stride = rng.choice([s for s in range(1, 256, 2) if math.gcd(s, lines) == 1])
+        desc = dict(row=dimension[n_r][0], row_short=dimension[n_r][1],
+                    col=dimension[n_c][0], col_short=dimension[n_c][1],
+                    depth=dimension[n_d][0] + 1, depth_short=dimension[n_d][1],
+                    stride=stride, offset=offset if offset is not None else rng.randrange(256),
+                    tag=tag)
+        refused = model.push_refusals(model_desc(desc), decoder=False)
+        assert not refused, refused
+        assert model.block_shape(model_desc(desc)) == (n_d, n_c, n_r)
         tag += 1
         descs.append(desc)
         return desc
@@ -255,6 +338,26 @@ def build(seed):
     send(new_desc(2, 1))
     send(new_desc(0, 2), "short_user")
     send(new_desc(1, 1))
+
+    # 3D blocks of every test shape, between 2D blocks
+    send(new_3d_desc((40, 40, 40)))
+    send(new_desc(1, 1))
+    send(new_3d_desc((48, 40, 32), stride=253, offset=255))
+    send(new_3d_desc((32, 32, 64), stride=1, offset=0))
+    send(new_desc(0, 2))
+    send(new_3d_desc((64, 32, 32), stride=255, offset=255))
+
+    # 3D blocks on buffers that (256,239)-squared blocks of random data left
+    # full, so that the parity planes of the last plane step read stale bits
+    send(new_desc(2, 2))
+    send(new_desc(2, 2))
+    send(new_3d_desc((40, 40, 40), stride=247))
+    send(new_3d_desc((48, 40, 32), offset=0))
+
+    # framing errors on 3D blocks
+    send(new_3d_desc((40, 40, 40)), "short_last")
+    send(new_3d_desc((64, 32, 32)), "long", extra=2)
+    send(new_desc(1, 0))
     return descs, stream, measure
 
 
@@ -270,8 +373,12 @@ def write_vectors(path, seed):
     emit(KIND_MEASURE, measure[0] | (measure[1] << 16))
     for index, desc in enumerate(descs):
         framing = by_desc.get(index, (None, False))[1]
-        emit(KIND_DESC, desc["row"] | (desc["col"] << 2) | (desc["stride"] << 8) |
-             (desc["offset"] << 16) | (desc["tag"] << 24) | (int(framing) << 40))
+        queued = queued_fields(desc)
+        emit(KIND_DESC, desc["row"] | (desc["col"] << 2) | (queued["stride"] << 8) |
+             (queued["offset"] << 16) | (desc["tag"] << 24) | (int(framing) << 40) |
+             (desc["depth"] << 41) | (desc["row_short"] << 43) | (desc["col_short"] << 48) |
+             (desc["depth_short"] << 53) | (queued["stride_planes"] << 58) |
+             (queued["offset_planes"] << 61))
     for entry in stream:
         if entry[0] == "reset":
             emit(KIND_RESET, entry[1])
@@ -281,8 +388,7 @@ def write_vectors(path, seed):
     for index in sorted(by_desc):
         desc = descs[index]
         bits, framing = by_desc[index]
-        array = product_encode(bits, desc["row"], desc["col"])
-        beats = output_beats(array, desc["stride"], desc["offset"])
+        beats = expected_beats(desc, bits)
         emit(KIND_BLOCK, index)
         for b, word in enumerate(beats):
             flags = (1 if b == 0 else 0) | (2 if b == len(beats) - 1 else 0)

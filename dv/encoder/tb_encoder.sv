@@ -1,8 +1,8 @@
 module tb_encoder;
 
-  localparam int unsigned MAX_ENTRIES = 32768;
+  localparam int unsigned MAX_ENTRIES = 65536;
   localparam int unsigned MAX_BLOCKS = 256;
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned WATCHDOG_CYCLES = 1500000;
   localparam int unsigned BLOCK_BUDGET = 7587;
 
   localparam logic [7:0] KIND_DESC = 8'h01;
@@ -182,6 +182,7 @@ module tb_encoder;
   bit reset_issued;
   int unsigned blocks_sent;
   int unsigned blocks_checked;
+  int unsigned blocks_3d_checked;
   int unsigned last_cycle[MAX_BLOCKS];
 
   // scripted descriptor pushes
@@ -222,6 +223,7 @@ module tb_encoder;
     expect_pointer = 0;
     blocks_sent = 0;
     blocks_checked = 0;
+    blocks_3d_checked = 0;
     s_enc_tvalid = 1'b0;
     m_enc_tready = 1'b0;
     stall_cycles = 0;
@@ -362,6 +364,9 @@ module tb_encoder;
         end
         if (m_enc_tlast) begin
           blocks_checked <= blocks_checked + 1;
+          if (desc_list[expect_block[expect_pointer]].depth_en) begin
+            blocks_3d_checked <= blocks_3d_checked + 1;
+          end
           last_cycle[expect_block[expect_pointer]] <= cycle;
         end
         // a reset issued in this cycle has already moved the pointer
@@ -427,8 +432,8 @@ module tb_encoder;
           errors++;
         end
       end
-      $display("encoder: %0d blocks checked, %0d beats, %0d checks", blocks_checked, num_expects,
-               checks);
+      $display("encoder: %0d blocks checked (%0d 3D), %0d beats, %0d checks", blocks_checked,
+               blocks_3d_checked, num_expects, checks);
       if (errors == 0 && checks != 0) begin
         $display("TEST PASSED %s", test_name);
         $finish;
