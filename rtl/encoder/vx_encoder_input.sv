@@ -55,6 +55,7 @@ module vx_encoder_input (
   logic [BEAT_W-1:0] pending_data_q;
   logic pending_last_q;
   logic [BITS_W-1:0] remaining_q;
+  logic fresh_q;
   logic [vx_pkg::POS_W-1:0] head_row_k_q;
   logic [vx_pkg::POS_W-1:0] head_col_k_q;
   logic [vx_pkg::PLANE_W-1:0] head_planes_q;
@@ -123,8 +124,13 @@ module vx_encoder_input (
   assign append_data = (state_q == FILL) ? '0 : (beat_data & append_mask);
   assign append = data_beat || fill_beat;
 
+  // The start loads the plane length without the start beat, and the next
+  // beat takes off both. A subtract after the start select would sit on the
+  // path from s_enc_tvalid, which has no room for it.
   always_comb begin
-    if (expected_last) begin
+    if (fresh_q) begin
+      remaining_next = remaining_q - BITS_W'(2 * BEAT_W);
+    end else if (expected_last) begin
       remaining_next = '0;
     end else if (plane_end) begin
       remaining_next = remaining_q + plane_bits_q - BITS_W'(BEAT_W);
@@ -177,6 +183,7 @@ module vx_encoder_input (
       pending_last_q <= 1'b0;
       pending_data_q <= '0;
       remaining_q <= '0;
+      fresh_q <= 1'b0;
       head_row_k_q <= '0;
       head_col_k_q <= '0;
       head_planes_q <= '0;
@@ -208,11 +215,13 @@ module vx_encoder_input (
       head_col_k_q <= user_count(col_code, col_short);
       head_planes_q <= depth_en ? vx_pkg::PLANE_W'(user_count(depth_code, depth_short) - 1'b1) : '0;
       if (start) begin
-        remaining_q   <= plane_bits - BITS_W'(BEAT_W);
+        remaining_q   <= plane_bits;
+        fresh_q       <= 1'b1;
         plane_bits_q  <= plane_bits;
         planes_left_q <= head_planes_q;
       end else if (append) begin
         remaining_q <= remaining_next;
+        fresh_q <= 1'b0;
         if (plane_end && !expected_last) begin
           planes_left_q <= planes_left_q - 1'b1;
         end
@@ -383,11 +392,12 @@ module vx_encoder_input (
   )))
   else $error("vx_encoder_input: shortening beyond n/16 queued");
 
-  // a beat spans at most two planes
-  plane_longer_than_beat :
+  // every block and plane is longer than two beats, so the start beat is
+  // never the last of its plane and a beat spans at most two planes
+  fresh_block_long :
   assert property (@(posedge clk) disable iff (!rst_n)
-    start && head_planes_q != '0 |-> plane_bits > BITS_W'(BEAT_W))
-  else $error("vx_encoder_input: plane of %0d user bits", plane_bits);
+    fresh_q |-> remaining_q > BITS_W'(2 * BEAT_W))
+  else $error("vx_encoder_input: block of %0d user bits", remaining_q);
 
   planes_counted_down :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == WAIT_START |-> planes_left_q == '0)
