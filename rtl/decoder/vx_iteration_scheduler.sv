@@ -641,9 +641,9 @@ module vx_iteration_scheduler
 
   a_depth_only_3d :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decode_state != DECODE_IDLE && !desc.depth_en |-> !read_req.region.depth
-      && !write_req.region.depth && (!read_req.valid || read_req.region.plane == '0)
-      && (!write_req.valid || write_req.region.plane == '0)
+      decode_state != DECODE_IDLE && !desc.depth_en
+      |-> (!read_req.valid || !read_req.region.depth && read_req.region.plane == '0)
+      && (!write_req.valid || !write_req.region.depth && write_req.region.plane == '0)
       && (!pass_valid || pass_region.plane == '0))
   else $error("vx_iteration_scheduler: plane or depth region in a 2D block");
 
