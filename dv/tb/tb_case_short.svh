@@ -49,10 +49,10 @@
       if (words[DESC_DEPTH_CODE+:2] != 2'd0) begin
         code_e depth_code;
         depth_code = code_e'(words[DESC_DEPTH_CODE+:2] - 2'd1);
-        $display("rate: 3D %0d x %0d x %0d p %0d: %0d bits, %0d cycles, %0.1f MB/s, estimate %0d, enable %0d",
+        $display("rate: 3D n_r' x n_c' x n_d' %0d x %0d x %0d p %0d: %0d bits, %0d cycles, %0.1f MB/s, estimate %0d, enable %0d",
                  line_n(code_e'(words[1:0]), short_t'(words[24:20])),
                  line_n(code_e'(words[3:2]), short_t'(words[29:25])),
-                 line_n(depth_code, short_t'(words[74:70])), words[10:8], bits, cycles,
+                 line_n(depth_code, short_t'(words[DESC_DEPTH_SHORT+:SHORT_W])), words[10:8], bits, cycles,
                  real'(bits) * 425.0 / (8.0 * real'(cycles)), rate_rows[g][95:64],
                  dec_out[status_start(first)+2][31:0]);
         continue;

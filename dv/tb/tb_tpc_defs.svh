@@ -140,6 +140,7 @@
   localparam int unsigned DESC_ROW_ONLY = 31;
   localparam int unsigned DESC_RETURN_EN = 19;
   localparam int unsigned DESC_DEPTH_CODE = 94;
+  localparam int unsigned DESC_DEPTH_SHORT = 74;
   localparam int unsigned ENC_DESC_DEPTH_CODE = 30;
 
   // encoder input beat fields
