@@ -421,6 +421,61 @@ lines. It can start one cycle after desc_valid and load_ready are both
 high, and s_llr_tready stays low for 6 cycles after its last beat, because
 the pass never runs.
 
+Three-dimensional blocks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A 3D block arrives as n_d' n_c' lines. At the end of each line
+vx_formatter_position steps the row by the reduced stride with at most one
+subtraction of n_c', adds the carry and the plane quotient of the stride to
+the plane with at most one subtraction of n_d', and steps the flat row by the
+whole stride with at most one subtraction of n_d' n_c'. The load port carries
+the flat row and the plane. A 3D stride and offset lie below 256, so the
+whole stride, the offset and n_d' n_c' are formed from small products of
+word counts while the unit waits for the block.
+
+Row syndromes are formed per line as for a 2D block. The syndromes of the
+columns (z, c) are kept in words (z, b) and those of the depth lines (r, c)
+in words (r, b), where b is the beat of the line. A word holds S1 and the
+parity of sixteen lines and a count of the lines added. Each beat reads its
+two words and writes them back in the next cycle (vx_formatter_rmw_file). A
+word read in the cycle that writes it is taken from a forwarding register,
+and a word not written since the block started reads as zero, so no file is
+cleared. A word is checked when its count reaches n_c' or n_d'. The failing
+counts, the column projection and the plane map are complete three cycles
+after the last beat.
+
+vx_formatter_peel writes the erasure mask of every flat row into a RAM. It
+adds the mask of every heavy row to the counters h of its plane and of its
+row, and a counter that reaches the distance adds to the stuck count. When at
+least d_r columns and d_r depth lines are stuck, a pass reads one flat row
+per cycle with the h words of its plane and its row, marks the row dead and
+adds the mask of a dead row to the counters e in the same way. Dead columns
+and dead depth lines are counted as their counters reach the distance, so
+the overload check needs no scan. The load hold is 6 cycles without the pass
+and n_d' n_c' + 11 cycles with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - words x bits
+     - address
+   * - column syndromes
+     - 256 x 135
+     - plane, beat
+   * - depth-line syndromes
+     - 256 x 135
+     - row, beat
+   * - h of columns, h of depth lines
+     - 64 x 192 each
+     - plane, row
+   * - e of columns, e of depth lines
+     - 64 x 192 each
+     - plane, row
+   * - erasure masks (RAM)
+     - 2048 x 64
+     - flat row
+
 Soft array
 ----------
 
@@ -738,6 +793,50 @@ out a listed row of its group, that the groups are visited in increasing
 order and all of them, and that no half-iteration other than
 half-iteration 0 starts.
 
+Three-dimensional blocks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler keeps the dimension of the next half-iteration in a register,
+which steps from rows to columns to depth lines and back to rows at each
+half_end. A 2D block alternates rows and columns. An assertion checks the
+register against vx_pkg::half_dim at every half_start. When the controller
+decides to go on, the scheduler registers the settings of the half-iteration:
+the code and shortening of its own lines for line_cfg, the slot
+S = max(n'/8, 2^p) and the fixed latency, the n'/8 beats of a line and the
+limits of a three-level slot nest (cycle in the slot, group, major index).
+
+In a row or column half-iteration the major index is the plane, from 0 to
+n_d' - 1 (plane 0 alone in a 2D block). The group runs over the ceil(n/16)
+groups of that plane, where n is the length of the crossing lines, and the
+beats of a slot are the words. When the crossing lines are an odd multiple of
+eight, the last group of every plane gives lines to engines 0 to 7 only. In
+a depth half-iteration the major index is the row pair, from 0 to
+n_c'/2 - 1, and the group is the word, from 0 to n_r'/8 - 1. The beats of a
+slot are sent as region.plane = 0 to n_d'/8 - 1, and every engine has a line.
+The read counter issues slot k at k S. A second counter with the same nest
+writes ARRAY_READ_LATENCY + engine_latency(S) cycles after the reads, and a
+third counts the engine reports. The return pass uses the same nest over
+planes, row groups and words, one request per cycle.
+
+.. list-table:: Cycles of a 40 x 40 x 40 half-iteration, half_start to half_end
+   :header-rows: 1
+
+   * - p
+     - rows, 120 slots
+     - columns, 120 slots
+     - depth lines, 100 slots
+   * - 3 (S = 8)
+     - 1,042
+     - 1,042
+     - 882
+   * - 5 (S = 32)
+     - 3,970
+     - 3,970
+     - 3,330
+
+These figures are measured by the scheduler testbench (`make test`,
+scheduler).
+
 Convergence controller
 ----------------------
 
@@ -892,6 +991,37 @@ rows and dead rows, that its column fields and overload flag are zero, that
 its failing map holds all of its dead listed rows, and that it starts no
 half-iteration other than half-iteration 0.
 
+Three-dimensional blocks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A 3D block keeps the syndrome S1 and the parity of every line of the two
+dimensions that a half-iteration crosses in three banked stores
+(vx_convergence_cube). Each store has sixteen 1R1W register-file banks behind
+vx_regfile_1r1w. Row lines (z, r) lie in bank (R + psi(z)) mod 16 at address
+R div 16, one 8-bit entry per line. Column lines (z, c) are kept in words of
+eight columns in bank (z + 8j) mod 16 at address (z div 16, j), and depth
+lines (r, c) in bank (r + 8j) mod 16 at address (r div 16, j). A row
+half-iteration then updates one column word and sixteen depth words per
+cycle, a column half-iteration eight row lines and sixteen depth words, and a
+depth half-iteration sixteen row lines and eight column words, each bank at
+most once, which an assertion checks.
+
+Each position is weighted by alpha^-pos, which differs from the weighting of
+the code only by a constant factor, and the extension position enters the
+parity alone. The first update of a word in a half-iteration overwrites it,
+so the stores are never cleared, and an update one cycle after another to the
+same word is forwarded. After the last write a pipelined pass reads the
+crossed stores (vx_convergence_cube_pass). It takes the longer of
+ceil(n_d' n_c'/16) cycles for the row store and the word count of the word
+stores, plus five cycles, and yields the failing counts, the row and column
+maps and the planes holding a failing line. The engine reports give the same
+figures for the dimension just decoded (vx_convergence_reports). A 3D block
+has converged when the failing rows, columns and depth lines add up to zero,
+and that sum is also the pattern reduction count. After zero half-iterations
+the counts and maps come from the load-time check, and in erasure overload
+from the dead lines, with success cleared (vx_convergence_cube_verdict). The
+2D failing maps are formed in vx_convergence_maps.
+
 Product encoder
 ---------------
 
@@ -992,12 +1122,57 @@ state (make test-one T=encoder).
    * - output pass
      - 4 n_c' ceil(n_r'/64), with m_enc_tready high
 
+Three-dimensional blocks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A 3D block uses the same transposition buffers with its flat row
+R = z n_c' + r in place of the row. Word j of flat row R is placed in bank
+(R + 8j + psi(z)) mod 16 at address (R div 16)(n_r'/8) + j, as in the soft
+array. The row pass codes the k_c' data rows of each of the k_d' data
+planes. At the end of a plane it steps the flat row by n_c' - k_c' + 1,
+which is below 16 for every column code of a 3D block, so the row base
+advances at most once.
+
+The column pass runs over the data planes in turn, with the groups and steps
+of a 2D block in each plane and every bank turned by psi(z). The depth pass
+follows on the same sixteen lane dividers and parity tails. It works on slots
+of rows 2g and 2g + 1 by word j, group outer and word inner. Each step reads
+planes 8t to 8t + 7 of the slot, one word from every bank, and lane 8q + c
+divides depth line (2g + q, 8j + c). The words of plane 8t + k lie in banks
+(o_k + 2g + 8j + q) mod 16, where o_k is 2k, or 8 (k mod 2 xor t mod 2) +
+2 (k div 2) when n_c'/8 is odd, so the bank select is a rotation by 2g + 8j
+followed by a fixed lane pattern. The address of plane 8t + k adds an offset
+for k formed once per block, a row-pair term advanced with g,
+t (n_c'/2)(n_r'/8), and j. The depth pass writes every row and column of the
+parity planes k_d' to n_d' - 1. Its last read step also holds planes at or
+beyond k_d' that this block has not written, so that step divides only
+k_d' mod 8 planes (eight for (128,120)), as the column pass does with rows. A
+slot takes n_d'/8 + 2 cycles for a (64,57) depth code and n_d'/8 + 1 for
+(128,120) shortened by eight units, so the depth pass of a 40 x 40 x 40
+block takes 700 cycles. The output pass starts when the depth pass ends.
+
+The output pass walks the n_d' n_c' flat rows in interleave order and keeps
+the plane, the row and the flat row. The row steps by the queued stride with
+one conditional subtraction of n_c'. The plane steps by the queued plane
+quotient plus the carry from the row, with one conditional subtraction of
+n_d'. The flat row steps by the whole stride with one conditional subtraction
+of n_d' n_c' and gives the row base, and the plane gives the bank rotation.
+The first flat row, the whole stride and n_d' n_c' are multiplied out while
+the pass is idle.
+
+The input stage counts user bits one plane of k_c' k_r' bits at a time,
+together with the number of planes left. A beat that ends a plane other than
+the last carries its remaining bits into the next plane, so no product of
+three lengths is formed. The start beat loads the whole plane, and the next
+beat takes off two beats, because a subtraction after the start select does
+not fit on the path from s_enc_tvalid.
+
 Output unit
 -----------
 
 vx_output_unit takes the buffer in the UNLOAD role and reads the decisions
 of rows 0 to k_c-1 from the unload port of the soft array, sixteen bits per
-request. The read data are packed into 64-bit data beats, the eleven status
+request. The read data are packed into 64-bit data beats, the status
 beats follow, and every beat passes through an output FIFO of 16 beats
 (CFG.out_fifo_depth). A request is issued only while the FIFO has room for
 it and for every request still in the read pipeline.
@@ -1116,6 +1291,22 @@ first-beat marker is on the first beat of the block. At the start they
 check that the row-only flag of the status equals that of the descriptor,
 that a row-only block has no success and that rows_valid is clear for every
 other block.
+
+Three-dimensional blocks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a 3D block the output unit reads the data rows plane by plane, rows 0 to
+k_c' - 1 of planes 0 to k_d' - 1, and packs their k_r' bits as for a 2D
+block, so user bit u = (z k_c' + r) k_r' + c. The flat row steps by one
+inside a plane and by n_c' - k_c' + 1 from the last data row of a plane to
+row 0 of the next, so the request path forms no product. Every request
+carries the plane and the column code and shortening, from which the array
+forms the plane rotation. After the flush the unit sends
+vx_pkg::status_beat_count(depth) status beats, twelve for a 3D block with the
+plane map in beat 11, and tlast is set on the last. The bit packing is done
+in vx_output_packer and the row search of row-only blocks in
+vx_output_row_seek. vx_read_pipeline registers the plane of a read with its
+row and beat.
 
 Return path
 -----------
@@ -1308,6 +1499,19 @@ ceil(n_r'/16) beats, that every row is read exactly once, that a frame has
 n_c' ceil(n_r'/16) beats with the first one marked, and that the array
 returns zero in the upper lanes of a half beat and never -32.
 
+Three-dimensional blocks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The return unit holds the row r, the plane z and the flat row R of the
+current line. At the end of a line r steps by the stride and carries into z
+when it reaches n_c'. z steps by the plane quotient of the stride plus that
+carry and wraps at n_d'. R steps by the stride as pushed and wraps at
+n_d' n_c' by its own comparison, and an assertion checks that the two wraps
+agree. A 3D frame spends one setup cycle after its start, in which the
+whole stride, the first flat row and n_d' n_c' are formed by shifts and adds
+of n_c' from registered values. A 2D block is one plane with zero plane
+quotients, skips the setup cycle and keeps its released timing.
+
 Descriptor queues
 -----------------
 
@@ -1491,6 +1695,27 @@ so the failure bit enables the counter and sets the interrupt bit from a
 flop, beside status_sent. The row-only and rows-valid flags of the last
 status record appear in bits 26 and 27 of LAST_STATUS0 through
 vx_pkg::status_beats, with no decoding in the block.
+
+Three-dimensional descriptors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The depth code field is 0 for a 2D block, and the register block passes
+depth_en and the depth code (the field minus one) to the queues. The
+reduction of the interleave modulo n_c' subtracts 4 n_c', 2 n_c' and n_c'
+where they fit, and the three decisions form the quotient, which a 3D
+descriptor carries as stride_planes and offset_planes and a 2D descriptor
+leaves at zero. The column length of the reduction is registered a cycle
+ahead of the subtractions, so the reduced values follow the staging
+registers by two cycles. A staging write completes at least two cycles
+before the queue takes a push, because the push needs its own setup and
+access phases, so a push always carries the values of its own staging.
+
+The size limit of a 3D block is registered from the staging registers in
+every cycle, like the row-map check. Every dimension of a block that fits is
+4 to 8 words, so the check refuses a dimension above 8 words and otherwise
+compares the product of three 4-bit word counts with 128. The stride check
+of a 3D descriptor adds the odd-prime factors of n_d'/8 to those of n_c'/8,
+from the same constant tables.
 
 Unit interfaces
 ---------------
