@@ -4,7 +4,7 @@ Vauxite-TPC is a turbo product code decoder with sixteen Chase-II engines and
 the matching systematic product encoder, for the read and write paths of a
 tape drive. Rows and columns use extended BCH codes chosen per block, with up
 to eight half-iterations, early termination, line skipping and pattern
-reduction. A failing block can return its extrinsic information to the read
+reduction. A block can also have a third, depth dimension. A failing block can return its extrinsic information to the read
 channel's detector for turbo equalization, and the servo channel can mark
 stretches of tape as erased before their soft values arrive. Everything
 runs on one clock of 425 MHz in ASAP7.
@@ -57,6 +57,14 @@ runs on one clock of 425 MHz in ASAP7.
   listed data rows and never reports success. A rows-valid bit in its
   status gives the result, and the failing row map of a block can be
   pushed unchanged as the map of its rewrite.
+- Third code dimension: a block of n_d' planes, each n_c' rows by n_r'
+  columns, whose depth lines (one position from every plane) are codewords
+  of a third code, up to 65,536 positions (for example 40 by 40 by 40).
+  Half-iterations decode rows, columns and depth lines in turn, the soft
+  array turns each plane's banks so that depth lines read conflict free, the
+  convergence controller checks all three dimensions, and erasure overload
+  follows a three-dimensional peeling rule. The status adds the failing
+  depth-line count and a plane map. The encoder adds a depth pass.
 - Systematic product encoder with the same interleave as the decoder.
 - APB register block with descriptor queues of four, statistics, interrupts
   and a consistent read of the last status record.
