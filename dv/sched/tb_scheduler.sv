@@ -454,7 +454,8 @@ module tb_scheduler;
       run_block(shapes[i], i);
     end
     if (errors == 0 && checks > 0) begin
-      $display("TEST PASSED scheduler: %0d checks, %0d blocks", checks, shapes.size());
+      $display("scheduler: %0d checks, %0d blocks", checks, shapes.size());
+      $display("TEST PASSED scheduler");
     end else begin
       $display("TEST FAILED scheduler: %0d errors in %0d checks", errors, checks);
     end
