@@ -21,7 +21,8 @@ RUN_TESTS = $(PYTHON) tools/run_tests.py --tests $(TESTS) --known $(KNOWN_FAILUR
 	--out $(BUILD)/$(TEST_FOLDER) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --seed $(SEED)
 TEST_FOLDER = $@
 # the longest tests in the simulator and in the coverage build start first
-SLOW_TESTS = top_power top_short_rate top_random_1 top_random_5 top_random_2 top_random_4 top_random_7 \
+SLOW_TESTS = top_power top_short_rate top_3d_rate top_3d_shapes top_3d_maps top_3d_loop top_random_8 top_3d_return \
+	top_3d_mixed top_random_1 top_random_5 top_random_2 top_random_4 top_random_7 \
 	top_random_3 top_power_reduction top_return_throughput top_throughput top_throughput_heavy \
 	top_short_encoder top_return_backpressure top_return_dec_held top_short_r10 top_short_codes \
 	top_short_mixed top_row_maps top_row_rewrite top_row_mixed top_row_parity top_row_short
@@ -56,7 +57,7 @@ VECTORS = $(CASES)/encoder_blocks.hex $(BUILD)/vectors/top/.done $(BUILD)/vector
 
 vectors: $(VECTORS)
 
-$(CASES)/encoder_blocks.hex: dv/encoder/encoder_vectors.py
+$(CASES)/encoder_blocks.hex: dv/encoder/encoder_vectors.py dv/model/vx_model.py
 	mkdir -p $(CASES)
 	$(PYTHON) $< --seed 1 --out $@
 
