@@ -37,7 +37,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
 # floorplan and placement, with more room where macros take most of the core
+# (the input formatter holds the syndrome and peeling files of 3D blocks)
 ifeq ($(DESIGN_NAME),vx_product_encoder)
+export CORE_UTILIZATION ?= 30
+else ifeq ($(DESIGN_NAME),vx_input_formatter)
 export CORE_UTILIZATION ?= 30
 else ifeq ($(DESIGN_NAME),vx_soft_array)
 export CORE_UTILIZATION ?= 40
