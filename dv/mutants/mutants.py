@@ -119,7 +119,8 @@ def candidate_lines(patterns, revision=None):
                     if text.strip().startswith("`endif"):
                         in_checks = False
                     continue
-                code = text.split("//", 1)[0]
+                # the row holds the stripped line, so the operator is looked for there
+                code = text.split("//", 1)[0].strip()
                 if SKIP.match(code) or CONFIG_CHECK.search(code) or not pick_operator(code):
                     continue
                 if wanted is not None and number not in wanted:
