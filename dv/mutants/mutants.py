@@ -39,7 +39,7 @@ UNITS = HERE / "units.txt"
 PROOFS = HERE / "equivalence"
 NONEQUIVALENT = PROOFS / "nonequivalent.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "proof"]
-PROOF_TIMEOUT = 5000
+PROOF_TIMEOUT = 700
 
 OPERATORS = [
     ("==", "!="),
