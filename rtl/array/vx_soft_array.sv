@@ -101,25 +101,25 @@ module vx_soft_array #(
   // for rows 8 to 15 of a block (entry 1).
   localparam int unsigned ROW_BLOCK_W = FLAT_ROW_W - 4;
 
-  logic [ROW_BLOCK_W-1:0] plane_blocks;
+  logic [ROW_BLOCK_W-1:0] column_words;
   bank_addr_t row_words;
   bank_addr_t pair_offset;
   bank_addr_t half_offset;
 
-  assign plane_blocks = ROW_BLOCK_W'(line_words(decode_shape_q.col_code, decode_shape_q.col_short));
+  assign column_words = ROW_BLOCK_W'(line_words(decode_shape_q.col_code, decode_shape_q.col_short));
   assign row_words = BANK_ADDR_W'(line_words(decode_shape_q.row_code, decode_shape_q.row_short));
 
   vx_array_row_base pair_base (
       .row_code(decode_shape_q.row_code),
       .row_short(decode_shape_q.row_short),
-      .row_block(plane_blocks),
+      .row_block(column_words),
       .base(pair_offset)
   );
 
   vx_array_row_base half_base (
       .row_code(decode_shape_q.row_code),
       .row_short(decode_shape_q.row_short),
-      .row_block(plane_blocks >> 1),
+      .row_block(column_words >> 1),
       .base(half_offset)
   );
 
@@ -128,7 +128,7 @@ module vx_soft_array #(
     localparam bit ODD_PLANE = k % 2 == 1;
 
     assign depth_offset[k][0] = BANK_ADDR_W'(PAIRS) * pair_offset + (ODD_PLANE ? half_offset : '0);
-    assign depth_offset[k][1] = depth_offset[k][0] + (ODD_PLANE && plane_blocks[0] ? row_words : '0);
+    assign depth_offset[k][1] = depth_offset[k][0] + (ODD_PLANE && column_words[0] ? row_words : '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
