@@ -2,7 +2,10 @@ module vx_array_count_formal #(
     parameter int unsigned N_R = 64,
     parameter int unsigned N_C = 64,
     parameter int unsigned ROW_SHORT = 0,
-    parameter int unsigned COL_SHORT = 0
+    parameter int unsigned COL_SHORT = 0,
+    // parent length of the depth code, 0 for a 2D block
+    parameter int unsigned N_D = 0,
+    parameter int unsigned DEPTH_SHORT = 0
 ) (
     input logic clk
 );
@@ -11,49 +14,124 @@ module vx_array_count_formal #(
 
   localparam code_e ROW_CODE = N_R == 64 ? CODE_N64 : N_R == 128 ? CODE_N128 : CODE_N256;
   localparam code_e COL_CODE = N_C == 64 ? CODE_N64 : N_C == 128 ? CODE_N128 : CODE_N256;
+  localparam code_e DEPTH_CODE = N_D == 128 ? CODE_N128 : N_D == 256 ? CODE_N256 : CODE_N64;
+  localparam bit DEPTH = N_D != 0;
   localparam int unsigned COLUMNS = N_R - SHORT_UNIT * ROW_SHORT;
   localparam int unsigned ROWS = N_C - SHORT_UNIT * COL_SHORT;
+  localparam int unsigned PLANES = DEPTH ? N_D - SHORT_UNIT * DEPTH_SHORT : 1;
   localparam int unsigned WORDS = COLUMNS / LANES;
+  localparam int unsigned FLAT_ROWS = PLANES * ROWS;
   localparam int unsigned ROW_GROUPS = (ROWS + NUM_ENGINES - 1) / NUM_ENGINES;
   localparam int unsigned COLUMN_GROUPS = (COLUMNS + NUM_ENGINES - 1) / NUM_ENGINES;
+  localparam int unsigned DEPTH_GROUPS = ROWS / 2;
+  localparam int unsigned PLANE_GROUPS = PLANES / LANES;
 
   typedef enum logic [1:0] {
     ROW_HALF,
     COLUMN_HALF,
+    DEPTH_HALF,
     DONE
   } phase_e;
 
-  // regions in schedule order, rows first and then columns
+  // Regions in schedule order: rows and columns plane by plane, group by
+  // group and step by step, then depth lines group by group, step by step
+  // and plane by plane.
   phase_e phase = ROW_HALF;
-  logic [3:0] group = '0;
-  logic [4:0] step = '0;
-  logic last_step;
-  logic last_group;
+  logic [6:0] outer = '0;
+  logic [5:0] middle = '0;
+  logic [5:0] inner = '0;
+  int unsigned outer_count;
+  int unsigned middle_count;
+  int unsigned inner_count;
+  logic last_inner;
+  logic last_middle;
+  logic last_outer;
   logic half_end;
   region_t region;
-  logic [NUM_BANKS-1:0] bank_enable;
-  bank_addr_t [NUM_BANKS-1:0] bank_addr;
 
-  assign region = '{column: phase == COLUMN_HALF, group: group, step: step};
-  assign last_step = phase == COLUMN_HALF ? 32'(step) == ROWS / 8 - 1 : 32'(step) == WORDS - 1;
-  assign last_group = phase == COLUMN_HALF ?
-      32'(group) == COLUMN_GROUPS - 1 : 32'(group) == ROW_GROUPS - 1;
-  assign half_end = phase != DONE && last_step && last_group;
+  always_comb begin
+    case (phase)
+      COLUMN_HALF: begin
+        outer_count = PLANES;
+        middle_count = COLUMN_GROUPS;
+        inner_count = ROWS / LANES;
+        region = '{
+            depth: 1'b0,
+            column: 1'b1,
+            plane: plane_t'(outer),
+            group: 5'(middle),
+            step: 5'(inner)
+        };
+      end
+      DEPTH_HALF: begin
+        outer_count = DEPTH_GROUPS;
+        middle_count = WORDS;
+        inner_count = PLANE_GROUPS;
+        region = '{
+            depth: 1'b1,
+            column: 1'b0,
+            plane: plane_t'(inner),
+            group: 5'(outer),
+            step: 5'(middle)
+        };
+      end
+      default: begin
+        outer_count = PLANES;
+        middle_count = ROW_GROUPS;
+        inner_count = WORDS;
+        region = '{
+            depth: 1'b0,
+            column: 1'b0,
+            plane: plane_t'(outer),
+            group: 5'(middle),
+            step: 5'(inner)
+        };
+      end
+    endcase
+  end
+
+  assign last_inner = 32'(inner) == inner_count - 1;
+  assign last_middle = 32'(middle) == middle_count - 1;
+  assign last_outer = 32'(outer) == outer_count - 1;
+  assign half_end = phase != DONE && last_inner && last_middle && last_outer;
 
   always_ff @(posedge clk) begin
     if (phase != DONE) begin
-      step <= last_step ? '0 : step + 1'b1;
-      if (last_step) begin
-        group <= last_group ? '0 : group + 1'b1;
+      inner <= last_inner ? '0 : inner + 1'b1;
+      if (last_inner) begin
+        middle <= last_middle ? '0 : middle + 1'b1;
+      end
+      if (last_inner && last_middle) begin
+        outer <= last_outer ? '0 : outer + 1'b1;
       end
       if (half_end) begin
-        phase <= phase == ROW_HALF ? COLUMN_HALF : DONE;
+        phase <= phase == ROW_HALF ? COLUMN_HALF : phase == COLUMN_HALF && DEPTH ? DEPTH_HALF : DONE;
       end
     end
   end
 
+  // depth offsets as the soft array registers them
+  typedef bank_addr_t [7:0][1:0] depth_offsets_t;
+
+  function automatic depth_offsets_t depth_offsets();
+    depth_offsets_t offsets;
+    for (int unsigned k = 0; k < 8; k++) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        offsets[k][c] = BANK_ADDR_W'((k * ROWS / 16 + c * ((k * ROWS / 8) % 2)) * WORDS);
+      end
+    end
+    return offsets;
+  endfunction
+
+  localparam depth_offsets_t DEPTH_OFFSET = depth_offsets();
+
   logic [4:0] row_half_group;
   logic [4:0] column_half_group;
+  logic [NUM_BANKS-1:0] bank_enable;
+  bank_addr_t [NUM_BANKS-1:0] bank_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] rotation;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   vx_array_half_group row_half (
       .code(COL_CODE),
@@ -69,23 +147,49 @@ module vx_array_count_formal #(
 
   vx_array_region_map map (
       .region(region),
+      .lines('1),
       .row_code(ROW_CODE),
       .row_short(short_t'(ROW_SHORT)),
+      .col_code(COL_CODE),
+      .col_short(short_t'(COL_SHORT)),
       .row_half_group(row_half_group),
       .column_half_group(column_half_group),
+      .depth_offset(DEPTH_OFFSET),
       .bank_enable(bank_enable),
-      .bank_addr(bank_addr)
+      .bank_addr(bank_addr),
+      .rotation(rotation)
   );
 
-  // one counter per (row, word), cleared after each half-iteration
-  logic [ROWS-1:0][WORDS-1:0][1:0] count = '0;
-  logic [ROWS-1:0][WORDS-1:0][1:0] count_next;
-  logic [ROWS-1:0][WORDS-1:0] reached;
-  logic [ROWS-1:0][WORDS-1:0] single;
+  // bank and address of word j of flat row R, and the bank words of the block
+  function automatic logic [3:0] position_bank(int unsigned flat_row, int unsigned word);
+    return flat_word_bank(flat_row, word,
+                          plane_rotation(plane_t'(flat_row / ROWS), COL_CODE, short_t'(COL_SHORT)));
+  endfunction
 
-  for (genvar r = 0; r < ROWS; r++) begin : g_row
+  typedef logic [NUM_BANKS-1:0][BANK_DEPTH-1:0] image_t;
+
+  function automatic image_t block_image();
+    image_t image;
+    image = '0;
+    for (int unsigned r = 0; r < FLAT_ROWS; r++) begin
+      for (int unsigned j = 0; j < WORDS; j++) begin
+        image[position_bank(r, j)][word_addr(r, j, ROW_CODE, short_t'(ROW_SHORT))] = 1'b1;
+      end
+    end
+    return image;
+  endfunction
+
+  localparam image_t IMAGE = block_image();
+
+  // one counter per (flat row, word), cleared after each half-iteration
+  logic [FLAT_ROWS-1:0][WORDS-1:0][1:0] count = '0;
+  logic [FLAT_ROWS-1:0][WORDS-1:0][1:0] count_next;
+  logic [FLAT_ROWS-1:0][WORDS-1:0] reached;
+  logic [FLAT_ROWS-1:0][WORDS-1:0] single;
+
+  for (genvar r = 0; r < FLAT_ROWS; r++) begin : g_row
     for (genvar j = 0; j < WORDS; j++) begin : g_word
-      localparam int unsigned BANK = word_bank(r, j);
+      localparam int unsigned BANK = position_bank(r, j);
       localparam bank_addr_t ADDRESS = word_addr(r, j, ROW_CODE, short_t'(ROW_SHORT));
 
       assign reached[r][j] = phase != DONE && bank_enable[BANK] && bank_addr[BANK] == ADDRESS;
@@ -98,32 +202,38 @@ module vx_array_count_formal #(
     count <= half_end ? '0 : count_next;
   end
 
+  // The requests of a half-iteration number exactly the words of the block,
+  // so no request reaches two words.
+  logic [15:0] requests = '0;
+  logic [15:0] requests_next;
+
+  assign requests_next = requests + 16'($countones(bank_enable));
+
+  always_ff @(posedge clk) begin
+    requests <= half_end ? '0 : requests_next;
+  end
+
   always_comb begin
     if (half_end) begin
       assert (&single);
+      assert (32'(requests_next) == FLAT_ROWS * WORDS);
     end
   end
 
-  // every requested bank holds a word of the block, found back from its address
-  logic [NUM_BANKS-1:0] bank_inside;
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    int unsigned word;
-    int unsigned row;
-
-    assign word = 32'(bank_addr[b]) % WORDS;
-    assign row = NUM_BANKS * (32'(bank_addr[b]) / WORDS) + (b + NUM_BANKS - 8 * (word % 2)) % NUM_BANKS;
-    assign bank_inside[b] = row < ROWS;
-  end
-
+  // every requested bank holds a word of the block
   always_comb begin
     if (phase != DONE) begin
-      assert ((bank_enable & ~bank_inside) == '0);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (bank_enable[b]) begin
+          assert (IMAGE[b][bank_addr[b]]);
+        end
+      end
     end
   end
 
-  // both half-iterations end inside the depth of the proof
-  localparam int unsigned SCHEDULE = ROW_GROUPS * WORDS + COLUMN_GROUPS * ROWS / LANES;
+  // every half-iteration ends inside the depth of the proof
+  localparam int unsigned SCHEDULE = PLANES * (ROW_GROUPS * WORDS + COLUMN_GROUPS * ROWS / LANES)
+      + (DEPTH ? DEPTH_GROUPS * WORDS * PLANE_GROUPS : 0);
   logic [11:0] cycle = '0;
 
   always_ff @(posedge clk) begin
