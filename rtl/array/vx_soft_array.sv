@@ -71,9 +71,9 @@ module vx_soft_array #(
 
   // Half-empty groups and depth offsets of the decode port, from the block
   // shape. The extra register keeps the shape decode off the request path.
-  // It is safe because the shape holds from block_start to the end of the
-  // block, and the first region reaches the port registers at least two
-  // cycles after the shape.
+  // It is safe for the half groups because the shape holds from block_start
+  // to the end of the block, and the first region reaches the port registers
+  // at least two cycles after the shape.
   typedef bank_addr_t [LANES-1:0][1:0] depth_offsets_t;
 
   logic [4:0] row_half_group;
@@ -98,13 +98,19 @@ module vx_soft_array #(
   // Word offsets of planes 8t+k from plane 8t, for the depth regions. Plane
   // 8t+k starts k n_c'/16 row blocks further on, and on an odd plane of
   // paired planes half a block further, which carries into the next block
-  // for rows 8 to 15 of a block (entry 1).
+  // for rows 8 to 15 of a block (entry 1). The offsets take two register
+  // stages, one for the table reads and one for the sums, because the first
+  // depth region comes two half-iterations after the shape.
   localparam int unsigned ROW_BLOCK_W = FLAT_ROW_W - 4;
 
   logic [ROW_BLOCK_W-1:0] column_words;
   bank_addr_t row_words;
   bank_addr_t pair_offset;
   bank_addr_t half_offset;
+  logic paired_planes_q;
+  bank_addr_t row_words_q;
+  bank_addr_t pair_offset_q;
+  bank_addr_t half_offset_q;
 
   assign column_words = ROW_BLOCK_W'(line_words(decode_shape_q.col_code, decode_shape_q.col_short));
   assign row_words = BANK_ADDR_W'(line_words(decode_shape_q.row_code, decode_shape_q.row_short));
@@ -127,18 +133,28 @@ module vx_soft_array #(
     localparam int unsigned PAIRS = k / 2;
     localparam bit ODD_PLANE = k % 2 == 1;
 
-    assign depth_offset[k][0] = BANK_ADDR_W'(PAIRS) * pair_offset + (ODD_PLANE ? half_offset : '0);
-    assign depth_offset[k][1] = depth_offset[k][0] + (ODD_PLANE && column_words[0] ? row_words : '0);
+    assign depth_offset[k][0] = BANK_ADDR_W'(PAIRS) * pair_offset_q
+        + (ODD_PLANE ? half_offset_q : '0);
+    assign depth_offset[k][1] = depth_offset[k][0]
+        + (ODD_PLANE && paired_planes_q ? row_words_q : '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_half_group_q    <= '1;
       column_half_group_q <= '1;
+      paired_planes_q     <= 1'b0;
+      row_words_q         <= '0;
+      pair_offset_q       <= '0;
+      half_offset_q       <= '0;
       depth_offset_q      <= '0;
     end else begin
       row_half_group_q    <= row_half_group;
       column_half_group_q <= column_half_group;
+      paired_planes_q     <= column_words[0];
+      row_words_q         <= row_words;
+      pair_offset_q       <= pair_offset;
+      half_offset_q       <= half_offset;
       depth_offset_q      <= depth_offset;
     end
   end
@@ -574,9 +590,16 @@ module vx_soft_array #(
   a_half_groups_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_req_q.valid || write_req_q.valid || pass_req_q.valid
-      |-> row_half_group_q == row_half_group && column_half_group_q == column_half_group
-      && depth_offset_q == depth_offset)
+      |-> row_half_group_q == row_half_group && column_half_group_q == column_half_group)
   else $error("vx_soft_array: region before the block shape reached the half-group registers");
+
+  a_depth_offsets_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_req_q.valid && read_req_q.region.depth || write_req_q.valid && write_req_q.region.depth
+      |-> depth_offset_q == depth_offset && pair_offset_q == pair_offset
+      && half_offset_q == half_offset && row_words_q == row_words
+      && paired_planes_q == column_words[0])
+  else $error("vx_soft_array: depth region before the block shape reached the depth offsets");
 
   // region maps
   vx_array_region_check read_check (
