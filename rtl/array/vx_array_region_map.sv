@@ -1,10 +1,11 @@
 module vx_array_region_map (
     input  vx_pkg::region_t                                   region,
     input  logic               [vx_pkg::NUM_ENGINES-1:0]      lines,
-    input  vx_pkg::code_e                                     row_code,
-    input  vx_pkg::short_t                                    row_short,
-    input  vx_pkg::code_e                                     col_code,
-    input  vx_pkg::short_t                                    col_short,
+    input  logic               [                    5:0]      row_words,
+    input  logic                                              plane_pairs,
+    input  logic               [                    3:0]      plane_extra,
+    input  vx_pkg::bank_addr_t [                   15:0]      row_base,
+    input  vx_pkg::bank_addr_t [                    7:0]      block_base,
     input  logic               [                    4:0]      row_half_group,
     input  logic               [                    4:0]      column_half_group,
     input  vx_pkg::bank_addr_t [                    7:0][1:0] depth_offset,
@@ -15,43 +16,36 @@ module vx_array_region_map (
 
   import vx_pkg::*;
 
-  localparam int unsigned WORDS_W = 6;
   localparam int unsigned PLANE_ROWS_W = PLANE_W + 3;
   localparam int unsigned ROW_BLOCK_W = FLAT_ROW_W - 4;
 
   // Columns of a 3D block are 32 to 64 rows long (4 to 8 words), and a 2D
-  // block has plane 0, so z n_c'/8 needs only these multiples of the plane.
-  function automatic logic [PLANE_ROWS_W-1:0] plane_multiple(plane_t plane,
-                                                             logic [WORDS_W-1:0] words);
+  // block has plane 0, so z n_c'/8 is 4z plus z, 2z, 3z or 4z as the
+  // one-hot plane_extra selects (none for 4 words).
+  function automatic logic [PLANE_ROWS_W-1:0] plane_multiple(plane_t plane, logic [3:0] extra);
     logic [PLANE_ROWS_W-1:0] single;
+    logic [PLANE_ROWS_W-1:0] triple;
+    logic [PLANE_ROWS_W-1:0] added;
     single = PLANE_ROWS_W'(plane);
-    case (words)
-      WORDS_W'(5): return (single << 2) + single;
-      WORDS_W'(6): return (single << 2) + (single << 1);
-      WORDS_W'(7): return (single << 3) - single;
-      WORDS_W'(8): return single << 3;
-      default: return single << 2;
-    endcase
+    triple = single + (single << 1);
+    added = (extra[0] ? single : '0) | (extra[1] ? single << 1 : '0) | (extra[2] ? triple : '0)
+        | (extra[3] ? single << 2 : '0);
+    return (single << 2) + added;
   endfunction
 
-  // block shape
-  logic [WORDS_W-1:0] row_words;
-  logic [WORDS_W-1:0] plane_words;
-  logic               plane_pairs;
-
-  assign row_words   = WORDS_W'(line_words(row_code, row_short));
-  assign plane_words = WORDS_W'(line_words(col_code, col_short));
-  assign plane_pairs = plane_words[0];
-
   // first flat row of the region, in units of eight rows
-  plane_t                        plane;
+  logic       [PLANE_ROWS_W-1:0] line_plane_rows;
+  logic       [PLANE_ROWS_W-1:0] depth_plane_rows;
   logic       [PLANE_ROWS_W-1:0] plane_rows;
   logic       [PLANE_ROWS_W-1:0] region_rows;
   logic       [ ROW_BLOCK_W-1:0] row_block;
   bank_addr_t                    base;
 
-  assign plane = region.depth ? plane_t'({region.plane[2:0], 3'b000}) : region.plane;
-  assign plane_rows = plane_multiple(plane, plane_words);
+  // both products are formed before the region kind selects one, because
+  // the kind reaches every bank
+  assign line_plane_rows = plane_multiple(region.plane, plane_extra);
+  assign depth_plane_rows = plane_multiple(plane_t'(region.plane[2:0]), plane_extra) << 3;
+  assign plane_rows = region.depth ? depth_plane_rows : line_plane_rows;
 
   always_comb begin
     if (region.depth) begin
@@ -65,12 +59,9 @@ module vx_array_region_map (
 
   assign row_block = ROW_BLOCK_W'(region_rows >> 1);
 
-  vx_array_row_base row_base (
-      .row_code(row_code),
-      .row_short(row_short),
-      .row_block(row_block),
-      .base(base)
-  );
+  // The words ahead of the row block come from per-block registers of the
+  // row shape, sixteen blocks at a time and then single blocks.
+  assign base = row_base[row_block[3:0]] + block_base[row_block[ROW_BLOCK_W-1:4]];
 
   // Bank of the first word of the region, in steps of two banks. Row and
   // column regions start at flat row z n_c', which is 8 mod 16 on odd planes
@@ -127,7 +118,8 @@ module vx_array_region_map (
       end
     end
 
-    assign bank_addr[b] = base + word + offset;
+    // the word and offset are summed while the row base is read
+    assign bank_addr[b] = base + (word + offset);
   end
 
 endmodule

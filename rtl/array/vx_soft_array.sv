@@ -69,11 +69,11 @@ module vx_soft_array #(
       .return_req_q(return_req_q)
   );
 
-  // Half-empty groups and depth offsets of the decode port, from the block
-  // shape. The extra register keeps the shape decode off the request path.
-  // It is safe for the half groups because the shape holds from block_start
-  // to the end of the block, and the first region reaches the port registers
-  // at least two cycles after the shape.
+  // Half-empty groups, row bases and depth offsets of the decode port, from
+  // the block shape. The extra register keeps the shape decode off the
+  // request path. It is safe for the half groups and the row bases because
+  // the shape holds from block_start to the end of the block, and the first
+  // region reaches the port registers at least two cycles after the shape.
   typedef bank_addr_t [LANES-1:0][1:0] depth_offsets_t;
 
   logic [4:0] row_half_group;
@@ -99,33 +99,64 @@ module vx_soft_array #(
   // 8t+k starts k n_c'/16 row blocks further on, and on an odd plane of
   // paired planes half a block further, which carries into the next block
   // for rows 8 to 15 of a block (entry 1). The offsets take two register
-  // stages, one for the table reads and one for the sums, because the first
-  // depth region comes two half-iterations after the shape.
+  // stages, one for the table reads and one for the sums, which is safe
+  // because the first depth region comes two half-iterations after the shape.
   localparam int unsigned ROW_BLOCK_W = FLAT_ROW_W - 4;
+  localparam int unsigned BLOCK_GROUPS = 1 << (ROW_BLOCK_W - 4);
 
-  logic [ROW_BLOCK_W-1:0] column_words;
-  bank_addr_t row_words;
+  logic [5:0] row_words;
+  logic [5:0] column_words;
+  bank_addr_t [NUM_BANKS-1:0] row_base;
+  bank_addr_t [BLOCK_GROUPS-1:0] block_base;
   bank_addr_t pair_offset;
   bank_addr_t half_offset;
-  logic paired_planes_q;
-  bank_addr_t row_words_q;
+  logic [5:0] row_words_q;
+  logic [5:0] column_words_q;
+  logic [3:0] plane_extra;
+  logic [3:0] plane_extra_q;
+  bank_addr_t [NUM_BANKS-1:0] row_base_q;
+  bank_addr_t [BLOCK_GROUPS-1:0] block_base_q;
   bank_addr_t pair_offset_q;
   bank_addr_t half_offset_q;
 
-  assign column_words = ROW_BLOCK_W'(line_words(decode_shape_q.col_code, decode_shape_q.col_short));
-  assign row_words = BANK_ADDR_W'(line_words(decode_shape_q.row_code, decode_shape_q.row_short));
+  assign row_words = 6'(line_words(decode_shape_q.row_code, decode_shape_q.row_short));
+  assign column_words = 6'(line_words(decode_shape_q.col_code, decode_shape_q.col_short));
+
+  // plane multiple select of the region maps, one-hot for 5 to 8 column words
+  for (genvar m = 0; m < 4; m++) begin : g_plane_extra
+    assign plane_extra[m] = column_words == 6'(5 + m);
+  end
+
+  // words ahead of row blocks 0 to 15 and of every sixteenth block
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_row_base
+    vx_array_row_base row_base_table (
+        .row_code(decode_shape_q.row_code),
+        .row_short(decode_shape_q.row_short),
+        .row_block(ROW_BLOCK_W'(b)),
+        .base(row_base[b])
+    );
+  end
+
+  for (genvar b = 0; b < BLOCK_GROUPS; b++) begin : g_block_base
+    vx_array_row_base block_base_table (
+        .row_code(decode_shape_q.row_code),
+        .row_short(decode_shape_q.row_short),
+        .row_block(ROW_BLOCK_W'(NUM_BANKS * b)),
+        .base(block_base[b])
+    );
+  end
 
   vx_array_row_base pair_base (
       .row_code(decode_shape_q.row_code),
       .row_short(decode_shape_q.row_short),
-      .row_block(column_words),
+      .row_block(ROW_BLOCK_W'(column_words)),
       .base(pair_offset)
   );
 
   vx_array_row_base half_base (
       .row_code(decode_shape_q.row_code),
       .row_short(decode_shape_q.row_short),
-      .row_block(column_words >> 1),
+      .row_block(ROW_BLOCK_W'(column_words >> 1)),
       .base(half_offset)
   );
 
@@ -136,23 +167,29 @@ module vx_soft_array #(
     assign depth_offset[k][0] = BANK_ADDR_W'(PAIRS) * pair_offset_q
         + (ODD_PLANE ? half_offset_q : '0);
     assign depth_offset[k][1] = depth_offset[k][0]
-        + (ODD_PLANE && paired_planes_q ? row_words_q : '0);
+        + (ODD_PLANE && column_words_q[0] ? BANK_ADDR_W'(row_words_q) : '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_half_group_q    <= '1;
       column_half_group_q <= '1;
-      paired_planes_q     <= 1'b0;
       row_words_q         <= '0;
+      column_words_q      <= '0;
+      plane_extra_q       <= '0;
+      row_base_q          <= '0;
+      block_base_q        <= '0;
       pair_offset_q       <= '0;
       half_offset_q       <= '0;
       depth_offset_q      <= '0;
     end else begin
       row_half_group_q    <= row_half_group;
       column_half_group_q <= column_half_group;
-      paired_planes_q     <= column_words[0];
       row_words_q         <= row_words;
+      column_words_q      <= column_words;
+      plane_extra_q       <= plane_extra;
+      row_base_q          <= row_base;
+      block_base_q        <= block_base;
       pair_offset_q       <= pair_offset;
       half_offset_q       <= half_offset;
       depth_offset_q      <= depth_offset;
@@ -231,10 +268,11 @@ module vx_soft_array #(
   vx_array_region_map read_map (
       .region(read_req_q.region),
       .lines(read_req_q.lines),
-      .row_code(decode_shape_q.row_code),
-      .row_short(decode_shape_q.row_short),
-      .col_code(decode_shape_q.col_code),
-      .col_short(decode_shape_q.col_short),
+      .row_words(row_words_q),
+      .plane_pairs(column_words_q[0]),
+      .plane_extra(plane_extra_q),
+      .row_base(row_base_q),
+      .block_base(block_base_q),
       .row_half_group(row_half_group_q),
       .column_half_group(column_half_group_q),
       .depth_offset(depth_offset_q),
@@ -246,10 +284,11 @@ module vx_soft_array #(
   vx_array_region_map write_map (
       .region(write_req_q.region),
       .lines(write_req_q.lines),
-      .row_code(decode_shape_q.row_code),
-      .row_short(decode_shape_q.row_short),
-      .col_code(decode_shape_q.col_code),
-      .col_short(decode_shape_q.col_short),
+      .row_words(row_words_q),
+      .plane_pairs(column_words_q[0]),
+      .plane_extra(plane_extra_q),
+      .row_base(row_base_q),
+      .block_base(block_base_q),
       .row_half_group(row_half_group_q),
       .column_half_group(column_half_group_q),
       .depth_offset(depth_offset_q),
@@ -358,6 +397,11 @@ module vx_soft_array #(
       .request(pass_req_q),
       .shape(decode_shape_q),
       .row_half_group(row_half_group_q),
+      .row_words(row_words_q),
+      .plane_pairs(column_words_q[0]),
+      .plane_extra(plane_extra_q),
+      .row_base(row_base_q),
+      .block_base(block_base_q),
       .ext_response(ext_response),
       .read_req(pass_read_banks),
       .write_req(pass_write_banks),
@@ -521,6 +565,13 @@ module vx_soft_array #(
         "vx_soft_array: region of buffer %0d meets a return pass in flight", decode_shape.buffer
     );
 
+  // the pass maps its regions with the registered row bases of the shape
+  a_shape_held_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) |pass_history_valid |-> $stable(
+      decode_shape
+  ))
+  else $error("vx_soft_array: block shape changes while a return pass is in flight");
+
   a_return_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
       return_req.valid |-> !pass_in_flight[return_req.buffer])
@@ -590,15 +641,17 @@ module vx_soft_array #(
   a_half_groups_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_req_q.valid || write_req_q.valid || pass_req_q.valid
-      |-> row_half_group_q == row_half_group && column_half_group_q == column_half_group)
+      |-> row_half_group_q == row_half_group && column_half_group_q == column_half_group
+      && row_words_q == row_words && column_words_q == column_words
+      && plane_extra_q == plane_extra && row_base_q == row_base
+      && block_base_q == block_base)
   else $error("vx_soft_array: region before the block shape reached the half-group registers");
 
   a_depth_offsets_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_req_q.valid && read_req_q.region.depth || write_req_q.valid && write_req_q.region.depth
       |-> depth_offset_q == depth_offset && pair_offset_q == pair_offset
-      && half_offset_q == half_offset && row_words_q == row_words
-      && paired_planes_q == column_words[0])
+      && half_offset_q == half_offset)
   else $error("vx_soft_array: depth region before the block shape reached the depth offsets");
 
   // region maps
