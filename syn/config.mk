@@ -15,13 +15,16 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# The flow's macro placer places the macros of every unit but the engine and
-# the input formatter, whose register files it left with pins that the router
-# could not reach cleanly (see README.rst). These two keep the placement
-# script of the project and its 6 um halo.
-ifneq ($(filter $(DESIGN_NAME),vx_engine vx_input_formatter),)
+# The flow's macro placer places the macros of every unit but the engine,
+# whose register files it left with pins that the router could not reach
+# cleanly (see README.rst). The engine keeps the placement script of the
+# project and its 6 um halo. The input formatter's register files, too many
+# for the script's two columns, keep the flow's placer with the same halo.
+ifeq ($(DESIGN_NAME),vx_engine)
 export MACRO_PLACE_HALO = 6 6
 export MACRO_PLACEMENT_TCL = $(REPO_DIR)/syn/macro_place.tcl
+else ifeq ($(DESIGN_NAME),vx_input_formatter)
+export MACRO_PLACE_HALO = 6 6
 else
 export MACRO_PLACE_HALO = 2 2
 endif
