@@ -15,5 +15,7 @@ rtl/decoder/vx_formatter_row_pick.sv
 rtl/decoder/vx_formatter_position.sv
 rtl/decoder/vx_input_formatter.sv
 rtl/decoder/vx_read_pipeline.sv
+rtl/decoder/vx_output_row_seek.sv
+rtl/decoder/vx_output_packer.sv
 rtl/decoder/vx_output_unit.sv
 rtl/decoder/vx_return_unit.sv
