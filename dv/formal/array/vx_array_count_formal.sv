@@ -125,6 +125,33 @@ module vx_array_count_formal #(
 
   localparam depth_offsets_t DEPTH_OFFSET = depth_offsets();
 
+  // per-block row bases and plane multiple, as the soft array registers them
+  bank_addr_t [15:0] row_base;
+  bank_addr_t [7:0] block_base;
+  logic [3:0] plane_extra;
+
+  for (genvar b = 0; b < 16; b++) begin : g_row_base
+    vx_array_row_base row_base_table (
+        .row_code(ROW_CODE),
+        .row_short(short_t'(ROW_SHORT)),
+        .row_block(7'(b)),
+        .base(row_base[b])
+    );
+  end
+
+  for (genvar b = 0; b < 8; b++) begin : g_block_base
+    vx_array_row_base block_base_table (
+        .row_code(ROW_CODE),
+        .row_short(short_t'(ROW_SHORT)),
+        .row_block(7'(16 * b)),
+        .base(block_base[b])
+    );
+  end
+
+  for (genvar m = 0; m < 4; m++) begin : g_plane_extra
+    assign plane_extra[m] = 6'(ROWS / LANES) == 6'(5 + m);
+  end
+
   logic [4:0] row_half_group;
   logic [4:0] column_half_group;
   logic [NUM_BANKS-1:0] bank_enable;
@@ -148,10 +175,11 @@ module vx_array_count_formal #(
   vx_array_region_map map (
       .region(region),
       .lines('1),
-      .row_code(ROW_CODE),
-      .row_short(short_t'(ROW_SHORT)),
-      .col_code(COL_CODE),
-      .col_short(short_t'(COL_SHORT)),
+      .row_words(6'(WORDS)),
+      .plane_pairs(1'((ROWS / LANES) % 2)),
+      .plane_extra(plane_extra),
+      .row_base(row_base),
+      .block_base(block_base),
       .row_half_group(row_half_group),
       .column_half_group(column_half_group),
       .depth_offset(DEPTH_OFFSET),

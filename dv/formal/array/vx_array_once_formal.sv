@@ -65,6 +65,33 @@ module vx_array_once_formal #(
     end
   end
 
+  // per-block row bases and plane multiple, as the soft array registers them
+  bank_addr_t [15:0] row_base;
+  bank_addr_t [7:0] block_base;
+  logic [3:0] plane_extra;
+
+  for (genvar b = 0; b < 16; b++) begin : g_row_base
+    vx_array_row_base row_base_table (
+        .row_code(row_code),
+        .row_short(row_short),
+        .row_block(7'(b)),
+        .base(row_base[b])
+    );
+  end
+
+  for (genvar b = 0; b < 8; b++) begin : g_block_base
+    vx_array_row_base block_base_table (
+        .row_code(row_code),
+        .row_short(row_short),
+        .row_block(7'(16 * b)),
+        .base(block_base[b])
+    );
+  end
+
+  for (genvar m = 0; m < 4; m++) begin : g_plane_extra
+    assign plane_extra[m] = n_c_words == 6'(5 + m);
+  end
+
   logic [4:0] row_half_group;
   logic [4:0] column_half_group;
   logic [NUM_BANKS-1:0] first_enable;
@@ -91,10 +118,11 @@ module vx_array_once_formal #(
   vx_array_region_map first_map (
       .region(first),
       .lines(first_lines),
-      .row_code(row_code),
-      .row_short(row_short),
-      .col_code(col_code),
-      .col_short(col_short),
+      .row_words(n_r_words),
+      .plane_pairs(n_c_words[0]),
+      .plane_extra(plane_extra),
+      .row_base(row_base),
+      .block_base(block_base),
       .row_half_group(row_half_group),
       .column_half_group(column_half_group),
       .depth_offset(depth_offset),
@@ -106,10 +134,11 @@ module vx_array_once_formal #(
   vx_array_region_map second_map (
       .region(second),
       .lines(second_lines),
-      .row_code(row_code),
-      .row_short(row_short),
-      .col_code(col_code),
-      .col_short(col_short),
+      .row_words(n_r_words),
+      .plane_pairs(n_c_words[0]),
+      .plane_extra(plane_extra),
+      .row_base(row_base),
+      .block_base(block_base),
       .row_half_group(row_half_group),
       .column_half_group(column_half_group),
       .depth_offset(depth_offset),
