@@ -676,6 +676,45 @@ bank, with the write, address and write data of that request. In
 vx_ram_sp, exactly one row of macros is enabled with the wrapper's enable
 and none without it.
 
+Three-dimensional blocks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Row r of plane z is flat row R = z n_c' + r, and word j of flat row R lies
+in bank (R + 8j + psi(z)) mod 16 at address (R div 16)(n_r'/8) + j. The
+plane rotation psi(z) is 2z mod 16, or 2(z div 2) mod 16 when n_c'/8 is
+odd, so that a row block spanning planes 2k and 2k+1 keeps one rotation.
+The load, unload and return requests carry R and z, and the beat map adds
+psi(z) to R mod 16 to find the bank of word 2b. Their row base comes from
+two constant tables of the row shape, one for row blocks 0 to 15 and one for
+every sixteenth block, and one adder.
+
+The decode port works from values of the block shape that are registered
+once per block behind the port registers: the row bases of blocks 0 to 15
+and of every sixteenth block, the word counts, a one-hot select for n_c'/8
+of 5 to 8 and the half-group indices. A region map forms z n_c'/8 as 4z plus
+z, 2z, 3z or 4z, adds the region's own rows and reads the row base from
+these registers. Rows 8 to 15 of a row region on an odd plane of paired
+planes lie in the next row block, and their banks add n_r'/8 to the address.
+A depth region (planes 8t to 8t+7, rows 2g and 2g+1, word s) starts at row
+block 4t n_c'/8 + g div 8, and the bank of plane 8t+k adds a word offset of
+k n_c'/16 row blocks, with one block more for rows 8 to 15 of a block when
+the plane is odd and planes are paired. These sixteen offsets are formed in
+two register stages after the shape, which is safe because the first depth
+region comes two half-iterations after block_start, and an assertion checks
+that they have settled.
+
+Each region map also gives the lane select the bank of the region's first
+word, which is an even rotation. The read gather undoes that rotation in
+steps of two banks and then applies the row, column or depth pattern. In a
+depth region lane k of engine e takes lane e mod 8 of tile word 2k + e div 8,
+or 2(4(k mod 2) + k div 2) + e div 8 when planes are paired, and the write
+scatter applies the inverse. The rotation and the depth pattern are
+multiplexers inside the existing stages, so ARRAY_READ_LATENCY stays 5,
+ARRAY_PASS_LATENCY 7 and the unload and return latencies 4. The return pass
+takes the row regions of every plane, carries the plane to its write and
+maps both with the registered row bases, so the block shape must hold while
+a pass is in flight, which an assertion checks.
+
 Decoding schedule
 -----------------
 
