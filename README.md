@@ -125,12 +125,14 @@ requirements are given beside the result and are never adjusted to it.
 | decoded user data, (256,239)-squared, 8 half-iterations, early termination off, a one-record hint list on every block, 10% random stalls on every stream | at most 7,587 cycles per block | 5,424 cycles per block, 559 MB/s | `make test` (top_hint_throughput) |
 | load cycles of blocks with hints against the same blocks without them and against the same blocks with the hinted positions flagged | equal, with the released hold after the last beat | equal (262 cycles from first beat to the next block's first beat in each pair) | `make test` (top_hint_r17) |
 | cycles per block of shortened modes, each parent code at p = 3 and p = 5, 8 half-iterations, early termination off | none, the rate target applies to the unshortened (256,239)-squared mode | from 920 cycles ((40,33)-squared, p = 3) to 5,416 cycles ((248,231)-squared, p = 5), table in `doc/interface.rst` (Decoding rate) | `make test` (top_short_rate) |
+| cycles per block of 3D shapes (n_r' x n_c' x n_d' of 40 x 40 x 40, 48 x 40 x 32, 32 x 32 x 64 and 64 x 32 x 32) at p = 3 and p = 5, 8 half-iterations, early termination off | none, the requirements set no rate for 3D blocks | from 7,730 cycles (48 x 40 x 32, p = 3) to 31,116 cycles (40 x 40 x 40, p = 5), table in `doc/interface.rst` (Cycles per block of 3D shapes) | `make test` (top_3d_rate) |
+| 3D blocks bit-exact against the model: the four shapes at p = 3 and 5, the encoder-to-decoder loop, a clean block, an erased plane, R19's scattered erasures and erased box, erased rows, a depth line on which every pattern fails, saturated inputs of the wrong sign, return frames, hints, R20's maps, 2D, shortened and 3D blocks back to back with backpressure, a reset in mid 3D block, every refused 3D push | pass | the 13 top_3d tests pass | `make test` (top_3d_*) |
 | encoder user data, (256,239)-squared, 30% valid and 25% ready | at most 7,587 cycles per block | 5,366 cycles per block | `make test` (encoder_backpressure) |
 | engine enable count against the baseline, 200 (256,239)-squared blocks at 4.9 dB, 2.995 half-iterations on average (model) | at most 35% | 33.1% | `make model-power` |
 | engine enable count against the baseline, the same 200 blocks in RTL with the return off, every block equal to the model | at most 35% | 33.1% (16,789,925 against 50,662,400 cycles), unchanged by the return path | `make test` (top_power) |
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
-| random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks, the return on about a third of blocks with random ready on the return output, hints on about a third of blocks with random valid on the hint input, hint framing errors, missing lists and resets on the hint input, and from seed 5 on row-only blocks on about 15% of blocks (each CI seed has at least one reset and one framing error, and seeds 5 and 7 a row-only block that is sure to be sent) | pass | the 6 seeds of CI pass, seeds 5 and 7 with 6 and 12 row-only blocks | `make test` (top_random_1 to 5 and 7) |
+| random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks, the return on about a third of blocks with random ready on the return output, hints on about a third of blocks with random valid on the hint input, hint framing errors, missing lists and resets on the hint input, from seed 5 on row-only blocks on about 15% of blocks, and from seed 8 on 3D blocks on about a tenth of blocks (each CI seed has at least one reset and one framing error, and seeds 5 and 7 a row-only block that is sure to be sent) | pass | the 7 seeds of CI pass, seeds 5 and 7 with 6 and 12 row-only blocks and seed 8 with 6 3D blocks of 60 | `make test` (top_random_1 to 5, 7 and 8) |
 | line and branch coverage of the RTL, Verilator | 90% | 98.4% of lines (779 of 792), 98.6% of branches (1,116 of 1,132) | `make coverage` |
 | cover points of the test plan, shortened modes, the return path, the hint input and row-only blocks included | all | 88 of 88 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight, block order on the decoded and the return output | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
