@@ -243,7 +243,7 @@ netlist-files:
 	  >$(NETLIST_DIR)/gates.f
 
 # the netlist runs one test of each path that the top-level tests reach
-netlist-test: NETLIST_CASES = top_smoke top_hint_positions top_return_r9 top_return_short top_encoder_framing
+netlist-test: NETLIST_CASES = top_smoke top_hint_positions top_return_r9 top_return_short top_encoder_framing top_3d_clean
 netlist-x: NETLIST_CASES = netlist_x
 netlist-test: vectors
 
