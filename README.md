@@ -155,10 +155,10 @@ The ID register reads 0x5658_0104 (major version 1, minor version 4).
 Minor version 1 added shortened component codes to release 1.0, minor
 version 2 the extrinsic return path, minor version 3 the servo erasure
 hints, and minor version 4 adds row-only re-decode. A descriptor that uses
-none of them behaves exactly as in release 1.0. Every feature of the
-specification is built, and no known data corruption or hang remains. The
-third code dimension of the customer's later work is not yet specified or
-built.
+none of them behaves exactly as in release 1.0. The third code dimension is
+specified and built in every unit, and its tests pass, but its closure is
+not complete (see Known issues), so the minor version stays at 4 until it
+is. No known data corruption or hang remains.
 
 ## Known issues
 
@@ -187,4 +187,10 @@ short of what they could show.
 | statistics address branches | the coverage build reports the branches for STAT_RETURNED and STAT_HINTED in the register block's address function `stat_address` as never taken, although both registers are read and counted in `apb_regs` and the top-level tests. The function is called with the index of a constant loop. No exclusion was added, and the two branches count against the branch figure |
 | hint bound in top_hint_back_to_back | the bound from the last beat of a list to the first LLR beat of its block is checked only when a block buffer is surely free. The test keeps a buffer free by running its first eight blocks without half-iterations, with 8 to 17 cycles in hand on four of its blocks, so an output path a few cycles slower would fail the test on its count of checked blocks rather than on a late beat |
 | column work in row-only blocks | the load-time column syndromes and column erasure counts of the input formatter, and the convergence controller's column accumulators, keep running in a row-only block and their results are ignored. They take no engine clock enable, so the engine enable count is not affected, but they draw power that gating could save. The formatter also keeps its own copy of the row map (256 flops) beside the descriptor of the block it loads, because the pick follows the next descriptor before the current block's load has ended |
+| 3D success proof | the success proof (control_success) covers 2D blocks only. The 3D crossing-line stores hold about 80 kbit, and the smallest legal 3D shape writes 256 regions in a half-iteration, which no proof reached in a few minutes. Success over three dimensions is checked by the top_3d tests against the model and by `control_cube`, which checks the stores and their pass against a direct syndrome reference |
+| 3D completion and ring proofs | the ring and completion proofs keep (64,57)-squared 2D blocks, because a 3D half-iteration (500 to 4,000 cycles) lies far past their depths. The 3D schedule is checked cycle by cycle by the `scheduler` testbench |
+| forwarding in the 3D stores | the controller forwards a store word updated in two consecutive cycles, but no schedule of the design updates one word in consecutive cycles, so the forwarding path is never exercised |
+| flops of the 3D stores | the controller's three crossing-line stores are built from flops behind `vx_regfile_1r1w` (banks of 2,048 bits or fewer, below the size at which the wrapper takes a macro), so the controller holds about 100,000 flops and is the largest unit by cells |
+| 3D framing and gaps | short, long and cut 3D frames and stream gaps inside a 3D block are covered by top_random_8 only, which draws six 3D blocks, and by no directed test |
+| 3D rate | a 3D block decodes at 61 to 239 MB/s of user data by shape and p (top_3d_rate). The requirements set no rate for 3D blocks |
 | engine macro placement | the flow's own macro placer left the engine's five register-file macros with unreachable pins (562 router violations), so the engine keeps the project's placement script (`syn/README.rst`, Macro placement). Every other unit uses the flow's placer |
