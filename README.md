@@ -191,6 +191,6 @@ short of what they could show.
 | 3D completion and ring proofs | the ring and completion proofs keep (64,57)-squared 2D blocks, because a 3D half-iteration (500 to 4,000 cycles) lies far past their depths. The 3D schedule is checked cycle by cycle by the `scheduler` testbench |
 | forwarding in the 3D stores | the controller forwards a store word updated in two consecutive cycles, but no schedule of the design updates one word in consecutive cycles, so the forwarding path is never exercised |
 | flops of the 3D stores | the controller's three crossing-line stores are built from flops behind `vx_regfile_1r1w` (banks of 2,048 bits or fewer, below the size at which the wrapper takes a macro), so the controller holds about 100,000 flops and is the largest unit by cells |
-| 3D framing and gaps | short, long and cut 3D frames and stream gaps inside a 3D block are covered by top_random_8 only, which draws six 3D blocks, and by no directed test |
+| 3D framing | no directed test sends a short, long or cut 3D frame. top_random_8 draws framing errors at random over its 60 blocks, six of them 3D, and it was not checked whether one falls on a 3D block. Stream gaps and backpressure on 3D blocks are covered by top_3d_mixed |
 | 3D rate | a 3D block decodes at 61 to 239 MB/s of user data by shape and p (top_3d_rate). The requirements set no rate for 3D blocks |
 | engine macro placement | the flow's own macro placer left the engine's five register-file macros with unreachable pins (562 router violations), so the engine keeps the project's placement script (`syn/README.rst`, Macro placement). Every other unit uses the flow's placer |
