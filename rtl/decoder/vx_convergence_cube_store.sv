@@ -42,6 +42,13 @@ module vx_convergence_cube_store
     end
   end
 
+  // Bank selects are registered ahead of the read, to keep the update
+  // decode off the read decode of the bank.
+  logic [NUM_BANKS-1:0]             select_valid;
+  logic [NUM_BANKS-1:0][ADDR_W-1:0] select_addr;
+  logic [NUM_BANKS-1:0][ WIDTH-1:0] select_data;
+  logic [NUM_BANKS-1:0]             select_fresh;
+
   // read-modify-write, one cycle from read to write
   logic [NUM_BANKS-1:0]             stage_valid;
   logic [NUM_BANKS-1:0][ADDR_W-1:0] stage_addr;
@@ -56,20 +63,27 @@ module vx_convergence_cube_store
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_valid <= '0;
-      last_valid  <= '0;
+      select_valid <= '0;
+      stage_valid  <= '0;
+      last_valid   <= '0;
     end else begin
-      stage_valid <= bank_valid;
-      last_valid  <= stage_valid;
+      select_valid <= bank_valid;
+      stage_valid  <= select_valid;
+      last_valid   <= stage_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (bank_valid[b]) begin
-        stage_addr[b]  <= bank_addr[b];
-        stage_data[b]  <= bank_data[b];
-        stage_fresh[b] <= bank_fresh[b];
+        select_addr[b]  <= bank_addr[b];
+        select_data[b]  <= bank_data[b];
+        select_fresh[b] <= bank_fresh[b];
+      end
+      if (select_valid[b]) begin
+        stage_addr[b]  <= select_addr[b];
+        stage_data[b]  <= select_data[b];
+        stage_fresh[b] <= select_fresh[b];
       end
       if (stage_valid[b]) begin
         last_addr[b] <= stage_addr[b];
@@ -96,14 +110,14 @@ module vx_convergence_cube_store
         .write_enable(stage_valid[b]),
         .write_addr  (stage_addr[b]),
         .write_data  (new_data[b]),
-        .read_enable (bank_valid[b] || pass_read),
-        .read_addr   (pass_read ? pass_addr : bank_addr[b]),
+        .read_enable (select_valid[b] || pass_read),
+        .read_addr   (pass_read ? pass_addr : select_addr[b]),
         .read_data   (read_data[b])
     );
   end
 
   assign pass_data = read_data;
-  assign busy = bank_valid != '0 || stage_valid != '0;
+  assign busy = update_valid != '0 || select_valid != '0 || stage_valid != '0;
 
 `ifndef SYNTHESIS
   // every accumulator bank takes at most one update per cycle
@@ -115,7 +129,7 @@ module vx_convergence_cube_store
 
   a_pass_after_updates :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_read |-> bank_valid == '0 && stage_valid == '0)
+      pass_read |-> update_valid == '0 && select_valid == '0 && stage_valid == '0)
   else $error("vx_convergence_cube_store: pass read with updates in flight");
 `endif
 
