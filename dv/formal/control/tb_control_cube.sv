@@ -64,6 +64,106 @@ module tb_control_cube;
   int unsigned failing_seen = 0;
   string       test_name;
 
+  // a small store alone, to update words in consecutive cycles
+  localparam int unsigned STORE_DEPTH = 4;
+  localparam int unsigned STORE_WIDTH = 8;
+  localparam int unsigned STORE_ADDR_W = $clog2(STORE_DEPTH);
+
+  logic [ NUM_ENGINES-1:0]                   store_valid = '0;
+  logic [ NUM_ENGINES-1:0][             3:0] store_bank = '0;
+  logic [ NUM_ENGINES-1:0][STORE_ADDR_W-1:0] store_addr = '0;
+  logic [ NUM_ENGINES-1:0][ STORE_WIDTH-1:0] store_data = '0;
+  logic [ NUM_ENGINES-1:0]                   store_fresh = '0;
+  logic                                      store_read = 1'b0;
+  logic [STORE_ADDR_W-1:0]                   store_read_addr = '0;
+  logic [   NUM_BANKS-1:0][ STORE_WIDTH-1:0] store_read_data;
+  logic                                      store_busy;
+
+  vx_convergence_cube_store #(
+      .DEPTH(STORE_DEPTH),
+      .WIDTH(STORE_WIDTH)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .update_valid(store_valid),
+      .update_bank (store_bank),
+      .update_addr (store_addr),
+      .update_data (store_data),
+      .update_fresh(store_fresh),
+      .pass_read   (store_read),
+      .pass_addr   (store_read_addr),
+      .pass_data   (store_read_data),
+      .busy        (store_busy)
+  );
+
+  logic [STORE_WIDTH-1:0] store_reference[NUM_BANKS][STORE_DEPTH];
+  int unsigned store_words_checked = 0;
+  int unsigned store_back_to_back = 0;
+
+  // every engine to a bank of its own, each word fresh first, then random
+  // updates of few words with and without gaps
+  task automatic run_store(int unsigned cycles);
+    int unsigned bank_of   [NUM_ENGINES];
+    int          last_cycle[  NUM_BANKS] [STORE_DEPTH];
+    int unsigned swap;
+    int unsigned other;
+    int          now;
+    now = 0;
+    foreach (last_cycle[b, a]) last_cycle[b][a] = -2;
+    for (int c = 0; c < int'(STORE_DEPTH + cycles); c++) begin
+      for (int unsigned e = 0; e < NUM_ENGINES; e++) bank_of[e] = e;
+      for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
+        other = $urandom_range(NUM_ENGINES - 1);
+        swap = bank_of[e];
+        bank_of[e] = bank_of[other];
+        bank_of[other] = swap;
+      end
+      for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
+        store_valid[e] = c < STORE_DEPTH || $urandom_range(3) != 0;
+        store_bank[e]  = 4'(bank_of[e]);
+        store_addr[e]  = c < STORE_DEPTH ? STORE_ADDR_W'(c) : STORE_ADDR_W'($urandom_range(1));
+        store_data[e]  = STORE_WIDTH'($urandom);
+        store_fresh[e] = c < STORE_DEPTH || $urandom_range(7) == 0;
+        if (store_valid[e]) begin
+          if (last_cycle[bank_of[e]][store_addr[e]] == now - 1) store_back_to_back++;
+          last_cycle[bank_of[e]][store_addr[e]] = now;
+          store_reference[bank_of[e]][store_addr[e]] = store_fresh[e] ? store_data[e]
+              : store_reference[bank_of[e]][store_addr[e]] ^ store_data[e];
+        end
+      end
+      @(negedge clk);
+      now++;
+      if (c >= int'(STORE_DEPTH) && $urandom_range(7) == 0) begin
+        store_valid = '0;
+        @(negedge clk);
+        now++;
+        if ($urandom_range(1) == 0) begin
+          @(negedge clk);
+          now++;
+        end
+      end
+    end
+    store_valid = '0;
+    @(negedge clk);
+    while (store_busy) @(negedge clk);
+
+    for (int unsigned a = 0; a < STORE_DEPTH; a++) begin
+      store_read = 1'b1;
+      store_read_addr = STORE_ADDR_W'(a);
+      @(negedge clk);
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        store_words_checked++;
+        if (store_read_data[b] !== store_reference[b][a]) begin
+          errors++;
+          $display("error: store bank %0d word %0d is %h, expected %h", b, a, store_read_data[b],
+                   store_reference[b][a]);
+        end
+      end
+    end
+    store_read = 1'b0;
+    @(negedge clk);
+  endtask
+
   function automatic bit decision(dim_e dimension, int unsigned index_a, int unsigned index_b,
                                   int unsigned pos);
     case (dimension)
@@ -286,8 +386,12 @@ module tb_control_cube;
     run_block(CODE_N128, 5'd8, CODE_N64, 5'd4, CODE_N64, 5'd4, 12);
     run_block(CODE_N64, 5'd3, CODE_N64, 5'd3, CODE_N64, 5'd3, 0);
     run_block(CODE_N64, 5'd4, CODE_N128, 5'd8, CODE_N64, 5'd4, 40);
+    for (int unsigned r = 0; r < 8; r++) run_store(200);
     $display("%0d half-iterations checked, %0d failing lines expected", checks, failing_seen);
-    if (errors == 0 && checks == 16 && failing_seen > 0) begin
+    $display("%0d store words checked after %0d updates of a word in consecutive cycles",
+             store_words_checked, store_back_to_back);
+    if (errors == 0 && checks == 16 && failing_seen > 0
+        && store_words_checked == 8 * NUM_BANKS * STORE_DEPTH && store_back_to_back > 100) begin
       $display("TEST PASSED %s", test_name);
     end else begin
       $display("TEST FAILED %s with %0d errors", test_name, errors);
