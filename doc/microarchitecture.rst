@@ -1048,8 +1048,10 @@ most once, which an assertion checks.
 Each position is weighted by alpha^-pos, which differs from the weighting of
 the code only by a constant factor, and the extension position enters the
 parity alone. The first update of a word in a half-iteration overwrites it,
-so the stores are never cleared, and an update one cycle after another to the
-same word is forwarded. After the last write a pipelined pass reads the
+so the stores are never cleared. Each bank registers the valid, address,
+data and fresh flag of its update for one cycle before it reads the word, to
+keep the bank decode out of the read path, and an update one cycle after
+another to the same word is forwarded. After the last write a pipelined pass reads the
 crossed stores (vx_convergence_cube_pass). It takes the longer of
 ceil(n_d' n_c'/16) cycles for the row store and the word count of the word
 stores, plus five cycles, and yields the failing counts, the row and column
