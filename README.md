@@ -189,7 +189,7 @@ short of what they could show.
 | column work in row-only blocks | the load-time column syndromes and column erasure counts of the input formatter, and the convergence controller's column accumulators, keep running in a row-only block and their results are ignored. They take no engine clock enable, so the engine enable count is not affected, but they draw power that gating could save. The formatter also keeps its own copy of the row map (256 flops) beside the descriptor of the block it loads, because the pick follows the next descriptor before the current block's load has ended |
 | 3D success proof | the success proof (control_success) covers 2D blocks only. The 3D crossing-line stores hold about 80 kbit, and the smallest legal 3D shape writes 256 regions in a half-iteration, which no proof reached in a few minutes. Success over three dimensions is checked by the top_3d tests against the model and by `control_cube`, which checks the stores and their pass against a direct syndrome reference |
 | 3D completion and ring proofs | the ring and completion proofs keep (64,57)-squared 2D blocks, because a 3D half-iteration (500 to 4,000 cycles) lies far past their depths. The 3D schedule is checked cycle by cycle by the `scheduler` testbench |
-| forwarding in the 3D stores | the controller forwards a store word updated in two consecutive cycles, but no schedule of the design updates one word in consecutive cycles, so the forwarding path is never exercised |
+| forwarding in the 3D stores | the controller forwards a store word updated in two consecutive cycles. No schedule of the design updates one word in consecutive cycles, so only `control_cube`, which drives one store alone with back-to-back updates, exercises that path |
 | flops of the 3D stores | the controller's three crossing-line stores are built from flops behind `vx_regfile_1r1w` (banks of 2,048 bits or fewer, below the size at which the wrapper takes a macro), so the controller holds about 100,000 flops and is the largest unit by cells |
 | 3D framing | no directed test sends a short, long or cut 3D frame. top_random_8 draws framing errors at random over its 60 blocks, six of them 3D, and it was not checked whether one falls on a 3D block. Stream gaps and backpressure on 3D blocks are covered by top_3d_mixed |
 | 3D rate | a 3D block decodes at 61 to 239 MB/s of user data by shape and p (top_3d_rate). The requirements set no rate for 3D blocks |
