@@ -27,11 +27,11 @@ module vx_array_port_regs #(
     output line_req_t                                                        return_req_q
 );
 
-  // Every input is registered without an enable, so that a port drives only
-  // the D pin of its own register and the sending unit keeps its whole
-  // budget. All requests are delayed by the same cycle and keep their order.
-  // Every field of a request and of the block shape resets to zero, which
-  // is CODE_N64 for a code.
+  // Every input is registered without an enable, so all requests are delayed
+  // by the same cycle and keep their order. Only the region fields of the
+  // read and write ports also feed logic ahead of the registers, where the
+  // soft array forms the start of each region. Every field of a request and
+  // of the block shape resets to zero, which is CODE_N64 for a code.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_req_q     <= '0;

@@ -78,6 +78,97 @@ module vx_array_return_pass (
     end
   end
 
+  // Starts of the read and the write regions, registered with the stage
+  // they map. The block shape holds while a pass is in flight, so the shape
+  // one cycle earlier gives the same start.
+  localparam int unsigned ROW_BLOCK_W = FLAT_ROW_W - 4;
+
+  region_t request_region;
+  region_t ahead_region;
+  logic [ROW_BLOCK_W-1:0] read_row_block;
+  logic [ROW_BLOCK_W-1:0] write_row_block;
+  logic [ROW_BLOCK_W-1:0] read_row_block_q;
+  logic [ROW_BLOCK_W-1:0] write_row_block_q;
+  logic read_half_block;
+  logic write_half_block;
+  logic read_half_block_q;
+  logic write_half_block_q;
+  logic [3:0] read_first_bank;
+  logic [3:0] write_first_bank;
+  logic [3:0] read_first_bank_q;
+  logic [3:0] write_first_bank_q;
+  logic [NUM_BANKS-1:0][3:0] read_bank_index;
+  logic [NUM_BANKS-1:0][3:0] write_bank_index;
+  logic [NUM_BANKS-1:0][3:0] read_bank_index_q;
+  logic [NUM_BANKS-1:0][3:0] write_bank_index_q;
+  logic [NUM_BANKS-1:0][2:0] read_bank_plane;
+  logic [NUM_BANKS-1:0][2:0] write_bank_plane;
+  logic [NUM_BANKS-1:0][2:0] read_bank_plane_q;
+  logic [NUM_BANKS-1:0][2:0] write_bank_plane_q;
+
+  assign request_region = '{
+          depth: 1'b0,
+          column: 1'b0,
+          plane: request.region.plane,
+          group: request.region.group,
+          step: request.region.step
+      };
+  assign ahead_region = '{
+          depth: 1'b0,
+          column: 1'b0,
+          plane: stage_q[WRITE_STAGE-1].plane,
+          group: stage_q[WRITE_STAGE-1].group,
+          step: stage_q[WRITE_STAGE-1].step
+      };
+
+  vx_array_region_start read_start (
+      .region(request_region),
+      .plane_pairs(plane_pairs),
+      .plane_extra(plane_extra),
+      .row_block(read_row_block),
+      .half_block(read_half_block),
+      .first_bank(read_first_bank),
+      .bank_index(read_bank_index),
+      .bank_plane(read_bank_plane)
+  );
+
+  vx_array_region_start write_start (
+      .region(ahead_region),
+      .plane_pairs(plane_pairs),
+      .plane_extra(plane_extra),
+      .row_block(write_row_block),
+      .half_block(write_half_block),
+      .first_bank(write_first_bank),
+      .bank_index(write_bank_index),
+      .bank_plane(write_bank_plane)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_row_block_q   <= '0;
+      write_row_block_q  <= '0;
+      read_half_block_q  <= 1'b0;
+      write_half_block_q <= 1'b0;
+      read_first_bank_q  <= '0;
+      read_bank_index_q  <= '0;
+      read_bank_plane_q  <= '0;
+      write_first_bank_q <= '0;
+      write_bank_index_q <= '0;
+      write_bank_plane_q <= '0;
+    end else begin
+      read_row_block_q   <= read_row_block;
+      write_row_block_q  <= write_row_block;
+      read_half_block_q  <= read_half_block;
+      write_half_block_q <= write_half_block;
+      read_first_bank_q  <= read_first_bank;
+      read_bank_index_q  <= read_bank_index;
+      read_bank_plane_q  <= read_bank_plane;
+      write_first_bank_q <= write_first_bank;
+      write_bank_index_q <= write_bank_index;
+      write_bank_plane_q <= write_bank_plane;
+    end
+  end
+
   // read of the selected copies
   region_t read_region;
   logic [NUM_BANKS-1:0] read_enable;
@@ -96,12 +187,15 @@ module vx_array_return_pass (
           step: stage_q[READ_STAGE].step
       };
 
-  vx_array_region_map read_map (
+  vx_array_region_banks read_map (
       .region(read_region),
       .lines('1),
+      .row_block(read_row_block_q),
+      .half_block(read_half_block_q),
+      .first_bank(read_first_bank_q),
+      .bank_index(read_bank_index_q),
+      .bank_plane(read_bank_plane_q),
       .row_words(row_words),
-      .plane_pairs(plane_pairs),
-      .plane_extra(plane_extra),
       .row_base(row_base),
       .block_base(block_base),
       .row_half_group(stage_q[READ_STAGE].row_half_group),
@@ -165,12 +259,15 @@ module vx_array_return_pass (
           step: stage_q[WRITE_STAGE].step
       };
 
-  vx_array_region_map write_map (
+  vx_array_region_banks write_map (
       .region(write_region),
       .lines('1),
+      .row_block(write_row_block_q),
+      .half_block(write_half_block_q),
+      .first_bank(write_first_bank_q),
+      .bank_index(write_bank_index_q),
+      .bank_plane(write_bank_plane_q),
       .row_words(row_words),
-      .plane_pairs(plane_pairs),
-      .plane_extra(plane_extra),
       .row_base(row_base),
       .block_base(block_base),
       .row_half_group(stage_q[WRITE_STAGE].row_half_group),
@@ -204,6 +301,60 @@ module vx_array_return_pass (
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {stage_q[READ_STAGE].valid, stage_q[WRITE_STAGE].valid}
   ));
+
+  // the registered starts give the addresses of the whole map
+  logic [NUM_BANKS-1:0] read_reference_enable;
+  bank_addr_t [NUM_BANKS-1:0] read_reference_addr;
+  logic [NUM_BANKS-1:0] write_reference_enable;
+  bank_addr_t [NUM_BANKS-1:0] write_reference_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] read_reference_rotation;
+  logic [2:0] write_reference_rotation;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vx_array_region_map read_reference (
+      .region(read_region),
+      .lines('1),
+      .row_words(row_words),
+      .plane_pairs(plane_pairs),
+      .plane_extra(plane_extra),
+      .row_base(row_base),
+      .block_base(block_base),
+      .row_half_group(stage_q[READ_STAGE].row_half_group),
+      .column_half_group(5'd31),
+      .depth_offset('0),
+      .bank_enable(read_reference_enable),
+      .bank_addr(read_reference_addr),
+      .rotation(read_reference_rotation)
+  );
+
+  vx_array_region_map write_reference (
+      .region(write_region),
+      .lines('1),
+      .row_words(row_words),
+      .plane_pairs(plane_pairs),
+      .plane_extra(plane_extra),
+      .row_base(row_base),
+      .block_base(block_base),
+      .row_half_group(stage_q[WRITE_STAGE].row_half_group),
+      .column_half_group(5'd31),
+      .depth_offset('0),
+      .bank_enable(write_reference_enable),
+      .bank_addr(write_reference_addr),
+      .rotation(write_reference_rotation)
+  );
+
+  a_read_start_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_q[READ_STAGE].valid
+      |-> read_enable == read_reference_enable && read_addr == read_reference_addr)
+  else $error("vx_array_return_pass: pass read %p mapped off its registered start", read_region);
+
+  a_write_start_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_q[WRITE_STAGE].valid
+      |-> write_enable == write_reference_enable && write_addr == write_reference_addr)
+  else $error("vx_array_return_pass: pass write %p mapped off its registered start", write_region);
 
   // the regions of a pass cover the block once, on read and on write
   vx_array_region_check read_check (

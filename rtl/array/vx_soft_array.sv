@@ -265,12 +265,88 @@ module vx_soft_array #(
       .first_bank(return_first_bank)
   );
 
-  vx_array_region_map read_map (
+  // Starts of the region requests, formed from the request inputs and
+  // registered beside the port registers. The shape decode of this cycle is
+  // what the shape registers hold in the next, so a registered start always
+  // belongs to the request in the port registers.
+  logic [ROW_BLOCK_W-1:0]      read_row_block;
+  logic [ROW_BLOCK_W-1:0]      write_row_block;
+  logic [ROW_BLOCK_W-1:0]      read_row_block_q;
+  logic [ROW_BLOCK_W-1:0]      write_row_block_q;
+  logic                        read_half_block;
+  logic                        write_half_block;
+  logic                        read_half_block_q;
+  logic                        write_half_block_q;
+  logic [            3:0]      read_first_bank;
+  logic [            3:0]      write_first_bank;
+  logic [            3:0]      read_first_bank_q;
+  logic [            3:0]      write_first_bank_q;
+  logic [  NUM_BANKS-1:0][3:0] read_bank_index;
+  logic [  NUM_BANKS-1:0][3:0] write_bank_index;
+  logic [  NUM_BANKS-1:0][3:0] read_bank_index_q;
+  logic [  NUM_BANKS-1:0][3:0] write_bank_index_q;
+  logic [  NUM_BANKS-1:0][2:0] read_bank_plane;
+  logic [  NUM_BANKS-1:0][2:0] write_bank_plane;
+  logic [  NUM_BANKS-1:0][2:0] read_bank_plane_q;
+  logic [  NUM_BANKS-1:0][2:0] write_bank_plane_q;
+
+  vx_array_region_start read_start (
+      .region(read_req.region),
+      .plane_pairs(column_words[0]),
+      .plane_extra(plane_extra),
+      .row_block(read_row_block),
+      .half_block(read_half_block),
+      .first_bank(read_first_bank),
+      .bank_index(read_bank_index),
+      .bank_plane(read_bank_plane)
+  );
+
+  vx_array_region_start write_start (
+      .region(write_req.region),
+      .plane_pairs(column_words[0]),
+      .plane_extra(plane_extra),
+      .row_block(write_row_block),
+      .half_block(write_half_block),
+      .first_bank(write_first_bank),
+      .bank_index(write_bank_index),
+      .bank_plane(write_bank_plane)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_row_block_q   <= '0;
+      write_row_block_q  <= '0;
+      read_half_block_q  <= 1'b0;
+      write_half_block_q <= 1'b0;
+      read_first_bank_q  <= '0;
+      read_bank_index_q  <= '0;
+      read_bank_plane_q  <= '0;
+      write_first_bank_q <= '0;
+      write_bank_index_q <= '0;
+      write_bank_plane_q <= '0;
+    end else begin
+      read_row_block_q   <= read_row_block;
+      write_row_block_q  <= write_row_block;
+      read_half_block_q  <= read_half_block;
+      write_half_block_q <= write_half_block;
+      read_first_bank_q  <= read_first_bank;
+      read_bank_index_q  <= read_bank_index;
+      read_bank_plane_q  <= read_bank_plane;
+      write_first_bank_q <= write_first_bank;
+      write_bank_index_q <= write_bank_index;
+      write_bank_plane_q <= write_bank_plane;
+    end
+  end
+
+  vx_array_region_banks read_map (
       .region(read_req_q.region),
       .lines(read_req_q.lines),
+      .row_block(read_row_block_q),
+      .half_block(read_half_block_q),
+      .first_bank(read_first_bank_q),
+      .bank_index(read_bank_index_q),
+      .bank_plane(read_bank_plane_q),
       .row_words(row_words_q),
-      .plane_pairs(column_words_q[0]),
-      .plane_extra(plane_extra_q),
       .row_base(row_base_q),
       .block_base(block_base_q),
       .row_half_group(row_half_group_q),
@@ -281,12 +357,15 @@ module vx_soft_array #(
       .rotation(read_rotation)
   );
 
-  vx_array_region_map write_map (
+  vx_array_region_banks write_map (
       .region(write_req_q.region),
       .lines(write_req_q.lines),
+      .row_block(write_row_block_q),
+      .half_block(write_half_block_q),
+      .first_bank(write_first_bank_q),
+      .bank_index(write_bank_index_q),
+      .bank_plane(write_bank_plane_q),
       .row_words(row_words_q),
-      .plane_pairs(column_words_q[0]),
-      .plane_extra(plane_extra_q),
       .row_base(row_base_q),
       .block_base(block_base_q),
       .row_half_group(row_half_group_q),
@@ -653,6 +732,58 @@ module vx_soft_array #(
       |-> depth_offset_q == depth_offset && pair_offset_q == pair_offset
       && half_offset_q == half_offset)
   else $error("vx_soft_array: depth region before the block shape reached the depth offsets");
+
+  // the registered starts give the addresses of the whole map
+  logic        [NUM_BANKS-1:0] read_reference_enable;
+  bank_addrs_t                 read_reference_addr;
+  logic        [          2:0] read_reference_rotation;
+  logic        [NUM_BANKS-1:0] write_reference_enable;
+  bank_addrs_t                 write_reference_addr;
+  logic        [          2:0] write_reference_rotation;
+
+  vx_array_region_map read_reference (
+      .region(read_req_q.region),
+      .lines(read_req_q.lines),
+      .row_words(row_words_q),
+      .plane_pairs(column_words_q[0]),
+      .plane_extra(plane_extra_q),
+      .row_base(row_base_q),
+      .block_base(block_base_q),
+      .row_half_group(row_half_group_q),
+      .column_half_group(column_half_group_q),
+      .depth_offset(depth_offset_q),
+      .bank_enable(read_reference_enable),
+      .bank_addr(read_reference_addr),
+      .rotation(read_reference_rotation)
+  );
+
+  vx_array_region_map write_reference (
+      .region(write_req_q.region),
+      .lines(write_req_q.lines),
+      .row_words(row_words_q),
+      .plane_pairs(column_words_q[0]),
+      .plane_extra(plane_extra_q),
+      .row_base(row_base_q),
+      .block_base(block_base_q),
+      .row_half_group(row_half_group_q),
+      .column_half_group(column_half_group_q),
+      .depth_offset(depth_offset_q),
+      .bank_enable(write_reference_enable),
+      .bank_addr(write_reference_addr),
+      .rotation(write_reference_rotation)
+  );
+
+  a_read_start_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_req_q.valid |-> {read_enable, read_addr, read_rotation}
+      == {read_reference_enable, read_reference_addr, read_reference_rotation})
+  else $error("vx_soft_array: read region %p mapped off its registered start", read_req_q.region);
+
+  a_write_start_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_req_q.valid |-> {write_enable, write_addr, write_rotation}
+      == {write_reference_enable, write_reference_addr, write_reference_rotation})
+  else $error("vx_soft_array: write region %p mapped off its registered start", write_req_q.region);
 
   // region maps
   vx_array_region_check read_check (
