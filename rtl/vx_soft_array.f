@@ -4,6 +4,8 @@ rtl/common/vx_ram_sp.sv
 rtl/array/vx_array_port_regs.sv
 rtl/array/vx_array_row_base.sv
 rtl/array/vx_array_half_group.sv
+rtl/array/vx_array_region_start.sv
+rtl/array/vx_array_region_banks.sv
 rtl/array/vx_array_region_map.sv
 rtl/array/vx_array_beat_map.sv
 rtl/array/vx_array_gather.sv

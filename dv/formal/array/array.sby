@@ -57,30 +57,30 @@ beat: smtbmc bitwuzla
 count: abc bmc3
 
 [script]
-map: read_slang --top vx_array_map_formal -G KIND=0 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_gather.sv vx_array_scatter.sv vx_array_map_formal.sv
-map_column: read_slang --top vx_array_map_formal -G KIND=1 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_gather.sv vx_array_scatter.sv vx_array_map_formal.sv
-map_depth: read_slang --top vx_array_map_formal -G KIND=2 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_gather.sv vx_array_scatter.sv vx_array_map_formal.sv
-once: read_slang --top vx_array_once_formal -G KIND=0 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_once_formal.sv
-once_column: read_slang --top vx_array_once_formal -G KIND=1 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_once_formal.sv
-once_depth: read_slang --top vx_array_once_formal -G KIND=2 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_once_formal.sv
+map: read_slang --top vx_array_map_formal -G KIND=0 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_gather.sv vx_array_scatter.sv vx_array_map_formal.sv
+map_column: read_slang --top vx_array_map_formal -G KIND=1 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_gather.sv vx_array_scatter.sv vx_array_map_formal.sv
+map_depth: read_slang --top vx_array_map_formal -G KIND=2 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_gather.sv vx_array_scatter.sv vx_array_map_formal.sv
+once: read_slang --top vx_array_once_formal -G KIND=0 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_once_formal.sv
+once_column: read_slang --top vx_array_once_formal -G KIND=1 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_once_formal.sv
+once_depth: read_slang --top vx_array_once_formal -G KIND=2 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_once_formal.sv
 beat: read_slang --top vx_array_beat_formal vx_pkg.sv vx_array_row_base.sv vx_array_beat_map.sv vx_array_beat_formal.sv
-count_64_64: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=64 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_64_128: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=128 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_64_256: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=256 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_128_64: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=64 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_128_128: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=128 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_128_256: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=256 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_256_64: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=64 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_256_128: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=128 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_256_256: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=256 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_40_56: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=3 -G N_C=64 -G COL_SHORT=1 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_120_72: read_slang --top vx_array_count_formal -G N_R=128 -G ROW_SHORT=1 -G N_C=128 -G COL_SHORT=7 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_248_88: read_slang --top vx_array_count_formal -G N_R=256 -G ROW_SHORT=1 -G N_C=128 -G COL_SHORT=5 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_136_248: read_slang --top vx_array_count_formal -G N_R=256 -G ROW_SHORT=15 -G N_C=256 -G COL_SHORT=1 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_32_40_32: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=4 -G N_C=64 -G COL_SHORT=3 -G N_D=64 -G DEPTH_SHORT=4 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_40_32_32: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=3 -G N_C=64 -G COL_SHORT=4 -G N_D=64 -G DEPTH_SHORT=4 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_40_40_32: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=3 -G N_C=64 -G COL_SHORT=3 -G N_D=64 -G DEPTH_SHORT=4 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
-count_32_64_32: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=4 -G N_C=128 -G COL_SHORT=8 -G N_D=64 -G DEPTH_SHORT=4 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_64_64: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=64 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_64_128: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=128 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_64_256: read_slang --top vx_array_count_formal -G N_R=64 -G N_C=256 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_128_64: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=64 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_128_128: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=128 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_128_256: read_slang --top vx_array_count_formal -G N_R=128 -G N_C=256 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_256_64: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=64 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_256_128: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=128 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_256_256: read_slang --top vx_array_count_formal -G N_R=256 -G N_C=256 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_40_56: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=3 -G N_C=64 -G COL_SHORT=1 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_120_72: read_slang --top vx_array_count_formal -G N_R=128 -G ROW_SHORT=1 -G N_C=128 -G COL_SHORT=7 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_248_88: read_slang --top vx_array_count_formal -G N_R=256 -G ROW_SHORT=1 -G N_C=128 -G COL_SHORT=5 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_136_248: read_slang --top vx_array_count_formal -G N_R=256 -G ROW_SHORT=15 -G N_C=256 -G COL_SHORT=1 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_32_40_32: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=4 -G N_C=64 -G COL_SHORT=3 -G N_D=64 -G DEPTH_SHORT=4 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_40_32_32: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=3 -G N_C=64 -G COL_SHORT=4 -G N_D=64 -G DEPTH_SHORT=4 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_40_40_32: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=3 -G N_C=64 -G COL_SHORT=3 -G N_D=64 -G DEPTH_SHORT=4 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+count_32_64_32: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=4 -G N_C=128 -G COL_SHORT=8 -G N_D=64 -G DEPTH_SHORT=4 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
 maps: prep -top vx_array_map_formal
 pairs: prep -top vx_array_once_formal
 beat: prep -top vx_array_beat_formal
@@ -90,6 +90,8 @@ count: prep -top vx_array_count_formal
 ../../../rtl/vx_pkg.sv
 ../../../rtl/array/vx_array_row_base.sv
 ../../../rtl/array/vx_array_half_group.sv
+../../../rtl/array/vx_array_region_start.sv
+../../../rtl/array/vx_array_region_banks.sv
 ../../../rtl/array/vx_array_region_map.sv
 ../../../rtl/array/vx_array_beat_map.sv
 ../../../rtl/array/vx_array_gather.sv
