@@ -392,20 +392,20 @@ early termination off and the streams not limiting.
      - cycles per block, p = 5 (top_3d_rate)
    * - 40 x 40 x 40
      - 35,937
-     - not yet measured
-     - not yet measured
+     - 8,660
+     - 31,124
    * - 48 x 40 x 32
      - 33,825
-     - not yet measured
-     - not yet measured
+     - 7,738
+     - 27,706
    * - 32 x 32 x 64
      - 35,000
-     - not yet measured
-     - not yet measured
+     - 8,611
+     - 30,499
    * - 64 x 32 x 32
      - 35,000
-     - not yet measured
-     - not yet measured
+     - 7,783
+     - 28,135
 
 A failing block with the return enabled keeps the decoding buffer for its
 return pass, which takes one cycle for every 128 positions of the block

@@ -125,7 +125,7 @@ requirements are given beside the result and are never adjusted to it.
 | decoded user data, (256,239)-squared, 8 half-iterations, early termination off, a one-record hint list on every block, 10% random stalls on every stream | at most 7,587 cycles per block | 5,424 cycles per block, 559 MB/s | `make test` (top_hint_throughput) |
 | load cycles of blocks with hints against the same blocks without them and against the same blocks with the hinted positions flagged | equal, with the released hold after the last beat | equal (262 cycles from first beat to the next block's first beat in each pair) | `make test` (top_hint_r17) |
 | cycles per block of shortened modes, each parent code at p = 3 and p = 5, 8 half-iterations, early termination off | none, the rate target applies to the unshortened (256,239)-squared mode | from 920 cycles ((40,33)-squared, p = 3) to 5,416 cycles ((248,231)-squared, p = 5), table in `doc/interface.rst` (Decoding rate) | `make test` (top_short_rate) |
-| cycles per block of 3D shapes (n_r' x n_c' x n_d' of 40 x 40 x 40, 48 x 40 x 32, 32 x 32 x 64 and 64 x 32 x 32) at p = 3 and p = 5, 8 half-iterations, early termination off | none, the requirements set no rate for 3D blocks | from 7,730 cycles (48 x 40 x 32, p = 3) to 31,116 cycles (40 x 40 x 40, p = 5), table in `doc/interface.rst` (Cycles per block of 3D shapes) | `make test` (top_3d_rate) |
+| cycles per block of 3D shapes (n_r' x n_c' x n_d' of 40 x 40 x 40, 48 x 40 x 32, 32 x 32 x 64 and 64 x 32 x 32) at p = 3 and p = 5, 8 half-iterations, early termination off | none, the requirements set no rate for 3D blocks | from 7,738 cycles (48 x 40 x 32, p = 3, 232 MB/s) to 31,124 cycles (40 x 40 x 40, p = 5, 61 MB/s), table in `doc/interface.rst` (Cycles per block of 3D shapes) | `make test` (top_3d_rate) |
 | 3D blocks bit-exact against the model: the four shapes at p = 3 and 5, the encoder-to-decoder loop, a clean block, an erased plane, R19's scattered erasures and erased box, erased rows, a depth line on which every pattern fails, saturated inputs of the wrong sign, return frames, hints, R20's maps, 2D, shortened and 3D blocks back to back with backpressure, a reset in mid 3D block, every refused 3D push | pass | the 13 top_3d tests pass | `make test` (top_3d_*) |
 | encoder user data, (256,239)-squared, 30% valid and 25% ready | at most 7,587 cycles per block | 5,366 cycles per block | `make test` (encoder_backpressure) |
 | engine enable count against the baseline, 200 (256,239)-squared blocks at 4.9 dB, 2.995 half-iterations on average (model) | at most 35% | 33.1% | `make model-power` |
@@ -192,5 +192,5 @@ short of what they could show.
 | forwarding in the 3D stores | the controller forwards a store word updated in two consecutive cycles. No schedule of the design updates one word in consecutive cycles, so only `control_cube`, which drives one store alone with back-to-back updates, exercises that path |
 | flops of the 3D stores | the controller's three crossing-line stores are built from flops behind `vx_regfile_1r1w` (banks of 2,048 bits or fewer, below the size at which the wrapper takes a macro), so the controller holds about 100,000 flops and is the largest unit by cells |
 | 3D framing | no directed test sends a short, long or cut 3D frame. top_random_8 draws framing errors at random over its 60 blocks, six of them 3D, and it was not checked whether one falls on a 3D block. Stream gaps and backpressure on 3D blocks are covered by top_3d_mixed |
-| 3D rate | a 3D block decodes at 61 to 239 MB/s of user data by shape and p (top_3d_rate). The requirements set no rate for 3D blocks |
+| 3D rate | a 3D block decodes at 61 to 239 MB/s of user data by shape and p (top_3d_rate), below the 400 MB/s of the (256,239)-squared mode, because each half-iteration of a 3D block takes 100 to 144 slots of lines of at most 64 positions, where S never drops below 2^p. The requirements set no rate for 3D blocks |
 | engine macro placement | the flow's own macro placer left the engine's five register-file macros with unreachable pins (562 router violations), so the engine keeps the project's placement script (`syn/README.rst`, Macro placement). Every other unit uses the flow's placer |
