@@ -133,10 +133,10 @@ requirements are given beside the result and are never adjusted to it.
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
 | random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks, the return on about a third of blocks with random ready on the return output, hints on about a third of blocks with random valid on the hint input, hint framing errors, missing lists and resets on the hint input, from seed 5 on row-only blocks on about 15% of blocks, and from seed 8 on 3D blocks on about a tenth of blocks (each CI seed has at least one reset and one framing error, and seeds 5 and 7 a row-only block that is sure to be sent) | pass | the 7 seeds of CI pass, seeds 5 and 7 with 6 and 12 row-only blocks and seed 8 with 6 3D blocks of 60 | `make test` (top_random_1 to 5, 7 and 8) |
-| line and branch coverage of the RTL, Verilator | 90% | 98.4% of lines (779 of 792), 98.6% of branches (1,116 of 1,132) | `make coverage` |
-| cover points of the test plan, shortened modes, the return path, the hint input and row-only blocks included | all | 88 of 88 hit | `make coverage` |
-| proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight, block order on the decoded and the return output | pass | 20 of 20 pass, methods and depths in `dv/formal/*/README.rst` | `make formal` |
-| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 drawn on the lines of the return path and of the shortened encoder and formatter paths, 12 drawn on the lines of the hint input and 14 drawn on the lines changed for row-only blocks and the request structs. Rows 43, 44 and 53 left the table with their lines | at most two waived survivors | 81 of 84 killed, 1 proved equivalent (row 72, the reset value of the convergence controller's hint framing flag, by an unbounded SymbiYosys proof of the unit from reset), 2 waived (rows 73 and 77, see Known issues), in the clean-clone run of `.ci/run` before the waivers, where row 73's proof timed out. A change that reaches an output is refuted by the same proof in every run | `make mutants` |
+| line and branch coverage of the RTL, Verilator | 90% | 98.2% of lines (995 of 1,013), 98.8% of branches (1,411 of 1,428), in a clean-clone CI run before the last timing changes of the soft array and the controller | `make coverage` |
+| cover points of the test plan, shortened modes, the return path, the hint input, row-only and 3D blocks included | all | 102 of 102 hit | `make coverage` |
+| proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight and at four 3D shapes (row, column and depth regions and line requests of any legal 3D shape, and full 3D half-iterations at 32 x 40 x 32, 40 x 32 x 32, 40 x 40 x 32 and 32 x 64 x 32), block order on the decoded and the return output | pass | 29 of 29 pass, methods and depths in `dv/formal/*/README.rst`. The success, ring and completion proofs cover 2D blocks only (see Known issues) | `make formal` |
+| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 on the return path and the shortened encoder and formatter paths, 12 on the hint input, 14 on row-only blocks and the request structs, and 16 on the lines changed for 3D blocks. Rows 11, 23, 24, 26, 39, 43, 44, 53, 74, 76, 78 and 80 left the table with their lines | at most two waived survivors | 87 of 91 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of a cut miter of the unit), 2 waived (rows 77 and 99, see Known issues), in a clean-clone CI run before the last timing changes. Rows 12, 47, 90 and 91, on the lines those changes touched or moved, were run again on the final RTL. A change that reaches an output is refuted by the same proof in every run | `make mutants` |
 | vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met by the layout estimate with +63 ps. With ideal clocks two groups fail inside the register block (worst -211.0 ps, the interleave offset reduced modulo n_c', see Known issues), and every other path keeps at least +109.7 ps. 1,487,400 cells, 302,992 flops, 321 macros | `make synth` |
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +551.3 ps (scheduler's read start to the convergence controller's row flags) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short and top_encoder_framing pass with the same checks as on the RTL (2,394, 5,619, 23,639, 17,505 and 6,866 checks), and every control output, `s_hint_tready` among them, is known through and after reset | `make netlist-test`, `make netlist-x` |
