@@ -96,14 +96,16 @@ regression:
 # cores of a step that has ended go to the steps still running. The coverage
 # tests may take every core, because they take the most time and end last,
 # and each of their simulations is small.
-# The mutants get three eighths, so that their two equivalence proofs and
-# the refuted check start together and the rows follow on the first free core.
+# The mutants get three eighths, so that their equivalence proofs and the
+# refuted checks start early and the rows follow on the first free core. The
+# proofs get six eighths, because the 3D array proofs made them the longest
+# step.
 CI_STEPS = model-test lint elab vectors coverage-build formal test coverage-tests mutants
 CI_DIR = $(BUILD)/ci
 CI_EIGHTHS_vectors = 4
 CI_EIGHTHS_coverage-build = 6
 CI_EIGHTHS_coverage-tests = 8
-CI_EIGHTHS_formal = 4
+CI_EIGHTHS_formal = 6
 CI_EIGHTHS_test = 3
 CI_EIGHTHS_mutants = 3
 ci_jobs = $(shell echo $$(( $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 > 0 ? $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 : 1 )))
