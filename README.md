@@ -141,7 +141,7 @@ requirements are given beside the result and are never adjusted to it.
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +551.3 ps (scheduler's read start to the convergence controller's row flags) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short and top_encoder_framing pass with the same checks as on the RTL (2,394, 5,619, 23,639, 17,505 and 6,866 checks), and every control output, `s_hint_tready` among them, is known through and after reset | `make netlist-test`, `make netlist-x` |
 | layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met for all ten units with the port budgets of `syn/vx_tpc.sdc`, which compose between units: worst setup +97.5 ps (product encoder, WC), worst hold +9.2 ps (input formatter, BC), every routed netlist proved equal. The eight units that row-only re-decode and the array's request ports changed were laid out again, the iteration scheduler and the APB registers on the final RTL and the other six before the row-only bit of the block shape and minor version 4, which reach only the soft array's region checks among them. The engine and product encoder keep their layouts of the unchanged RTL | `make pnr` |
-| clean-clone CI run, eight cores | at most 30 minutes | missed. The last clean-clone run took 60 minutes (3,578 s) with synthesis running beside it for its first minutes. Every step passed except the mutants (3,420 s), where the proof of row 73 timed out after 2,400 s. Row 73 has since been waived, the mutants take three eighths of the cores so that the proof of row 72 (38 minutes in that run) starts with the refuted check, and the run was not repeated. The other steps took 1,305 s (proofs), 688 s and 512 s (coverage build and tests) and 494 s (tests) | `.ci/run` |
+| clean-clone CI run, eight cores | at most 30 minutes | missed. The last clean-clone run, on the RTL before the last timing changes of the soft array and the controller, took 51 minutes (3,064 s) and passed every step, with a full-design synthesis, two unit layouts and the netlist simulations running beside it for most of its time. The proofs took 3,033 s on four eighths of the cores, the coverage build 1,589 s and its tests 1,058 s, the mutants 1,072 s and the tests 1,045 s. The proofs now get six eighths. The run was not repeated alone, so its time on an idle machine is not measured | `.ci/run` |
 
 `syn/README.rst` has the synthesis and layout tables and
 `dv/model/results.rst` the model figures with the settings behind them.
