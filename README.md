@@ -174,16 +174,16 @@ short of what they could show.
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
 | layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
-| layout of the soft array on the latest RTL | the soft array was laid out on the RTL before the block shape of its region ports took the row-only bit. That bit reaches only the array's region checks, which synthesis leaves out, and the layout was not repeated. The synthesis of vx_tpc and its netlist tests ran on the final RTL |
-| register block's interleave reduction with ideal clocks | missed. The synthesis of vx_tpc on the final RTL reports -211.0 ps with ideal clocks from the decoder staging registers to the reduced interleave offset (`u_desc_checks.dec_offset_q`) and -64.4 ps to the reduced stride, a path of 27 cells through the column length and three compare-and-subtract steps. The layout estimate of the whole design is met, the register block laid out alone keeps +125.4 ps at WC, and a synthesis of the same register logic one run earlier kept +104.3 ps on this path, so the figure moves between runs. The reduction was not moved in the RTL. Because the staging registers are stable for two cycles before a push, the column length can be registered a cycle ahead of the reduction without moving any edge that software sees |
+| layouts before the last timing changes | the soft array was laid out before its region start registers and the convergence controller before the registered bank selects of its 3D stores. Both layouts passed, and neither was repeated on the final RTL, whose changes shorten paths inside these units |
+| input formatter layout | missed. The 3D syndrome and peeling files give the input formatter 24 register-file macros, and the router left between 743 and 1,998 violations near their pins in four attempts (45% and 30% utilization with the flow's macro placer and a 2 um halo, 30% and 20% with a 6 um halo), 743 at best. The project's macro placement script, which solved the same fault in the engine, cannot stack 33 macros in two columns. The formatter's RTL, its synthesis in the full design and its netlist tests are not affected |
 | soft array checks of load and unload beats | the soft array checks every word that a load or unload beat requests against the row length, but it does not receive the column length, so the row of such a beat is checked against n_c' by the input unit's and against k_c' by the output unit's own assertions, not by the array |
 | odd row length at the zero-iteration exit | a fault in the extension lane of the load-time check of a line with an odd word count (mutant 40) is caught only by the random seeds (top_random_1 and top_random_4), because no directed test sends a clean shortened block of that shape with early termination on |
 | shortened blocks in the encoder's unit testbench | `tb_encoder` runs unshortened blocks only. Shortened encoding is checked at the top level (top_short_encoder, top_short_loop, top_short_r10, top_short_codes and the random seeds) |
 | input formatter's `desc_pop` in synthesis | missed. The path from `s_llr_tuser` to `desc_pop` keeps +91.3 ps by the synthesis estimate of the unit, against the 100 ps aimed at in synthesis, and +122.7 ps after layout (`make pnr`). It is one gate between a block port and a unit port, the stream inputs drive only that gate and one other, and the estimate moved between +81 and +99 ps over trials of the same logic. Moving `desc_pop` a cycle later would move the queue level that software reads, which the interface fixes |
-| hold margins at the fast corner | the input formatter keeps +9.2 ps of hold slack at the fast corner, under the 10 ps that hold repair keeps in hand, with no negative slack. Every other unit laid out with row-only re-decode keeps at least +10.8 ps. Hold repair buffers an output at its port, which also delays the setup paths through it. In the layout with the hint input a buffer of 31.8 ps on the formatter's port `desc_pop` left the path from `s_llr_tuser` +100.3 ps, and the present layout has no such buffer |
+| hold margins at the fast corner | the output unit keeps +10.0 ps of hold slack at the fast corner, at the 10 ps that hold repair keeps in hand. Every other unit laid out for the third dimension keeps at least +10.9 ps, and the input formatter kept +9.2 ps in its last layout that closed, before the third dimension |
 | STAT_RETURNED and STAT_HINTED at their maximum | the register testbench counts returned frames and blocks with hinted positions and checks the edges, but no test reaches 2^32 of them. Every statistics counter goes through the same saturating adder, whose limit STAT_CORRECTED reaches in `apb_regs` |
-| mutant waivers | rows 73 and 77 use the table's two waivers, and each survives its test. Row 73 changes the reset value of the convergence controller's hint mismatch flag. It is the twin of row 72, whose proof passes, but the same proof did not close within 2,400 s on the controller with row-only re-decode, so it is not proved. Row 77 changes the reset value of `found_q` in the formatter's row pick, which the first edge after reset overwrites while the formatter still waits for a descriptor, before any line can read it. A miter of the formatter could not be built, because its 64-kbit erasure mask RAM left undefined bits in the proof model after nine minutes of mapping. No waiver is left for a later survivor |
-| mutant equivalence proofs | row 72 is proved equivalent by a SymbiYosys miter of the convergence controller (`dv/mutants/equivalence/README.rst`), not by eqy or mcy. The equivalence checker of the flow gave no answer on row 72, and eqy had not finished partitioning the unit after seven minutes. The registers of the unit without a reset start at zero in both copies, so the proof covers that power-up value only. On the controller with row-only re-decode the proof took 38 minutes of a clean-clone CI run, against about four minutes of an idle core before, and it is now the longest part of CI. SymbiYosys is given 4,500 s |
+| mutant waivers | rows 77 and 99 use the table's two waivers, and each survives its test. Row 77 changes the reset value of `found_q` in the formatter's row pick, which the first edge after reset overwrites while the formatter still waits for a descriptor, before any line can read it. A miter of the formatter could not be built, because its erasure mask RAM left undefined bits in the proof model. Row 99 changes the reset value of `capture_valid` in the 3D store terms of the convergence controller, which starts one capture of unwritten data in the first cycle after reset. Every store word that a half-iteration reads is written fresh by that half-iteration first, and no half-iteration can end within two cycles of reset. The cut miter of the controller leaves the 3D stores out, so it cannot prove this row. No waiver is left for a later survivor |
+| mutant equivalence proofs | rows 72 and 73 are proved equivalent by a SymbiYosys miter of the convergence controller (`dv/mutants/equivalence/README.rst`), not by eqy or mcy. The miter cuts out the controller's six submodules, shares their outputs between the two copies and compares their inputs, which is sound because the submodules start from reset in both copies. Each proof takes about a minute, where the miter of the whole unit did not finish in ten minutes once the 3D stores were added. The registers of the unit without a reset start at zero in both copies, so the proof covers that power-up value only |
 | statistics address branches | the coverage build reports the branches for STAT_RETURNED and STAT_HINTED in the register block's address function `stat_address` as never taken, although both registers are read and counted in `apb_regs` and the top-level tests. The function is called with the index of a constant loop. No exclusion was added, and the two branches count against the branch figure |
 | hint bound in top_hint_back_to_back | the bound from the last beat of a list to the first LLR beat of its block is checked only when a block buffer is surely free. The test keeps a buffer free by running its first eight blocks without half-iterations, with 8 to 17 cycles in hand on four of its blocks, so an output path a few cycles slower would fail the test on its count of checked blocks rather than on a late beat |
 | column work in row-only blocks | the load-time column syndromes and column erasure counts of the input formatter, and the convergence controller's column accumulators, keep running in a row-only block and their results are ignored. They take no engine clock enable, so the engine enable count is not affected, but they draw power that gating could save. The formatter also keeps its own copy of the row map (256 flops) beside the descriptor of the block it loads, because the pick follows the next descriptor before the current block's load has ended |
