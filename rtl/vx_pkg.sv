@@ -327,8 +327,8 @@ package vx_pkg;
   } hint_header_t;
 
   typedef struct packed {
-    logic [HINT_L_W-1:0] last;
-    logic [HINT_L_W-1:0] first;
+    logic [HINT_L_W-1:0]   last;
+    logic [HINT_L_W-1:0]   first;
     logic [MAX_TRACKS-1:0] tracks;
   } hint_record_t;
 

@@ -1,25 +1,25 @@
 module vx_apb_desc_checks (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
     // the interleave of the pushed descriptors is this block's own output
     /* verilator lint_off UNUSEDSIGNAL */
-    input  vx_pkg::dec_desc_t                     dec_push_desc,
-    input  vx_pkg::enc_desc_t                     enc_push_desc,
+    input  vx_pkg::dec_desc_t                            dec_push_desc,
+    input  vx_pkg::enc_desc_t                            enc_push_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic              [vx_pkg::POS_W-1:0] dec_staged_stride,
-    input  logic              [vx_pkg::POS_W-1:0] dec_staged_offset,
-    input  logic              [vx_pkg::POS_W-1:0] enc_staged_stride,
-    input  logic              [vx_pkg::POS_W-1:0] enc_staged_offset,
-    output logic                                  dec_invalid,
-    output logic                                  enc_invalid,
-    output logic              [vx_pkg::POS_W-1:0] dec_stride,
-    output logic              [vx_pkg::POS_W-1:0] dec_offset,
-    output logic              [vx_pkg::POS_W-1:0] enc_stride,
-    output logic              [vx_pkg::POS_W-1:0] enc_offset,
-    output logic       [vx_pkg::PLANE_STEP_W-1:0] dec_stride_planes,
-    output logic       [vx_pkg::PLANE_STEP_W-1:0] dec_offset_planes,
-    output logic       [vx_pkg::PLANE_STEP_W-1:0] enc_stride_planes,
-    output logic       [vx_pkg::PLANE_STEP_W-1:0] enc_offset_planes
+    input  logic              [       vx_pkg::POS_W-1:0] dec_staged_stride,
+    input  logic              [       vx_pkg::POS_W-1:0] dec_staged_offset,
+    input  logic              [       vx_pkg::POS_W-1:0] enc_staged_stride,
+    input  logic              [       vx_pkg::POS_W-1:0] enc_staged_offset,
+    output logic                                         dec_invalid,
+    output logic                                         enc_invalid,
+    output logic              [       vx_pkg::POS_W-1:0] dec_stride,
+    output logic              [       vx_pkg::POS_W-1:0] dec_offset,
+    output logic              [       vx_pkg::POS_W-1:0] enc_stride,
+    output logic              [       vx_pkg::POS_W-1:0] enc_offset,
+    output logic              [vx_pkg::PLANE_STEP_W-1:0] dec_stride_planes,
+    output logic              [vx_pkg::PLANE_STEP_W-1:0] dec_offset_planes,
+    output logic              [vx_pkg::PLANE_STEP_W-1:0] enc_stride_planes,
+    output logic              [vx_pkg::PLANE_STEP_W-1:0] enc_offset_planes
 );
 
   localparam int unsigned WORDS_W = 6;
@@ -140,7 +140,7 @@ module vx_apb_desc_checks (
       step = 11'(words) << shift;
       quotient = quotient << 1;
       if (remainder >= step) begin
-        remainder = remainder - step;
+        remainder   = remainder - step;
         quotient[0] = 1'b1;
       end
     end
@@ -218,14 +218,20 @@ module vx_apb_desc_checks (
       enc_size_refused_q <= 1'b0;
     end else begin
       dec_size_refused_q <= size_refused(
-          WORDS_W'(vx_pkg::line_words(dec_push_desc.row_code, dec_push_desc.row_short)),
+          WORDS_W'(vx_pkg::line_words(
+              dec_push_desc.row_code, dec_push_desc.row_short
+          )),
           dec_column_words,
-          WORDS_W'(vx_pkg::line_words(dec_push_desc.depth_code, dec_push_desc.depth_short))
+          WORDS_W'(vx_pkg::line_words(
+              dec_push_desc.depth_code, dec_push_desc.depth_short))
       );
       enc_size_refused_q <= size_refused(
-          WORDS_W'(vx_pkg::line_words(enc_push_desc.row_code, enc_push_desc.row_short)),
+          WORDS_W'(vx_pkg::line_words(
+              enc_push_desc.row_code, enc_push_desc.row_short
+          )),
           enc_column_words,
-          WORDS_W'(vx_pkg::line_words(enc_push_desc.depth_code, enc_push_desc.depth_short))
+          WORDS_W'(vx_pkg::line_words(
+              enc_push_desc.depth_code, enc_push_desc.depth_short))
       );
     end
   end
@@ -257,8 +263,9 @@ module vx_apb_desc_checks (
   );
 
   // third dimension
-  assign dec_depth_invalid = dec_push_desc.depth_en && (dec_push_desc.row_only
-      || short_refused(dec_push_desc.depth_code, dec_push_desc.depth_short) || dec_size_refused_q);
+  assign dec_depth_invalid = dec_push_desc.depth_en && (dec_push_desc.row_only || short_refused(
+      dec_push_desc.depth_code, dec_push_desc.depth_short
+  ) || dec_size_refused_q);
   assign enc_depth_invalid = enc_push_desc.depth_en && (short_refused(
       enc_push_desc.depth_code, enc_push_desc.depth_short
   ) || enc_size_refused_q);
@@ -338,8 +345,8 @@ module vx_apb_desc_checks (
       {dec_push_desc.col_code, dec_push_desc.col_short, dec_staged_stride}
   ) && $past(
       $stable({dec_push_desc.col_code, dec_push_desc.col_short, dec_staged_stride})
-  ) |-> 32'(dec_stride_q[REDUCED_W-1-:vx_pkg::PLANE_STEP_W]) * dec_column_length
-      + 32'(dec_stride) == 32'(dec_staged_stride))
+  ) |-> 32'(dec_stride_q[REDUCED_W-1-:vx_pkg::PLANE_STEP_W]) * dec_column_length +
+      32'(dec_stride) == 32'(dec_staged_stride))
   else $error("vx_apb_desc_checks: decoder stride quotient differs from the staged stride");
 `endif
 

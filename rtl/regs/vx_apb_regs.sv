@@ -589,8 +589,14 @@ module vx_apb_regs #(
 
   enc_shape_staged_before_push :
   assert property (@(posedge clk) disable iff (!rst_n) enc_push_write |-> $stable(
-      {enc_push_desc.row_code, enc_push_desc.row_short, enc_push_desc.col_code,
-       enc_push_desc.col_short, enc_staged_depth, enc_push_desc.depth_short}
+      {
+        enc_push_desc.row_code,
+        enc_push_desc.row_short,
+        enc_push_desc.col_code,
+        enc_push_desc.col_short,
+        enc_staged_depth,
+        enc_push_desc.depth_short
+      }
   ))
   else $error("vx_apb_regs: encoder shape changed in the cycle before a push");
 
