@@ -139,7 +139,7 @@ requirements are given beside the result and are never adjusted to it.
 | mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 on the return path and the shortened encoder and formatter paths, 12 on the hint input, 14 on row-only blocks and the request structs, and 16 on the lines changed for 3D blocks. Rows 11, 23, 24, 26, 39, 43, 44, 53, 74, 76, 78 and 80 left the table with their lines | at most two waived survivors | 87 of 91 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of a cut miter of the unit), 2 waived (rows 77 and 99, see Known issues), in a clean-clone CI run before the last timing changes. Rows 12, 47, 90 and 91, on the lines those changes touched or moved, were run again on the final RTL. A change that reaches an output is refuted by the same proof in every run | `make mutants` |
 | vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met with ideal clocks, worst +119.9 ps (the input formatter's row pick), no failing path. The layout estimate keeps +63.3 ps on whole paths and shows the engine's report port piece at -1.8 ps, as in earlier runs (`syn/README.rst`). 1,879,505 cells, 403,263 flops, 353 macros | `make synth` |
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +421.7 ps (decoder queue's read pointer to the input formatter's row register) | `make synth` |
-| synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short, top_encoder_framing and top_3d_clean (a 3D block at gate level) pass with the same checks as on the RTL, and every control output is known through and after reset, on the netlist of the synthesis run before the last timing changes of the soft array and the controller | `make netlist-test`, `make netlist-x` |
+| synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short, top_encoder_framing and top_3d_clean (a 3D block at gate level) pass with the same checks as on the RTL, and every control output is known through and after reset, on the netlist of the final RTL | `make netlist-test`, `make netlist-x` |
 | layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | missed for the input formatter, whose 3D register files left 743 router violations at best in four attempts (see Known issues). The seven other units that the third dimension changed passed: worst setup +93.4 ps (product encoder, WC), worst hold +10.0 ps (output unit, BC), every routed netlist proved equal. The soft array and the controller were laid out before their last timing changes. The engine and the job queues keep their layouts of the unchanged RTL | `make pnr` |
 | clean-clone CI run, eight cores | at most 30 minutes | missed. The last clean-clone run, on the RTL before the last timing changes of the soft array and the controller, took 51 minutes (3,064 s) and passed every step, with a full-design synthesis, two unit layouts and the netlist simulations running beside it for most of its time. The proofs took 3,033 s on four eighths of the cores, the coverage build 1,589 s and its tests 1,058 s, the mutants 1,072 s and the tests 1,045 s. The proofs now get six eighths. The run was not repeated alone, so its time on an idle machine is not measured | `.ci/run` |
 
