@@ -24,6 +24,7 @@ rtl/array/vx_array_half_group.sv
 rtl/array/vx_array_region_start.sv
 rtl/array/vx_array_region_banks.sv
 rtl/array/vx_array_region_map.sv
+rtl/array/vx_array_region_ahead.sv
 rtl/array/vx_array_beat_map.sv
 rtl/array/vx_array_gather.sv
 rtl/array/vx_array_scatter.sv

@@ -269,74 +269,42 @@ module vx_soft_array #(
   // registered beside the port registers. The shape decode of this cycle is
   // what the shape registers hold in the next, so a registered start always
   // belongs to the request in the port registers.
-  logic [ROW_BLOCK_W-1:0]      read_row_block;
-  logic [ROW_BLOCK_W-1:0]      write_row_block;
   logic [ROW_BLOCK_W-1:0]      read_row_block_q;
   logic [ROW_BLOCK_W-1:0]      write_row_block_q;
-  logic                        read_half_block;
-  logic                        write_half_block;
   logic                        read_half_block_q;
   logic                        write_half_block_q;
-  logic [            3:0]      read_first_bank;
-  logic [            3:0]      write_first_bank;
   logic [            3:0]      read_first_bank_q;
   logic [            3:0]      write_first_bank_q;
-  logic [  NUM_BANKS-1:0][3:0] read_bank_index;
-  logic [  NUM_BANKS-1:0][3:0] write_bank_index;
   logic [  NUM_BANKS-1:0][3:0] read_bank_index_q;
   logic [  NUM_BANKS-1:0][3:0] write_bank_index_q;
-  logic [  NUM_BANKS-1:0][2:0] read_bank_plane;
-  logic [  NUM_BANKS-1:0][2:0] write_bank_plane;
   logic [  NUM_BANKS-1:0][2:0] read_bank_plane_q;
   logic [  NUM_BANKS-1:0][2:0] write_bank_plane_q;
 
-  vx_array_region_start read_start (
+  vx_array_region_ahead read_ahead (
+      .clk(clk),
+      .rst_n(rst_n),
       .region(read_req.region),
       .plane_pairs(column_words[0]),
       .plane_extra(plane_extra),
-      .row_block(read_row_block),
-      .half_block(read_half_block),
-      .first_bank(read_first_bank),
-      .bank_index(read_bank_index),
-      .bank_plane(read_bank_plane)
+      .row_block_q(read_row_block_q),
+      .half_block_q(read_half_block_q),
+      .first_bank_q(read_first_bank_q),
+      .bank_index_q(read_bank_index_q),
+      .bank_plane_q(read_bank_plane_q)
   );
 
-  vx_array_region_start write_start (
+  vx_array_region_ahead write_ahead (
+      .clk(clk),
+      .rst_n(rst_n),
       .region(write_req.region),
       .plane_pairs(column_words[0]),
       .plane_extra(plane_extra),
-      .row_block(write_row_block),
-      .half_block(write_half_block),
-      .first_bank(write_first_bank),
-      .bank_index(write_bank_index),
-      .bank_plane(write_bank_plane)
+      .row_block_q(write_row_block_q),
+      .half_block_q(write_half_block_q),
+      .first_bank_q(write_first_bank_q),
+      .bank_index_q(write_bank_index_q),
+      .bank_plane_q(write_bank_plane_q)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_row_block_q   <= '0;
-      write_row_block_q  <= '0;
-      read_half_block_q  <= 1'b0;
-      write_half_block_q <= 1'b0;
-      read_first_bank_q  <= '0;
-      read_bank_index_q  <= '0;
-      read_bank_plane_q  <= '0;
-      write_first_bank_q <= '0;
-      write_bank_index_q <= '0;
-      write_bank_plane_q <= '0;
-    end else begin
-      read_row_block_q   <= read_row_block;
-      write_row_block_q  <= write_row_block;
-      read_half_block_q  <= read_half_block;
-      write_half_block_q <= write_half_block;
-      read_first_bank_q  <= read_first_bank;
-      read_bank_index_q  <= read_bank_index;
-      read_bank_plane_q  <= read_bank_plane;
-      write_first_bank_q <= write_first_bank;
-      write_bank_index_q <= write_bank_index;
-      write_bank_plane_q <= write_bank_plane;
-    end
-  end
 
   vx_array_region_banks read_map (
       .region(read_req_q.region),
