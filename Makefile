@@ -10,8 +10,11 @@ JOBS ?= $(shell nproc)
 SEED ?= 1
 # A test's wall-clock limit only guards against a stuck simulator, because
 # every testbench ends a hung run by its own cycle watchdog. top_power takes
-# about 200 s alone and over 600 s while the other CI steps share the cores.
+# about 200 s alone and over 1,000 s while the other CI steps share the
+# cores. The coverage build simulates several times slower, and top_3d_rate
+# ran past 1,800 s there under the load of CI.
 TEST_TIMEOUT ?= 1800
+COVERAGE_TEST_TIMEOUT ?= 5400
 COVERAGE_GOAL ?= 90
 
 SHIPPED_LISTS ?= rtl/vx_tpc.f rtl/vx_engine.f
@@ -183,6 +186,7 @@ coverage-build:
 
 coverage-tests: TESTS = $(BUILD)/coverage/tests.txt
 coverage-tests: TEST_FOLDER = coverage
+coverage-tests: TEST_TIMEOUT = $(COVERAGE_TEST_TIMEOUT)
 coverage-tests:
 	rm -rf $(BUILD)/coverage
 	mkdir -p $(BUILD)/coverage
