@@ -5,6 +5,7 @@ rtl/common/vx_regfile_1r1w.sv
 rtl/decoder/vx_formatter_rmw_file.sv
 rtl/decoder/vx_formatter_syndromes.sv
 rtl/decoder/vx_formatter_depth_syndromes.sv
+rtl/decoder/vx_formatter_line_count.sv
 rtl/decoder/vx_formatter_erasures.sv
 rtl/decoder/vx_formatter_peel.sv
 rtl/decoder/vx_formatter_checks.sv

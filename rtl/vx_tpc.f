@@ -37,6 +37,7 @@ rtl/array/vx_array_beat_check.sv
 rtl/array/vx_soft_array.sv
 rtl/decoder/vx_formatter_rmw_file.sv
 rtl/decoder/vx_formatter_syndromes.sv
+rtl/decoder/vx_formatter_line_count.sv
 rtl/decoder/vx_formatter_erasures.sv
 rtl/decoder/vx_formatter_depth_syndromes.sv
 rtl/decoder/vx_formatter_peel.sv

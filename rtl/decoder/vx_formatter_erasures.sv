@@ -140,34 +140,22 @@ module vx_formatter_erasures (
   // line counts in two steps, groups of one input beat and then their sum
   typedef logic [NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] group_counts_t;
 
-  function automatic group_counts_t count_groups(logic [MAX_N-1:0] lines);
-    group_counts_t counts;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      counts[g] = '0;
-      for (int k = 0; k < LANES_IN; k++) begin
-        counts[g] = counts[g] + GROUP_COUNT_W'(lines[g*LANES_IN+k]);
-      end
-    end
-    return counts;
-  endfunction
-
-  function automatic logic [COUNT_W-1:0] sum_groups(group_counts_t counts);
-    logic [COUNT_W-1:0] total;
-    total = '0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      total = total + COUNT_W'(counts[g]);
-    end
-    return total;
-  endfunction
-
   // stuck column count
   group_counts_t group_count;
   group_counts_t group_count_q;
   logic [COUNT_W-1:0] stuck_total;
   logic pass_needed;
 
-  assign group_count = count_groups(stuck_q);
-  assign stuck_total = sum_groups(group_count_q);
+  vx_formatter_line_count #(
+      .LINES      (MAX_N),
+      .TOTAL_W    (COUNT_W),
+      .GROUP_LANES(LANES_IN)
+  ) u_stuck_count (
+      .lanes     (stuck_q),
+      .groups    (group_count),
+      .sum_groups(group_count_q),
+      .total     (stuck_total)
+  );
 
   // A row-only block has no column code to resolve its erasures, so it never
   // runs the pass and its dead rows are the heavy listed rows. A 3D block
@@ -253,8 +241,16 @@ module vx_formatter_erasures (
     end
   end
 
-  assign dead_group = count_groups(mask_rdata & stuck_q);
-  assign dead_total = sum_groups(dead_group_q);
+  vx_formatter_line_count #(
+      .LINES      (MAX_N),
+      .TOTAL_W    (COUNT_W),
+      .GROUP_LANES(LANES_IN)
+  ) u_dead_count (
+      .lanes     (mask_rdata & stuck_q),
+      .groups    (dead_group),
+      .sum_groups(dead_group_q),
+      .total     (dead_total)
+  );
 
   always_ff @(posedge clk) begin
     if (pass_start) begin
@@ -319,8 +315,16 @@ module vx_formatter_erasures (
     end
   end
 
-  assign column_group = count_groups(column_dead);
-  assign column_total = sum_groups(column_group_q);
+  vx_formatter_line_count #(
+      .LINES      (MAX_N),
+      .TOTAL_W    (COUNT_W),
+      .GROUP_LANES(LANES_IN)
+  ) u_column_count (
+      .lanes     (column_dead),
+      .groups    (column_group),
+      .sum_groups(column_group_q),
+      .total     (column_total)
+  );
 
   always_ff @(posedge clk) begin
     if (block_final) begin

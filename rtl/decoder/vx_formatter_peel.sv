@@ -69,30 +69,6 @@ module vx_formatter_peel (
     return over;
   endfunction
 
-  function automatic group_counts_t count_groups(logic [LINES-1:0] lanes);
-    group_counts_t counts;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      counts[g] = '0;
-      for (int k = 0; k < GROUP_LANES; k++) begin
-        counts[g] = counts[g] + GROUP_COUNT_W'(lanes[g*GROUP_LANES+k]);
-      end
-    end
-    return counts;
-  endfunction
-
-  function automatic logic [TOTAL_W-1:0] sum_groups(group_counts_t counts);
-    logic [TOTAL_W-1:0] total;
-    total = '0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      total = total + TOTAL_W'(counts[g]);
-    end
-    return total;
-  endfunction
-
-  function automatic logic [TOTAL_W-1:0] count_lanes(logic [LINES-1:0] lanes);
-    return sum_groups(count_groups(lanes));
-  endfunction
-
   // The distances, their products and the block size are registered, so
   // that the logic behind them does not start at the descriptor. They are
   // first read at the end of the first line.
@@ -219,6 +195,33 @@ module vx_formatter_peel (
     end
   end
 
+  logic [TOTAL_W-1:0] stuck_cols_added;
+  logic [TOTAL_W-1:0] stuck_depth_added;
+  group_counts_t stuck_cols_groups;
+  group_counts_t stuck_depth_groups;
+
+  vx_formatter_line_count #(
+      .LINES      (LINES),
+      .TOTAL_W    (TOTAL_W),
+      .GROUP_LANES(GROUP_LANES)
+  ) u_stuck_cols_count (
+      .lanes     (stuck_cols_new_q),
+      .groups    (stuck_cols_groups),
+      .sum_groups(stuck_cols_groups),
+      .total     (stuck_cols_added)
+  );
+
+  vx_formatter_line_count #(
+      .LINES      (LINES),
+      .TOTAL_W    (TOTAL_W),
+      .GROUP_LANES(GROUP_LANES)
+  ) u_stuck_depth_count (
+      .lanes     (stuck_depth_new_q),
+      .groups    (stuck_depth_groups),
+      .sum_groups(stuck_depth_groups),
+      .total     (stuck_depth_added)
+  );
+
   always_ff @(posedge clk) begin
     if (heavy_add_q) begin
       stuck_cols_new_q  <= reached(column_heavy, heavy_lanes_q, col_distance_q);
@@ -229,8 +232,8 @@ module vx_formatter_peel (
       stuck_cols_q  <= '0;
       stuck_depth_q <= '0;
     end else if (stuck_valid_q) begin
-      stuck_cols_q  <= stuck_cols_q + LINE_COUNT_W'(count_lanes(stuck_cols_new_q));
-      stuck_depth_q <= stuck_depth_q + LINE_COUNT_W'(count_lanes(stuck_depth_new_q));
+      stuck_cols_q  <= stuck_cols_q + LINE_COUNT_W'(stuck_cols_added);
+      stuck_depth_q <= stuck_depth_q + LINE_COUNT_W'(stuck_depth_added);
     end
   end
 
@@ -325,10 +328,25 @@ module vx_formatter_peel (
   end
 
   // a row is dead with d_r erasures whose column and depth line are both stuck
-  assign dead_group = count_groups(
-      mask_rdata & at_least(column_heavy, col_distance_q) & at_least(depth_heavy, depth_distance_q)
+  logic [  LINES-1:0] stuck_col_map;
+  logic [  LINES-1:0] stuck_depth_map;
+  logic [TOTAL_W-1:0] dead_total;
+
+  assign stuck_col_map   = at_least(column_heavy, col_distance_q);
+  assign stuck_depth_map = at_least(depth_heavy, depth_distance_q);
+
+  vx_formatter_line_count #(
+      .LINES      (LINES),
+      .TOTAL_W    (TOTAL_W),
+      .GROUP_LANES(GROUP_LANES)
+  ) u_dead_count (
+      .lanes     (mask_rdata & stuck_col_map & stuck_depth_map),
+      .groups    (dead_group),
+      .sum_groups(dead_group_q),
+      .total     (dead_total)
   );
-  assign row_dead = sum_valid_q && sum_groups(dead_group_q) >= TOTAL_W'(row_distance_q);
+
+  assign row_dead = sum_valid_q && dead_total >= TOTAL_W'(row_distance_q);
 
   // erasures in dead rows, e of every column and depth line
   logic dead_add_q;
@@ -413,6 +431,33 @@ module vx_formatter_peel (
     end
   end
 
+  logic [TOTAL_W-1:0] dead_cols_added;
+  logic [TOTAL_W-1:0] dead_depth_added;
+  group_counts_t dead_cols_groups;
+  group_counts_t dead_depth_groups;
+
+  vx_formatter_line_count #(
+      .LINES      (LINES),
+      .TOTAL_W    (TOTAL_W),
+      .GROUP_LANES(GROUP_LANES)
+  ) u_dead_cols_count (
+      .lanes     (dead_cols_new_q),
+      .groups    (dead_cols_groups),
+      .sum_groups(dead_cols_groups),
+      .total     (dead_cols_added)
+  );
+
+  vx_formatter_line_count #(
+      .LINES      (LINES),
+      .TOTAL_W    (TOTAL_W),
+      .GROUP_LANES(GROUP_LANES)
+  ) u_dead_depth_count (
+      .lanes     (dead_depth_new_q),
+      .groups    (dead_depth_groups),
+      .sum_groups(dead_depth_groups),
+      .total     (dead_depth_added)
+  );
+
   always_ff @(posedge clk) begin
     if (dead_add_q) begin
       dead_cols_new_q <= reached(column_dead, dead_lanes_q, col_distance_q);
@@ -434,8 +479,8 @@ module vx_formatter_peel (
         dead_planes_q[sum_plane_q] <= 1'b1;
       end
       if (tally_valid_q) begin
-        dead_cols_q <= dead_cols_q + LINE_COUNT_W'(count_lanes(dead_cols_new_q));
-        dead_depth_q <= dead_depth_q + LINE_COUNT_W'(count_lanes(dead_depth_new_q));
+        dead_cols_q <= dead_cols_q + LINE_COUNT_W'(dead_cols_added);
+        dead_depth_q <= dead_depth_q + LINE_COUNT_W'(dead_depth_added);
         dead_col_map_q <= dead_col_map_q | dead_cols_new_q;
         if (dead_cols_new_q != '0) begin
           dead_planes_q[tally_plane_q] <= 1'b1;

@@ -6,6 +6,7 @@ rtl/common/vx_sync_fifo.sv
 rtl/decoder/vx_formatter_rmw_file.sv
 rtl/decoder/vx_formatter_syndromes.sv
 rtl/decoder/vx_formatter_depth_syndromes.sv
+rtl/decoder/vx_formatter_line_count.sv
 rtl/decoder/vx_formatter_erasures.sv
 rtl/decoder/vx_formatter_peel.sv
 rtl/decoder/vx_formatter_checks.sv
