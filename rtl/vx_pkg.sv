@@ -579,4 +579,32 @@ package vx_pkg;
     return llr_t'(value);
   endfunction
 
+  // groups of one line per engine, as the scheduler and the controller step through them
+  localparam int unsigned LINE_GROUPS = MAX_N / NUM_ENGINES;
+  localparam int unsigned LINE_GROUP_W = $clog2(LINE_GROUPS);
+
+  function automatic logic [LINE_GROUP_W-1:0] lowest_line_group(logic [LINE_GROUPS-1:0] groups);
+    logic [LINE_GROUP_W-1:0] group;
+    group = '0;
+    for (int g = LINE_GROUPS - 1; g >= 0; g--) begin
+      if (groups[g]) begin
+        group = LINE_GROUP_W'(g);
+      end
+    end
+    return group;
+  endfunction
+
+  // lowest group above the given one that holds a line, or the one after it
+  function automatic logic [LINE_GROUP_W-1:0] next_line_group(logic [LINE_GROUPS-1:0] groups,
+                                                              logic [LINE_GROUP_W-1:0] group);
+    logic [LINE_GROUP_W-1:0] next;
+    next = group + 1'b1;
+    for (int g = LINE_GROUPS - 1; g >= 0; g--) begin
+      if (groups[g] && LINE_GROUP_W'(g) > group) begin
+        next = LINE_GROUP_W'(g);
+      end
+    end
+    return next;
+  endfunction
+
 endpackage

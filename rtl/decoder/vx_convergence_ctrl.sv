@@ -64,30 +64,6 @@ module vx_convergence_ctrl
     return mask;
   endfunction
 
-  // lowest group above the given one that holds a listed row
-  function automatic logic [GROUP_W-1:0] next_group(logic [NUM_GROUPS-1:0] groups,
-                                                    logic [GROUP_W-1:0] group);
-    logic [GROUP_W-1:0] next;
-    next = group + 1'b1;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (groups[g] && GROUP_W'(g) > group) begin
-        next = GROUP_W'(g);
-      end
-    end
-    return next;
-  endfunction
-
-  function automatic logic [GROUP_W-1:0] lowest_group(logic [NUM_GROUPS-1:0] groups);
-    logic [GROUP_W-1:0] group;
-    group = '0;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (groups[g]) begin
-        group = GROUP_W'(g);
-      end
-    end
-    return group;
-  endfunction
-
   control_state_e               control_state;
 
   // block start register
@@ -339,7 +315,7 @@ module vx_convergence_ctrl
       col_valid    <= block_info.col_valid;
       report_group <= '0;
     end else if (half_start) begin
-      report_group <= row_only ? lowest_group(row_groups) : '0;
+      report_group <= row_only ? lowest_line_group(row_groups) : '0;
     end else if (report_captured && !depth) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (report_group == GROUP_W'(g)) begin
@@ -350,7 +326,7 @@ module vx_convergence_ctrl
           end
         end
       end
-      report_group <= row_only ? next_group(row_groups, report_group) : report_group + 1'b1;
+      report_group <= row_only ? next_line_group(row_groups, report_group) : report_group + 1'b1;
     end else if (settled) begin
       if (half_column) begin
         row_valid <= cross_valid;

@@ -33,35 +33,17 @@ module vx_scheduler_regions
   localparam int unsigned NUM_GROUPS = MAX_N / NUM_ENGINES;
   localparam logic [NUM_ENGINES-1:0] LOWER_ENGINES = NUM_ENGINES'({(NUM_ENGINES / 2) {1'b1}});
 
+  // the group search of the package is as wide as the line groups
+  if (GROUP_W != LINE_GROUP_W) begin : g_group_check
+    $error("vx_scheduler_regions: GROUP_W is %0d, the line groups need %0d", GROUP_W, LINE_GROUP_W);
+  end
+
   // groups that hold a line
   logic [NUM_GROUPS-1:0] line_groups;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_line_group
     assign line_groups[g] = |line_map[NUM_ENGINES*g+:NUM_ENGINES];
   end
-
-  function automatic logic [GROUP_W-1:0] lowest_group(logic [NUM_GROUPS-1:0] groups);
-    logic [GROUP_W-1:0] group;
-    group = '0;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (groups[g]) begin
-        group = GROUP_W'(g);
-      end
-    end
-    return group;
-  endfunction
-
-  function automatic logic [GROUP_W-1:0] next_group(logic [NUM_GROUPS-1:0] groups,
-                                                    logic [GROUP_W-1:0] group);
-    logic [GROUP_W-1:0] next;
-    next = group + 1'b1;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (groups[g] && GROUP_W'(g) > group) begin
-        next = GROUP_W'(g);
-      end
-    end
-    return next;
-  endfunction
 
   // engines with a line in a group, taken at the start of its slot
   function automatic logic [NUM_ENGINES-1:0] group_lines(logic [MAX_N-1:0] map,
@@ -134,9 +116,9 @@ module vx_scheduler_regions
   // major index steps to the next plane or row pair.
   assign read_next = read_active && read_step == last_cycle && !read_last;
   assign read_wrap = read_slot == last_group;
-  assign read_next_group = read_wrap ? lowest_group(
+  assign read_next_group = read_wrap ? lowest_line_group(
       line_groups
-  ) : next_group(
+  ) : next_line_group(
       line_groups, read_group
   );
   assign read_next_half = last_group_half && (read_wrap ? last_group == '0 : read_slot + 1'b1 == last_group);
@@ -146,9 +128,9 @@ module vx_scheduler_regions
       read_group <= '0;
       read_lines <= '0;
     end else if (read_start) begin
-      read_group <= lowest_group(line_groups);
+      read_group <= lowest_line_group(line_groups);
       read_lines <= group_lines(
-          line_map, lowest_group(line_groups), last_group_half && last_group == '0
+          line_map, lowest_line_group(line_groups), last_group_half && last_group == '0
       );
     end else if (read_next) begin
       read_group <= read_next_group;
@@ -232,9 +214,9 @@ module vx_scheduler_regions
 
   assign write_next = write_active && write_step == last_cycle && !write_last;
   assign write_wrap = write_slot == last_group;
-  assign write_next_group = write_wrap ? lowest_group(
+  assign write_next_group = write_wrap ? lowest_line_group(
       line_groups
-  ) : next_group(
+  ) : next_line_group(
       line_groups, write_group
   );
   assign write_next_half = last_group_half && (write_wrap ? last_group == '0
@@ -245,9 +227,9 @@ module vx_scheduler_regions
       write_group <= '0;
       write_lines <= '0;
     end else if (write_start) begin
-      write_group <= lowest_group(line_groups);
+      write_group <= lowest_line_group(line_groups);
       write_lines <= group_lines(
-          line_map, lowest_group(line_groups), last_group_half && last_group == '0
+          line_map, lowest_line_group(line_groups), last_group_half && last_group == '0
       );
     end else if (write_next) begin
       write_group <= write_next_group;
@@ -316,10 +298,10 @@ module vx_scheduler_regions
     if (!rst_n) begin
       report_group <= '0;
     end else if (half_go) begin
-      report_group <= lowest_group(line_groups);
+      report_group <= lowest_line_group(line_groups);
     end else if (report_valid != '0) begin
-      report_group <= report_wrap ? lowest_group(line_groups) :
-          next_group(line_groups, report_group);
+      report_group <= report_wrap ? lowest_line_group(line_groups) :
+          next_line_group(line_groups, report_group);
     end
   end
 
