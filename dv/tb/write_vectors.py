@@ -3697,6 +3697,28 @@ SHAPES_3D = {
 }
 
 
+def check_shapes_3d():
+    """Each shape's name gives n_r' x n_c' x n_d', n_c' is an odd multiple of 8
+    in one shape and a multiple of 16 in another, and the (128,120) code
+    shortened to 64 is used for the rows and for the depth lines."""
+    long_code = set()
+    columns = set()
+    for shape, (row_code, row_short, col_code, col_short, depth_code, depth_short) in SHAPES_3D.items():
+        desc = {"row_code": row_code, "row_short": row_short, "col_code": col_code, "col_short": col_short,
+                "depth_code": depth_code, "depth_short": depth_short}
+        n_d, n_c, n_r = array_shape(desc)
+        assert shape == f"{n_r}x{n_c}x{n_d}", shape
+        assert max(row_code, col_code, DEPTH_PARENT[depth_code]) <= 1 and n_d * n_c * n_r <= MAX_POSITIONS, shape
+        columns.add(n_c // SHORT_UNIT % 2)
+        if row_code == 1:
+            long_code.add("row")
+        if DEPTH_PARENT[depth_code] == 1:
+            long_code.add("depth")
+        for code, short in ((row_code, row_short), (col_code, col_short), (DEPTH_PARENT[depth_code], depth_short)):
+            assert code == 0 or line_length(code, short) == 64, shape
+    assert columns == {0, 1} and long_code == {"row", "depth"}
+
+
 def stride_3d(rng, desc):
     """An odd stride coprime with the n_d' n_c' lines of a 3D block."""
     n_d, n_c, _ = array_shape(desc)
@@ -3761,6 +3783,7 @@ def decoded_user(result, desc):
 
 def case_3d_shapes():
     """The four 3D shapes at p = 3 and p = 5, noisy enough for several half-iterations."""
+    check_shapes_3d()
     rng = np.random.default_rng(3101)
     case = Case("top_3d_shapes")
     tag = 0x3D00
@@ -3839,7 +3862,11 @@ def case_3d_erasures():
     for shape in ("40x40x40", "40x40x40", "48x40x32", "64x32x32"):
         desc = descriptor_3d(shape, tag, rng)
         erased = rng.random(array_shape(desc)) < 0.025
-        assert not overload_3d(erased, desc)[3]
+        assert 0.02 <= erased.mean() <= 0.03 and not overload_3d(erased, desc)[3]
+
+        # the rule first planned counted lines with four erasures against the thresholds of 16
+        if shape == "40x40x40":
+            assert all((erased.sum(axis=axis) >= 4).sum() >= 16 for axis in range(3)), tag
         add_3d(case, desc, 5.0, rng, erased=erased, success=True)
         tag += 1
     for shape, corner in [("40x40x40", (3, 17, 30)), ("32x32x64", (60, 28, 0))]:
@@ -3916,8 +3943,15 @@ def case_3d_corners():
         tag += 1
     case.decode_stream()
     results = case.dec_results
-    assert not results[0].erasure_overload
+    assert not results[0].erasure_overload and results[0].erasure_count == 40
     assert half_iteration_limit is not None or (results[0].success and results[3].success and results[4].success)
+
+    # the engines meet a depth line without a valid candidate, and the wrong signs are corrected
+    for result in results[1:3]:
+        assert half_iteration_limit is not None or any(
+            not half.codeword.all() for half in result.halves if half.dimension == "depth"), result.tag
+    for result in results[3:5]:
+        assert half_iteration_limit is not None or (result.half_iters > 0 and result.corrected_bits == 4), result.tag
     case.irq_enable = 0x7
     case.watchdog = 800000
     return case
@@ -3939,6 +3973,10 @@ def case_3d_return():
     case.decode_stream()
     frames = [bool(result.return_frame) for result in case.dec_results]
     assert half_iteration_limit is not None or frames == [True] * 4 + [False, True], frames
+
+    # failing blocks run to their limits
+    runs = [result.half_iters for result in case.dec_results]
+    assert half_iteration_limit is not None or (runs[:4] == [1, 2, 3, 8] and runs[5] == 0), runs
     case.ret_ready = 60
     case.irq_enable = 0x7
     case.watchdog = 1000000
@@ -4013,6 +4051,9 @@ def case_3d_maps():
         assert (result.fail_row_map or result.fail_col_map) and result.fail_plane_map, result.tag
         assert result.fail_row_count + result.fail_col_count + result.fail_depth_count > 0
     assert results[4].half_iters == 0
+    assert any(result.fail_row_count > bin(result.fail_row_map).count("1") for result in results[:5])
+    assert any(result.fail_col_count > bin(result.fail_col_map).count("1") for result in results[:5])
+    assert all(result.fail_depth_count for result in results[:5])
 
     # an overload reports its dead lines, checked against the peeling rule here
     for erased, desc, result in zip(boxes, case.dec_descs[5:], results[5:]):
@@ -4082,6 +4123,7 @@ def case_3d_reset():
     add_3d(case, desc, 4.0, rng)
     tag += 1
     case.mark_reset((STREAM_LLR, 3, int(rng.integers(1000, 3000))), tail=1, apb=1)
+    assert is_3d(case.dec_descs[3]) and case.resets[-1]["at"][2] < llr_block_beats(case.dec_descs[3])
 
     # after the reset, 3D and 2D blocks on both sides
     for shape in ("48x40x32", "40x40x40"):
