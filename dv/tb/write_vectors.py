@@ -4090,8 +4090,8 @@ def case_3d_mixed():
             desc = descriptor_3d(kind, tag, rng, p=3 + index % 3)
             add_3d(case, desc, 4.0, rng)
         tag += 1
-    encoders = [enc_descriptor(0, 0, 0x3DE0, 3, 4), None, short_encoder(rng, 1, 2, 3, 5, 0x3DE2), None,
-                enc_descriptor(2, 2, 0x3DE4, 1, 0), None]
+    encoders = [dict(enc_descriptor(0, 0, 0x3DE0, 3, 4), depth_short=31), None, short_encoder(rng, 1, 2, 3, 5, 0x3DE2),
+                None, enc_descriptor(2, 2, 0x3DE4, 1, 0), None]
     for index, enc_desc in enumerate(encoders):
         if enc_desc is None:
             shape = list(SHAPES_3D)[index % 4]
@@ -4146,11 +4146,12 @@ def case_3d_refused():
     base = dict(RECOMMENDED, row_code=0, col_code=0, row_short=3, col_short=3, depth_code=1, depth_short=3,
                 stride=1, offset=0)
     decoder = [
-        # more than 65,536 positions
+        # more than 65,536 positions, 56 x 40 x 32 being the smallest such shape
         dict(base, row_short=0, col_short=0, depth_short=0),
         dict(base, depth_code=2, depth_short=7),
         dict(base, depth_code=3, depth_short=16),
         dict(base, row_code=1, row_short=7, col_short=0, depth_short=4),
+        dict(base, row_short=1, depth_short=4),
         # depth shortening out of range
         dict(base, depth_short=5),
         dict(base, row_short=4, col_short=4, depth_code=2, depth_short=9),
@@ -4164,26 +4165,31 @@ def case_3d_refused():
         # row-only with a depth code
         dict(base, row_only=1, max_half_iters=1, row_map=0x3),
     ]
-    for index, desc in enumerate(decoder):
+    rules = ["block_size"] * 5 + ["depth_short"] * 3 + ["stride"] * 5 + ["row_only_depth"]
+    for index, (desc, rule) in enumerate(zip(decoder, rules)):
         desc = dict(desc, tag=0x3E00 + index)
         reasons = refusal(desc)
-        assert reasons and model.push_refusals(desc), (desc, reasons)
+        assert reasons and model.push_refusals(desc) == [rule], (desc, reasons)
         case.refused.append((REFUSED_DECODER, desc, reasons))
     encoder = [
         dict(base, row_short=0, col_short=0, depth_short=0),
         dict(base, depth_code=3),
+        dict(base, row_short=1, depth_short=4),
         dict(base, depth_short=6),
         dict(base, stride=4),
         dict(base, col_short=4, depth_short=2, stride=3),
         dict(base, row_short=4, col_short=2, depth_short=3, stride=15),
     ]
-    for index, desc in enumerate(encoder):
+    rules = ["block_size"] * 3 + ["depth_short"] + ["stride"] * 3
+    for index, (desc, rule) in enumerate(zip(encoder, rules)):
         desc = {name: desc[name] for name in ("row_code", "col_code", "stride", "offset", "row_short", "col_short",
                                               "depth_code", "depth_short")}
         desc["tag"] = 0x3E40 + index
         reasons = refusal(desc, decoder=False)
-        assert reasons and model.push_refusals(desc, decoder=False), (desc, reasons)
+        assert reasons and model.push_refusals(desc, decoder=False) == [rule], (desc, reasons)
         case.refused.append((REFUSED_ENCODER, desc, reasons))
+    assert min(int(np.prod(array_shape(desc))) for kind, desc, reasons in case.refused
+               if model.push_refusals(desc, decoder=kind == REFUSED_DECODER) == ["block_size"]) == 56 * 40 * 32
 
     # accepted at the limits: the largest strides and offsets, and 65,536 positions
     accepted = [("32x32x64", dict(stride=255, offset=255)), ("64x32x32", dict(stride=253, offset=254)),
@@ -4192,7 +4198,7 @@ def case_3d_refused():
         desc = descriptor_3d(shape, 0x3E80 + index, rng, **fields)
         add_3d(case, desc, 4.5, rng)
     add_encoder(case, encoder_3d(descriptor_3d("32x32x64", 0, rng, stride=255, offset=255), 0x3EC0), rng)
-    add_noisy(case, dec_descriptor(1, 1, 0x3E90, stride=3), 4.5, rng)
+    add_noisy(case, dec_descriptor(1, 1, 0x3E90, stride=3, depth_short=31), 4.5, rng)
     case.decode_stream()
     case.irq_enable = 0xF
     case.watchdog = 900000
