@@ -102,6 +102,7 @@
   localparam int unsigned FLAG_DEPTH_SHORT = 13;
   localparam int unsigned FLAG_DEPTH_ODD = 14;
   localparam int unsigned FLAG_DEPTH_LONG = 15;
+  localparam int unsigned FLAG_NO_DRAIN = 31;
 
   // status beat 0 bits
   localparam int unsigned STATUS_SUCCESS = 20;

@@ -9,6 +9,7 @@
   int unsigned hint_hold_cycles;
   int unsigned hint_hold_stalled;
   int unsigned hint_holds_checked;
+  int unsigned no_drain_checks;
   int unsigned llr_first_cycle[MAX_BLOCKS];
   int unsigned llr_end_cycle;
   int unsigned llr_head_block;
@@ -22,6 +23,7 @@
     hint_hold_cycles = 0;
     hint_hold_stalled = 0;
     hint_holds_checked = 0;
+    no_drain_checks = 0;
     hint_records_left = 0;
     hint_seeking = 1'b0;
     hint_holding_previous = 1'b0;
@@ -88,6 +90,17 @@
       end
     end
     if (tb_rst_n && dec_late_take) check_hint_pairing(llr_head_block - 1, "took its held start marker");
+
+    // a marked block starts while the block ahead of it is still on its way
+    if (tb_rst_n && llr_first_taken && !llr_marker_cuts && llr_head_block < num_dec_blocks &&
+        dec_flags[llr_head_block][FLAG_NO_DRAIN]) begin
+      no_drain_checks <= no_drain_checks + 1;
+      if (out_block >= llr_head_block) begin
+        $display("error: cycle %0d tag %h started after the block ahead of it had left", cycle,
+                 dec_desc[llr_head_block][63:48]);
+        queue_errors <= queue_errors + 1;
+      end
+    end
     if (tb_rst_n && llr_first_taken && llr_head_block < MAX_BLOCKS) begin
       llr_first_cycle[llr_head_block] <= cycle;
     end
@@ -115,6 +128,15 @@
       hint_hold_stalled <= 0;
     end
   end
+
+  function automatic int unsigned no_drain_blocks();
+    int unsigned count;
+    count = 0;
+    for (int unsigned b = 0; b < num_dec_blocks; b++) begin
+      if (dec_flags[b][FLAG_NO_DRAIN]) count++;
+    end
+    return count;
+  endfunction
 
   // The next block's list lies past the beat at which the hint source stops
   // before the next reset, so the input holds the llr source until then, also

@@ -49,6 +49,11 @@
       return_end_checks(all_errors);
       hint_end_checks(all_errors, all_checks);
       row_end_checks(all_errors, all_checks);
+      if (no_drain_checks != no_drain_blocks()) begin
+        $display("error: %0d of %0d marked blocks seen starting", no_drain_checks, no_drain_blocks());
+        all_errors++;
+      end
+      all_checks += no_drain_checks;
       $display("%s: %0d checks, %0d decoded beats, %0d engine beats, %0d encoder beats, %0d return beats, %0d hint beats, %0d cycles",
                test_name, all_checks, out_pointer, engine_pointer, enc_out_pointer, ret_pointer,
                hint_pointer, cycle);

@@ -68,6 +68,7 @@ FLAG_THIRD = 1 << 12
 FLAG_DEPTH_SHORT = 1 << 13
 FLAG_DEPTH_ODD = 1 << 14
 FLAG_DEPTH_LONG = 1 << 15
+FLAG_NO_DRAIN = 1 << 31
 
 # hint beat marks: dropped while the input unit seeks a header, and a delay
 # before the beat in which the LLR input must stall
@@ -733,6 +734,8 @@ class Case:
         # blocks whose decoded output is held until their frame is sent, and blocks taken at full ready
         self.dec_holds = set()
         self.dec_steady = set()
+        # blocks whose first llr beat must come before the block ahead of them has left
+        self.no_drain = set()
         # a block whose frame forms the next round of the read channel: block -> (next block, channel block)
         self.loop_links = {}
         self.garbage = np.random.default_rng(zlib.crc32(name.encode()))
@@ -1143,6 +1146,8 @@ class Case:
             flags.append(block_flags(result, desc) | framing)
             if previous is not None and array_shape(desc) != previous:
                 flags[-1] |= FLAG_SIZE_CHANGE
+            if len(flags) - 1 in self.no_drain:
+                flags[-1] |= FLAG_NO_DRAIN
             previous = array_shape(desc)
 
         power_enable = sum(result.enable_cycles for result in self.dec_results[: self.power_blocks])
@@ -4099,6 +4104,11 @@ def case_3d_mixed():
         add_encoder(case, enc_desc, rng)
     case.decode_stream()
     assert any(result.return_frame for result in case.dec_results)
+
+    # each change between 2D and 3D must find the block ahead still on its way
+    kinds = [is_3d(desc) for desc in case.dec_descs]
+    case.no_drain = {index for index in range(1, len(kinds)) if kinds[index] != kinds[index - 1]}
+    assert len(case.no_drain) == 6
     case.percents = (75, 60, 75, 60)
     case.ret_ready = 55
     case.irq_enable = 0x7
