@@ -55,6 +55,13 @@
                  line_n(depth_code, short_t'(words[DESC_DEPTH_SHORT+:SHORT_W])), words[10:8], bits, cycles,
                  real'(bits) * 425.0 / (8.0 * real'(cycles)), rate_rows[g][95:64],
                  dec_out[status_start(first)+2][31:0]);
+
+        // the schedule leaves no block faster than its estimate
+        if (cycles < rate_rows[g][95:64]) begin
+          $display("error: rate group %0d takes %0d cycles per block, below its schedule estimate",
+                   g, cycles);
+          measured = 1'b0;
+        end
         continue;
       end
       $display("rate: (%0d,%0d) x (%0d,%0d) short %0d x %0d p %0d: %0d bits, %0d cycles, %0.1f MB/s, estimate %0d, enable %0d",
@@ -73,7 +80,7 @@
     if (num_rate_groups != 0) begin
       checks++;
       if (!rate_table()) begin
-        $display("error: cycles per block not measured for every rate group");
+        $display("error: a rate group was not measured or lies below its schedule estimate");
         errors++;
       end
     end
