@@ -648,6 +648,9 @@ position, as defined under Extrinsic and Line skipping. A half-iteration
 that did not run contributes 0, so after zero half-iterations every T is 0
 and after one T is W of half-iteration 0. After two or more half-iterations
 of a 2D block the two terms are the last row and the last column
+half-iteration. In a 3D block they are the last two dimensions decoded, so
+after three half-iterations T is the sum of the column and the depth
+half-iteration, and after four that of the depth and the row
 half-iteration. No value of an earlier
 block or of an unwritten memory ever enters T. A block that succeeds
 returns nothing, whatever its return enable.

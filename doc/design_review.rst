@@ -372,9 +372,10 @@ dimension.
        and dead depth lines, and the product thresholds on the dead lines.
        It still flags every codeword hidden in the erasures (decoding rules,
        Erasure overload of a 3D block).
-     - top_3d_erasures (40 x 40 x 40 blocks with about 2.5% random erasures
-       decode with no overload, an erased 4 x 4 x 4 box is an overload, and
-       one erased plane decodes), model test
+     - top_3d_erasures (40 x 40 x 40 blocks with about 2.5% random erasures,
+       each with at least 16 lines of every dimension holding four or more
+       erasures, decode with no overload, and an erased 4 x 4 x 4 box is an
+       overload), top_3d_plane (one erased plane decodes), model test
    * - R20
      - The failing maps of a 3D block are projections over the planes.
        Failing rows (2, 5) and (9, 17) leave four candidate rows, and eight
