@@ -68,6 +68,7 @@ FLAG_THIRD = 1 << 12
 FLAG_DEPTH_SHORT = 1 << 13
 FLAG_DEPTH_ODD = 1 << 14
 FLAG_DEPTH_LONG = 1 << 15
+FLAG_NO_DRAIN = 1 << 31
 
 # hint beat marks: dropped while the input unit seeks a header, and a delay
 # before the beat in which the LLR input must stall
@@ -733,6 +734,8 @@ class Case:
         # blocks whose decoded output is held until their frame is sent, and blocks taken at full ready
         self.dec_holds = set()
         self.dec_steady = set()
+        # blocks whose first llr beat must come before the block ahead of them has left
+        self.no_drain = set()
         # a block whose frame forms the next round of the read channel: block -> (next block, channel block)
         self.loop_links = {}
         self.garbage = np.random.default_rng(zlib.crc32(name.encode()))
@@ -1143,6 +1146,8 @@ class Case:
             flags.append(block_flags(result, desc) | framing)
             if previous is not None and array_shape(desc) != previous:
                 flags[-1] |= FLAG_SIZE_CHANGE
+            if len(flags) - 1 in self.no_drain:
+                flags[-1] |= FLAG_NO_DRAIN
             previous = array_shape(desc)
 
         power_enable = sum(result.enable_cycles for result in self.dec_results[: self.power_blocks])
@@ -3697,6 +3702,28 @@ SHAPES_3D = {
 }
 
 
+def check_shapes_3d():
+    """Each shape's name gives n_r' x n_c' x n_d', n_c' is an odd multiple of 8
+    in one shape and a multiple of 16 in another, and the (128,120) code
+    shortened to 64 is used for the rows and for the depth lines."""
+    long_code = set()
+    columns = set()
+    for shape, (row_code, row_short, col_code, col_short, depth_code, depth_short) in SHAPES_3D.items():
+        desc = {"row_code": row_code, "row_short": row_short, "col_code": col_code, "col_short": col_short,
+                "depth_code": depth_code, "depth_short": depth_short}
+        n_d, n_c, n_r = array_shape(desc)
+        assert shape == f"{n_r}x{n_c}x{n_d}", shape
+        assert max(row_code, col_code, DEPTH_PARENT[depth_code]) <= 1 and n_d * n_c * n_r <= MAX_POSITIONS, shape
+        columns.add(n_c // SHORT_UNIT % 2)
+        if row_code == 1:
+            long_code.add("row")
+        if DEPTH_PARENT[depth_code] == 1:
+            long_code.add("depth")
+        for code, short in ((row_code, row_short), (col_code, col_short), (DEPTH_PARENT[depth_code], depth_short)):
+            assert code == 0 or line_length(code, short) == 64, shape
+    assert columns == {0, 1} and long_code == {"row", "depth"}
+
+
 def stride_3d(rng, desc):
     """An odd stride coprime with the n_d' n_c' lines of a 3D block."""
     n_d, n_c, _ = array_shape(desc)
@@ -3761,6 +3788,7 @@ def decoded_user(result, desc):
 
 def case_3d_shapes():
     """The four 3D shapes at p = 3 and p = 5, noisy enough for several half-iterations."""
+    check_shapes_3d()
     rng = np.random.default_rng(3101)
     case = Case("top_3d_shapes")
     tag = 0x3D00
@@ -3839,7 +3867,11 @@ def case_3d_erasures():
     for shape in ("40x40x40", "40x40x40", "48x40x32", "64x32x32"):
         desc = descriptor_3d(shape, tag, rng)
         erased = rng.random(array_shape(desc)) < 0.025
-        assert not overload_3d(erased, desc)[3]
+        assert 0.02 <= erased.mean() <= 0.03 and not overload_3d(erased, desc)[3]
+
+        # the rule first planned counted lines with four erasures against the thresholds of 16
+        if shape == "40x40x40":
+            assert all((erased.sum(axis=axis) >= 4).sum() >= 16 for axis in range(3)), tag
         add_3d(case, desc, 5.0, rng, erased=erased, success=True)
         tag += 1
     for shape, corner in [("40x40x40", (3, 17, 30)), ("32x32x64", (60, 28, 0))]:
@@ -3916,8 +3948,15 @@ def case_3d_corners():
         tag += 1
     case.decode_stream()
     results = case.dec_results
-    assert not results[0].erasure_overload
+    assert not results[0].erasure_overload and results[0].erasure_count == 40
     assert half_iteration_limit is not None or (results[0].success and results[3].success and results[4].success)
+
+    # the engines meet a depth line without a valid candidate, and the wrong signs are corrected
+    for result in results[1:3]:
+        assert half_iteration_limit is not None or any(
+            not half.codeword.all() for half in result.halves if half.dimension == "depth"), result.tag
+    for result in results[3:5]:
+        assert half_iteration_limit is not None or (result.half_iters > 0 and result.corrected_bits == 4), result.tag
     case.irq_enable = 0x7
     case.watchdog = 800000
     return case
@@ -3939,6 +3978,10 @@ def case_3d_return():
     case.decode_stream()
     frames = [bool(result.return_frame) for result in case.dec_results]
     assert half_iteration_limit is not None or frames == [True] * 4 + [False, True], frames
+
+    # failing blocks run to their limits
+    runs = [result.half_iters for result in case.dec_results]
+    assert half_iteration_limit is not None or (runs[:4] == [1, 2, 3, 8] and runs[5] == 0), runs
     case.ret_ready = 60
     case.irq_enable = 0x7
     case.watchdog = 1000000
@@ -4013,6 +4056,9 @@ def case_3d_maps():
         assert (result.fail_row_map or result.fail_col_map) and result.fail_plane_map, result.tag
         assert result.fail_row_count + result.fail_col_count + result.fail_depth_count > 0
     assert results[4].half_iters == 0
+    assert any(result.fail_row_count > bin(result.fail_row_map).count("1") for result in results[:5])
+    assert any(result.fail_col_count > bin(result.fail_col_map).count("1") for result in results[:5])
+    assert all(result.fail_depth_count for result in results[:5])
 
     # an overload reports its dead lines, checked against the peeling rule here
     for erased, desc, result in zip(boxes, case.dec_descs[5:], results[5:]):
@@ -4049,8 +4095,8 @@ def case_3d_mixed():
             desc = descriptor_3d(kind, tag, rng, p=3 + index % 3)
             add_3d(case, desc, 4.0, rng)
         tag += 1
-    encoders = [enc_descriptor(0, 0, 0x3DE0, 3, 4), None, short_encoder(rng, 1, 2, 3, 5, 0x3DE2), None,
-                enc_descriptor(2, 2, 0x3DE4, 1, 0), None]
+    encoders = [dict(enc_descriptor(0, 0, 0x3DE0, 3, 4), depth_short=31), None, short_encoder(rng, 1, 2, 3, 5, 0x3DE2),
+                None, enc_descriptor(2, 2, 0x3DE4, 1, 0), None]
     for index, enc_desc in enumerate(encoders):
         if enc_desc is None:
             shape = list(SHAPES_3D)[index % 4]
@@ -4058,6 +4104,11 @@ def case_3d_mixed():
         add_encoder(case, enc_desc, rng)
     case.decode_stream()
     assert any(result.return_frame for result in case.dec_results)
+
+    # each change between 2D and 3D must find the block ahead still on its way
+    kinds = [is_3d(desc) for desc in case.dec_descs]
+    case.no_drain = {index for index in range(1, len(kinds)) if kinds[index] != kinds[index - 1]}
+    assert len(case.no_drain) == 6
     case.percents = (75, 60, 75, 60)
     case.ret_ready = 55
     case.irq_enable = 0x7
@@ -4082,6 +4133,7 @@ def case_3d_reset():
     add_3d(case, desc, 4.0, rng)
     tag += 1
     case.mark_reset((STREAM_LLR, 3, int(rng.integers(1000, 3000))), tail=1, apb=1)
+    assert is_3d(case.dec_descs[3]) and case.resets[-1]["at"][2] < llr_block_beats(case.dec_descs[3])
 
     # after the reset, 3D and 2D blocks on both sides
     for shape in ("48x40x32", "40x40x40"):
@@ -4104,11 +4156,12 @@ def case_3d_refused():
     base = dict(RECOMMENDED, row_code=0, col_code=0, row_short=3, col_short=3, depth_code=1, depth_short=3,
                 stride=1, offset=0)
     decoder = [
-        # more than 65,536 positions
+        # more than 65,536 positions, 56 x 40 x 32 being the smallest such shape
         dict(base, row_short=0, col_short=0, depth_short=0),
         dict(base, depth_code=2, depth_short=7),
         dict(base, depth_code=3, depth_short=16),
         dict(base, row_code=1, row_short=7, col_short=0, depth_short=4),
+        dict(base, row_short=1, depth_short=4),
         # depth shortening out of range
         dict(base, depth_short=5),
         dict(base, row_short=4, col_short=4, depth_code=2, depth_short=9),
@@ -4122,26 +4175,31 @@ def case_3d_refused():
         # row-only with a depth code
         dict(base, row_only=1, max_half_iters=1, row_map=0x3),
     ]
-    for index, desc in enumerate(decoder):
+    rules = ["block_size"] * 5 + ["depth_short"] * 3 + ["stride"] * 5 + ["row_only_depth"]
+    for index, (desc, rule) in enumerate(zip(decoder, rules)):
         desc = dict(desc, tag=0x3E00 + index)
         reasons = refusal(desc)
-        assert reasons and model.push_refusals(desc), (desc, reasons)
+        assert reasons and model.push_refusals(desc) == [rule], (desc, reasons)
         case.refused.append((REFUSED_DECODER, desc, reasons))
     encoder = [
         dict(base, row_short=0, col_short=0, depth_short=0),
         dict(base, depth_code=3),
+        dict(base, row_short=1, depth_short=4),
         dict(base, depth_short=6),
         dict(base, stride=4),
         dict(base, col_short=4, depth_short=2, stride=3),
         dict(base, row_short=4, col_short=2, depth_short=3, stride=15),
     ]
-    for index, desc in enumerate(encoder):
+    rules = ["block_size"] * 3 + ["depth_short"] + ["stride"] * 3
+    for index, (desc, rule) in enumerate(zip(encoder, rules)):
         desc = {name: desc[name] for name in ("row_code", "col_code", "stride", "offset", "row_short", "col_short",
                                               "depth_code", "depth_short")}
         desc["tag"] = 0x3E40 + index
         reasons = refusal(desc, decoder=False)
-        assert reasons and model.push_refusals(desc, decoder=False), (desc, reasons)
+        assert reasons and model.push_refusals(desc, decoder=False) == [rule], (desc, reasons)
         case.refused.append((REFUSED_ENCODER, desc, reasons))
+    assert min(int(np.prod(array_shape(desc))) for kind, desc, reasons in case.refused
+               if model.push_refusals(desc, decoder=kind == REFUSED_DECODER) == ["block_size"]) == 56 * 40 * 32
 
     # accepted at the limits: the largest strides and offsets, and 65,536 positions
     accepted = [("32x32x64", dict(stride=255, offset=255)), ("64x32x32", dict(stride=253, offset=254)),
@@ -4150,7 +4208,7 @@ def case_3d_refused():
         desc = descriptor_3d(shape, 0x3E80 + index, rng, **fields)
         add_3d(case, desc, 4.5, rng)
     add_encoder(case, encoder_3d(descriptor_3d("32x32x64", 0, rng, stride=255, offset=255), 0x3EC0), rng)
-    add_noisy(case, dec_descriptor(1, 1, 0x3E90, stride=3), 4.5, rng)
+    add_noisy(case, dec_descriptor(1, 1, 0x3E90, stride=3, depth_short=31), 4.5, rng)
     case.decode_stream()
     case.irq_enable = 0xF
     case.watchdog = 900000
