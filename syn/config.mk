@@ -15,16 +15,13 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# The flow's macro placer places the macros of every unit but the engine,
-# whose register files it left with pins that the router could not reach
-# cleanly (see README.rst). The engine keeps the placement script of the
-# project and its 6 um halo. The input formatter's register files, too many
-# for the script's two columns, keep the flow's placer with the same halo.
-ifeq ($(DESIGN_NAME),vx_engine)
+# The flow's macro placer places the macros of every unit but the engine and
+# the input formatter, whose register files it left with pins that the router
+# could not reach cleanly (see README.rst). These two take the placement
+# script of the project and a 6 um halo.
+ifneq ($(filter $(DESIGN_NAME),vx_engine vx_input_formatter),)
 export MACRO_PLACE_HALO = 6 6
 export MACRO_PLACEMENT_TCL = $(REPO_DIR)/syn/macro_place.tcl
-else ifeq ($(DESIGN_NAME),vx_input_formatter)
-export MACRO_PLACE_HALO = 6 6
 else
 export MACRO_PLACE_HALO = 2 2
 endif
@@ -44,7 +41,7 @@ export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 ifeq ($(DESIGN_NAME),vx_product_encoder)
 export CORE_UTILIZATION ?= 30
 else ifeq ($(DESIGN_NAME),vx_input_formatter)
-export CORE_UTILIZATION ?= 30
+export CORE_UTILIZATION ?= 25
 else ifeq ($(DESIGN_NAME),vx_soft_array)
 export CORE_UTILIZATION ?= 40
 else
@@ -58,6 +55,12 @@ export PLACE_DENSITY ?= 0.55
 # and the convergence controller have more ports than the perimeter of their
 # logic offers at every second track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# The input formatter's macro columns cover its left and right core edges, so
+# its pins go to the top and bottom edges.
+ifeq ($(DESIGN_NAME),vx_input_formatter)
+export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
+endif
 
 # timing repair
 # After detailed routing the clock reached three of the array's macros later
