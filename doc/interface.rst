@@ -828,8 +828,8 @@ and reads as 0.
    * - 0x000
      - ID
      - RO
-     - 0x5658_0104: bits 31:16 block code 0x5658, bits 15:8 major
-       version 1, bits 7:0 minor version 4
+     - 0x5658_0105: bits 31:16 block code 0x5658, bits 15:8 major
+       version 1, bits 7:0 minor version 5
    * - 0x004
      - CONFIG
      - RO

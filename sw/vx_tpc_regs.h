@@ -35,7 +35,7 @@
 #define VX_TPC_LAST_STATUS(w)     (VX_TPC_LAST_STATUS0 + 4u * (unsigned)(w))
 #define VX_TPC_LAST_STATUS_WORDS  24u
 
-#define VX_TPC_ID_VALUE           0x56580104u
+#define VX_TPC_ID_VALUE           0x56580105u
 
 /* ID */
 #define VX_TPC_ID_CODE_SHIFT              16u

@@ -17,7 +17,7 @@ module tb_netlist_x;
   localparam logic [11:0] ADDR_ERROR = 12'h044;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h050;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h054;
-  localparam logic [31:0] ID_VALUE = 32'h5658_0104;
+  localparam logic [31:0] ID_VALUE = 32'h5658_0105;
   localparam logic [31:0] CONFIG_VALUE = 32'h0000_0410;
   localparam logic [31:0] ERROR_ENC_INVALID = 32'h0000_0008;
   localparam logic [31:0] IRQ_ERROR = 32'h0000_0008;

@@ -762,13 +762,13 @@ module tb_apb_regs;
     do @(negedge clk); while (!done_seen);
     psel = 1'b0;
     penable = 1'b0;
-    check("ID read in the first cycle after reset", done_rdata, 32'h5658_0104);
+    check("ID read in the first cycle after reset", done_rdata, 32'h5658_0105);
     check("first access waits for ready", 32'(done_cycle - start_cycle >= 2), 32'd1);
 
     // identification
     read_check(CONFIG, 32'h0000_0410);
     write_reg(ID, 32'hffff_ffff);
-    read_check(ID, 32'h5658_0104);
+    read_check(ID, 32'h5658_0105);
 
     // staging registers keep every bit, and the row map reads back from reset
     for (int unsigned w = 0; w < 8; w++) read_check(DEC_ROW_MAP0 + 12'(4 * w), 32'h0);

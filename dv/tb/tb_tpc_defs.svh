@@ -185,7 +185,7 @@
   localparam logic [11:0] ADDR_STAT_HINTED = 12'h084;
   localparam logic [11:0] ADDR_DEC_ROW_MAP = 12'h0C0;
   localparam logic [11:0] ADDR_LAST_STATUS = 12'h100;
-  localparam logic [31:0] ID_VALUE = 32'h5658_0104;
+  localparam logic [31:0] ID_VALUE = 32'h5658_0105;
   localparam logic [31:0] CONFIG_VALUE = 32'h0000_0410;
   localparam int unsigned STAT_COUNT = 8;
   localparam int unsigned LAST_STATUS_WORDS = 2 * STATUS_BEATS;

@@ -34,7 +34,7 @@ module vx_apb_regs #(
   localparam int unsigned STATUS_WORDS = 2 * vx_pkg::STATUS_BEATS;
   localparam int unsigned ERROR_W = 5;
   localparam int unsigned IRQ_W = 4;
-  localparam logic [31:0] ID_VALUE = 32'h5658_0104;
+  localparam logic [31:0] ID_VALUE = 32'h5658_0105;
   localparam logic [31:0] COUNTER_MAX = '1;
 
   // word addresses
