@@ -4,6 +4,7 @@ success
 completion
 completion_run
 enable
+success_3d
 cube_rows_32_32_32
 cube_columns_32_32_32
 cube_depth_32_32_32
@@ -21,6 +22,8 @@ completion_run: mode bmc
 completion_run: depth 140
 enable: mode prove
 enable: depth 5
+success_3d: mode prove
+success_3d: depth 4
 cube_rows_32_32_32: mode prove
 cube_rows_32_32_32: depth 3
 cube_columns_32_32_32: mode prove
@@ -40,6 +43,7 @@ success: smtbmc bitwuzla
 completion: abc &get -n; &scorr; &put; scleanup; bmc3
 completion_run: abc &get -n; &scorr; &put; scleanup; bmc3
 enable: smtbmc yices
+success_3d: smtbmc bitwuzla
 cube_rows_32_32_32: smtbmc bitwuzla
 cube_columns_32_32_32: smtbmc bitwuzla
 cube_depth_32_32_32: smtbmc bitwuzla
@@ -53,6 +57,7 @@ success: read_slang -DSYNTHESIS --top vx_control_success_formal vx_pkg.sv vx_mac
 completion: read_slang -DSYNTHESIS -G ROW_ONLY=0 --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_scheduler_ring.sv vx_scheduler_regions.sv vx_iteration_scheduler.sv vx_macro_pkg.sv vx_regfile_1r1w.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_reports.sv vx_convergence_maps.sv vx_convergence_cube_terms.sv vx_convergence_cube_store.sv vx_convergence_cube_pass.sv vx_convergence_cube_verdict.sv vx_convergence_cube.sv vx_convergence_ctrl.sv vx_control_completion_formal.sv
 completion_run: read_slang -DSYNTHESIS -G EARLY_TERM=0 -G RETURN=0 -G ROW_ONLY=0 --top vx_control_completion_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_scheduler_ring.sv vx_scheduler_regions.sv vx_iteration_scheduler.sv vx_macro_pkg.sv vx_regfile_1r1w.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_reports.sv vx_convergence_maps.sv vx_convergence_cube_terms.sv vx_convergence_cube_store.sv vx_convergence_cube_pass.sv vx_convergence_cube_verdict.sv vx_convergence_cube.sv vx_convergence_ctrl.sv vx_control_completion_formal.sv
 enable: read_slang -DSYNTHESIS --top vx_control_enable_formal vx_pkg.sv vx_convergence_enable_counter.sv vx_control_enable_formal.sv
+success_3d: read_slang -DSYNTHESIS --top vx_control_success_3d_formal vx_pkg.sv vx_macro_pkg.sv vx_regfile_1r1w.sv vx_convergence_popcount.sv vx_convergence_syndrome.sv vx_convergence_enable_counter.sv vx_convergence_reports.sv vx_convergence_maps.sv vx_convergence_cube_terms.sv vx_convergence_cube_store.sv vx_convergence_cube_pass.sv vx_convergence_cube_verdict.sv vx_convergence_cube.sv vx_convergence_ctrl.sv vx_control_success_3d_formal.sv
 cube_rows_32_32_32: read_slang -DSYNTHESIS -G LINE=0 --top vx_control_cube_lines_formal vx_pkg.sv vx_macro_pkg.sv vx_regfile_1r1w.sv vx_convergence_cube_terms.sv vx_convergence_cube_store.sv vx_convergence_cube_pass.sv vx_convergence_cube.sv vx_control_cube_lines_formal.sv
 cube_columns_32_32_32: read_slang -DSYNTHESIS -G LINE=1 --top vx_control_cube_lines_formal vx_pkg.sv vx_macro_pkg.sv vx_regfile_1r1w.sv vx_convergence_cube_terms.sv vx_convergence_cube_store.sv vx_convergence_cube_pass.sv vx_convergence_cube.sv vx_control_cube_lines_formal.sv
 cube_depth_32_32_32: read_slang -DSYNTHESIS -G LINE=2 --top vx_control_cube_lines_formal vx_pkg.sv vx_macro_pkg.sv vx_regfile_1r1w.sv vx_convergence_cube_terms.sv vx_convergence_cube_store.sv vx_convergence_cube_pass.sv vx_convergence_cube.sv vx_control_cube_lines_formal.sv
@@ -64,6 +69,8 @@ success: prep -top vx_control_success_formal
 completion: prep -top vx_control_completion_formal
 completion_run: prep -top vx_control_completion_formal
 enable: prep -top vx_control_enable_formal
+success_3d: cutpoint vx_convergence_cube
+success_3d: prep -top vx_control_success_3d_formal
 cube_rows_32_32_32: prep -top vx_control_cube_lines_formal
 cube_columns_32_32_32: prep -top vx_control_cube_lines_formal
 cube_depth_32_32_32: prep -top vx_control_cube_lines_formal
@@ -94,4 +101,5 @@ vx_control_ring_formal.sv
 vx_control_success_formal.sv
 vx_control_completion_formal.sv
 vx_control_enable_formal.sv
+vx_control_success_3d_formal.sv
 vx_control_cube_lines_formal.sv
