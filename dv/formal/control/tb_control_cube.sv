@@ -54,6 +54,74 @@ module tb_control_cube;
       .plane_map    (plane_map)
   );
 
+  // crossing-line harnesses, one for a line of each dimension, from random
+  // inputs, with a third of the half-iterations at zero decisions so that
+  // failing counts of zero occur
+  localparam int unsigned HARNESSES = 3;
+  localparam string LINE_NAMES[HARNESSES] = '{"row", "column", "depth"};
+
+  logic        [HARNESSES-1:0]           lines_start;
+  logic        [HARNESSES-1:0]           lines_half_start;
+  logic        [HARNESSES-1:0][     1:0] lines_dimension;
+  logic        [HARNESSES-1:0]           lines_write;
+  logic        [HARNESSES-1:0]           lines_end;
+  logic        [HARNESSES-1:0][15:0][7:0] lines_decisions;
+  logic        [HARNESSES-1:0][     5:0] lines_high;
+  logic        [HARNESSES-1:0][     5:0] lines_low;
+  logic        [HARNESSES-1:0]           lines_quiet;
+  logic        [HARNESSES-1:0]           lines_done;
+  logic        [HARNESSES-1:0]           lines_done_q;
+  int unsigned                           lines_passes  [HARNESSES];
+  int unsigned                           lines_failing [HARNESSES];
+  int unsigned                           lines_zero    [HARNESSES];
+
+  for (genvar h = 0; h < HARNESSES; h++) begin : g_lines
+    vx_control_cube_lines_formal #(.LINE(h)) u_lines (
+        .clk               (clk),
+        .start_request     (lines_start[h]),
+        .half_start_request(lines_half_start[h]),
+        .half_dimension    (lines_dimension[h]),
+        .write_request     (lines_write[h]),
+        .end_request       (lines_end[h]),
+        .decisions         (lines_decisions[h]),
+        .line_high         (lines_high[h]),
+        .line_low          (lines_low[h])
+    );
+
+    initial begin
+      lines_high[h] = 6'($urandom_range(31));
+      lines_low[h] = 6'($urandom_range(31));
+      lines_quiet[h] = 1'b0;
+      lines_done_q[h] = 1'b0;
+      lines_passes[h] = 0;
+      lines_failing[h] = 0;
+      lines_zero[h] = 0;
+    end
+
+    always @(negedge clk) begin
+      lines_start[h] <= $urandom_range(19) == 0;
+      lines_half_start[h] <= $urandom_range(1) == 0;
+      lines_dimension[h] <= 2'($urandom);
+      lines_write[h] <= $urandom_range(4) != 0;
+      lines_end[h] <= $urandom_range(1) == 0;
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        lines_decisions[h][e] <= !lines_quiet[h] && $urandom_range(29) == 0 ? 8'($urandom) : 8'h00;
+      end
+    end
+
+    assign lines_done[h] = u_lines.ended && !u_lines.busy && u_lines.dimension != dim_e'(h);
+
+    always @(posedge clk) begin
+      if (u_lines.half_start) lines_quiet[h] <= $urandom_range(2) == 0;
+      lines_done_q[h] <= lines_done[h];
+      if (lines_done[h] && !lines_done_q[h]) begin
+        lines_passes[h]++;
+        if (u_lines.line_fails) lines_failing[h]++;
+        if (u_lines.line_count == '0) lines_zero[h]++;
+      end
+    end
+  end
+
   // decisions of the block, indexed by plane, row and column
   bit          decisions        [MAX_PLANES][MAX_LINE][MAX_LINE];
   int unsigned row_n;
@@ -163,6 +231,14 @@ module tb_control_cube;
     store_read = 1'b0;
     @(negedge clk);
   endtask
+
+  // every harness has seen passes with its line failing and with a count of zero
+  function automatic bit lines_active();
+    for (int h = 0; h < HARNESSES; h++) begin
+      if (lines_passes[h] < 8 || lines_failing[h] == 0 || lines_zero[h] == 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   function automatic bit decision(dim_e dimension, int unsigned index_a, int unsigned index_b,
                                   int unsigned pos);
@@ -387,11 +463,17 @@ module tb_control_cube;
     run_block(CODE_N64, 5'd3, CODE_N64, 5'd3, CODE_N64, 5'd3, 0);
     run_block(CODE_N64, 5'd4, CODE_N128, 5'd8, CODE_N64, 5'd4, 40);
     for (int unsigned r = 0; r < 8; r++) run_store(200);
+    for (int c = 0; c < 40000 && !lines_active(); c++) @(negedge clk);
     $display("%0d half-iterations checked, %0d failing lines expected", checks, failing_seen);
     $display("%0d store words checked after %0d updates of a word in consecutive cycles",
              store_words_checked, store_back_to_back);
+    for (int h = 0; h < HARNESSES; h++) begin
+      $display("%s lines: %0d passes, %0d with the line failing, %0d with a count of zero",
+               LINE_NAMES[h], lines_passes[h], lines_failing[h], lines_zero[h]);
+    end
     if (errors == 0 && checks == 16 && failing_seen > 0
-        && store_words_checked == 8 * NUM_BANKS * STORE_DEPTH && store_back_to_back > 100) begin
+        && store_words_checked == 8 * NUM_BANKS * STORE_DEPTH && store_back_to_back > 100
+        && lines_active()) begin
       $display("TEST PASSED %s", test_name);
     end else begin
       $display("TEST FAILED %s with %0d errors", test_name, errors);
