@@ -20,4 +20,5 @@ dv/formal/control/vx_control_ring_formal.sv
 dv/formal/control/vx_control_success_formal.sv
 dv/formal/control/vx_control_completion_formal.sv
 dv/formal/control/vx_control_enable_formal.sv
+dv/formal/control/vx_control_success_3d_formal.sv
 dv/formal/control/tb_control_formal.sv

@@ -68,6 +68,40 @@ module tb_control_formal;
       .stage_request     (success_stages)
   );
 
+  // success of 3D blocks
+  logic                        cube_start;
+  logic                        cube_half_start;
+  logic                        cube_write;
+  logic                        cube_report;
+  logic                        cube_narrow;
+  logic                        cube_end;
+  logic [HALF_ITER_W-1:0]      cube_limit;
+  logic                        cube_early;
+  logic                        cube_overload;
+  line_count_t                 cube_fail_rows;
+  line_count_t                 cube_fail_cols;
+  line_count_t                 cube_fail_depth;
+  logic [           15:0]      cube_codewords;
+  logic [           15:0][3:0] cube_stages;
+
+  vx_control_success_3d_formal u_success_3d (
+      .clk               (clk),
+      .start_request     (cube_start),
+      .half_start_request(cube_half_start),
+      .write_request     (cube_write),
+      .report_request    (cube_report),
+      .report_narrow     (cube_narrow),
+      .end_request       (cube_end),
+      .max_half_iters    (cube_limit),
+      .early_term_en     (cube_early),
+      .erasure_overload  (cube_overload),
+      .load_fail_rows    (cube_fail_rows),
+      .load_fail_cols    (cube_fail_cols),
+      .load_fail_depth   (cube_fail_depth),
+      .codewords         (cube_codewords),
+      .stage_request     (cube_stages)
+  );
+
   // completion
   logic                        completion_load_start;
   logic                        completion_load_done;
@@ -190,6 +224,26 @@ module tb_control_formal;
     enable_clear <= chance(5);
   end
 
+  // 3D blocks draw from their own process, so that the draws above keep their sequence
+  always @(negedge clk) begin
+    cube_start <= chance(20);
+    cube_half_start <= chance(50);
+    cube_write <= chance(90);
+    cube_report <= chance(10);
+    cube_narrow <= chance(20);
+    cube_end <= chance(30);
+    cube_limit <= HALF_ITER_W'($urandom_range(MAX_HALF_ITERS, 0));
+    cube_early <= chance(70);
+    cube_overload <= chance(5);
+    cube_fail_rows <= chance(70) ? '0 : line_count_t'($urandom_range(40, 1));
+    cube_fail_cols <= chance(70) ? '0 : line_count_t'($urandom_range(40, 1));
+    cube_fail_depth <= chance(70) ? '0 : line_count_t'($urandom_range(40, 1));
+    cube_codewords <= chance(99) ? 16'hffff : 16'($urandom);
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      cube_stages[e] <= chance(60) ? 4'($urandom) : 4'h0;
+    end
+  end
+
   // activity counts, so that a run that exercised nothing fails
   int unsigned ring_unloads;
   int unsigned ring_returns;
@@ -199,6 +253,10 @@ module tb_control_formal;
   int unsigned success_halves;
   int unsigned success_row_only_blocks;
   int unsigned success_rows_valid;
+  int unsigned cube_blocks;
+  int unsigned cube_successes;
+  int unsigned cube_late_successes;
+  int unsigned cube_verdicts[3];
   int unsigned completion_blocks[MAX_HALF_ITERS+1];
   int unsigned completion_row_only_blocks;
   int unsigned completion_row_only_halves;
@@ -212,6 +270,10 @@ module tb_control_formal;
     success_halves = 0;
     success_row_only_blocks = 0;
     success_rows_valid = 0;
+    cube_blocks = 0;
+    cube_successes = 0;
+    cube_late_successes = 0;
+    cube_verdicts = '{default: 0};
     completion_blocks = '{default: 0};
     completion_row_only_blocks = 0;
     completion_row_only_halves = 0;
@@ -230,6 +292,14 @@ module tb_control_formal;
       if (u_success.block_status.rows_valid) success_rows_valid++;
     end
     if (u_success.half_end) success_halves++;
+    if (u_success_3d.block_done) begin
+      cube_blocks++;
+      if (u_success_3d.block_status.success) begin
+        cube_successes++;
+        if (u_success_3d.block_status.half_iters >= 3) cube_late_successes++;
+      end
+    end
+    if (u_success_3d.verdict) cube_verdicts[u_success_3d.dimension]++;
     if (u_completion.block_done) completion_blocks[u_completion.limit]++;
     if (u_completion.block_done && u_completion.block_info.desc.row_only) begin
       completion_row_only_blocks++;
@@ -251,6 +321,10 @@ module tb_control_formal;
              success_seen, success_halves);
     $display("success: %0d row-only blocks, %0d with rows_valid", success_row_only_blocks,
              success_rows_valid);
+    $display("success 3D: %0d blocks, %0d with success, %0d of them after 3 or more half-iterations",
+             cube_blocks, cube_successes, cube_late_successes);
+    $display("success 3D: verdicts after row, column and depth half-iterations: %0d %0d %0d",
+             cube_verdicts[0], cube_verdicts[1], cube_verdicts[2]);
     $display("completion: %0d row-only blocks, %0d of them with a half-iteration",
              completion_row_only_blocks, completion_row_only_halves);
     for (int l = 0; l <= MAX_HALF_ITERS; l++) begin
@@ -263,6 +337,8 @@ module tb_control_formal;
         && success_row_only_blocks > 5 && success_rows_valid > 0
         && success_rows_valid < success_row_only_blocks
         && completion_row_only_halves > 2
+        && cube_blocks > 20 && cube_late_successes > 0 && cube_verdicts[0] > 0
+        && cube_verdicts[1] > 0 && cube_verdicts[2] > 0
         && !completion_idle)
     begin
       $display("TEST PASSED %s", test_name);
