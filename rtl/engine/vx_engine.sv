@@ -299,18 +299,62 @@ module vx_engine
   assign port_words = line_word_count(line_cfg.code, line_cfg.shortening);
 
   // output timing of every line length and p
-  for (genvar w = MIN_WORDS; w <= MAX_WORDS; w++) begin : g_words
-    for (genvar p = MIN_P; p <= MAX_LRP; p++) begin : g_p
-      localparam int unsigned SLOT = (w > (1 << p)) ? w : (1 << p);
-      localparam int unsigned LATENCY = engine_latency(SLOT);
+  // A line start marks every cycle in which the line owes a beat or its
+  // report. The marks of overlapping lines are combined, and the reset clears
+  // those still pending, as disable iff ends the threads of a property.
+  localparam int unsigned MAX_SLOT = (MAX_WORDS > (1 << MAX_LRP)) ? MAX_WORDS : (1 << MAX_LRP);
+  localparam int unsigned MAX_LATENCY = engine_latency(MAX_SLOT);
+  localparam int unsigned HORIZON = MAX_LATENCY + MAX_WORDS;
+  localparam int unsigned LATENCY_W = $clog2(MAX_LATENCY + 1);
 
-      a_output_timing :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          line_start && port_words == words_t'(w) && line_cfg.p == P_W'(p)
-          |-> ##LATENCY out_valid [* w] ##1 report_valid)
-      else $error("vx_engine: output of a line off its latency of %0d cycles", LATENCY);
+  logic line_timed;
+  int unsigned line_slot;
+  int unsigned line_latency;
+  logic [HORIZON-1:0] line_beats;
+  logic [HORIZON-1:0] line_report;
+  logic [HORIZON-1:0][LATENCY_W-1:0] line_latencies;
+  logic [HORIZON-1:0] beats_owed;
+  logic [HORIZON-1:0] report_owed;
+  logic [HORIZON-1:0][LATENCY_W-1:0] latency_owed;
+
+  assign line_timed = line_start && port_words >= words_t'(MIN_WORDS) && port_words <= words_t'(MAX_WORDS)
+      && line_cfg.p >= P_W'(MIN_P) && line_cfg.p <= P_W'(MAX_LRP);
+  assign line_slot = (int'(port_words) > (1 << line_cfg.p)) ? int'(port_words) : (1 << line_cfg.p);
+  assign line_latency = engine_latency(line_slot);
+
+  always_comb begin
+    line_beats = '0;
+    line_report = '0;
+    line_latencies = latency_owed >> LATENCY_W;
+    if (line_timed) begin
+      for (int unsigned k = 0; k < int'(port_words); k++) begin
+        line_beats[line_latency-1+k] = 1'b1;
+        line_latencies[line_latency-1+k] = LATENCY_W'(line_latency);
+      end
+      line_report[line_latency-1+int'(port_words)] = 1'b1;
+      line_latencies[line_latency-1+int'(port_words)] = LATENCY_W'(line_latency);
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_owed   <= '0;
+      report_owed  <= '0;
+      latency_owed <= '0;
+    end else begin
+      beats_owed   <= (beats_owed >> 1) | line_beats;
+      report_owed  <= (report_owed >> 1) | line_report;
+      latency_owed <= line_latencies;
+    end
+  end
+
+  a_output_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_owed[0] |-> out_valid)
+  else $error("vx_engine: output of a line off its latency of %0d cycles", $sampled(latency_owed[0]));
+
+  a_report_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) report_owed[0] |-> report_valid)
+  else $error("vx_engine: report of a line off its latency of %0d cycles", $sampled(latency_owed[0]));
 
   // nothing leaves that was not started
   logic [ COUNT_W+3:0] beats_due;
@@ -358,19 +402,33 @@ module vx_engine
   assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> report.diff_count <= COUNT_W'(MAX_N));
 
   // sorter and pattern decoder latencies
+  logic [SORTER_LATENCY-1:0] sorter_owed;
+  logic [BASE_LATENCY-1:0] base_owed;
+  logic [SOLVER_LATENCY-1:0] solver_owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sorter_owed <= '0;
+      base_owed   <= '0;
+      solver_owed <= '0;
+    end else begin
+      sorter_owed <= {sorter_owed[SORTER_LATENCY-2:0], feed_valid && feed_last};
+      base_owed   <= {base_owed[BASE_LATENCY-2:0], feed_valid && feed_last};
+      solver_owed <= {solver_owed[SOLVER_LATENCY-2:0], pattern_start};
+    end
+  end
+
   a_sorter_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      feed_valid && feed_last |-> ##SORTER_LATENCY sorter_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) sorter_owed[SORTER_LATENCY-1] |-> sorter_valid)
   else $error("vx_engine: sorter latency differs from %0d", SORTER_LATENCY);
 
   a_base_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      feed_valid && feed_last |-> ##BASE_LATENCY base_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) base_owed[BASE_LATENCY-1] |-> base_valid)
   else $error("vx_engine: base syndrome latency differs from %0d", BASE_LATENCY);
 
   a_solver_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pattern_start |-> ##SOLVER_LATENCY result_valid && result.index == '0)
+      solver_owed[SOLVER_LATENCY-1] |-> result_valid && result.index == '0)
   else $error("vx_engine: solver latency differs from %0d", SOLVER_LATENCY);
 
   // line framing at the intake, on the free-running clock because stage A is
@@ -410,25 +468,26 @@ module vx_engine
   ))
   else $error("vx_engine: shortening %0d beyond the code of the line", line_cfg.shortening);
 
-  // stage windows, rebuilt from a history of the stage starts
-  localparam int unsigned HISTORY = 1 << WINDOW_W;
+  // stage windows
+  // The windows still open at a cycle all end at or before the one that
+  // reaches furthest, so a count of the cycles left in that window stands for
+  // every one of them.
+  localparam int unsigned LENGTHS = 1 << WINDOW_W;
 
-  function automatic bit window_possible(int unsigned stage, int unsigned length);
+  function automatic logic [LENGTHS-1:0] window_possible(int unsigned stage);
+    logic [LENGTHS-1:0] possible;
+    possible = '0;
     for (int unsigned w = MIN_WORDS; w <= MAX_WORDS; w++) begin
       for (int unsigned p = MIN_P; p <= MAX_LRP; p++) begin
-        if (int'(stage_window(stage, words_t'(w), P_W'(p))) == length) begin
-          return 1'b1;
-        end
+        possible[stage_window(stage, words_t'(w), P_W'(p))] = 1'b1;
       end
     end
-    return 1'b0;
+    possible[0] = 1'b0;
+    return possible;
   endfunction
 
   logic [NUM_STAGES-1:0] window_start;
   window_t [NUM_STAGES-1:0] window_length;
-  logic [NUM_STAGES-1:0][HISTORY-1:0] start_history;
-  window_t [NUM_STAGES-1:0][HISTORY-1:0] length_history;
-  logic [NUM_STAGES-1:0] in_window;
 
   assign window_start = {start_d, start_c, start_b, line_start_q};
   assign window_length = {
@@ -438,46 +497,53 @@ module vx_engine
     stage_window(STAGE_A, info_a.words, line_cfg_q.p)
   };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_history  <= '0;
-      length_history <= '0;
-    end else begin
-      for (int x = 0; x < NUM_STAGES; x++) begin
-        start_history[x]  <= {start_history[x][HISTORY-2:0], window_start[x]};
-        length_history[x] <= {length_history[x][HISTORY-2:0], window_length[x]};
-      end
-    end
-  end
+  for (genvar x = 0; x < NUM_STAGES; x++) begin : g_stage_window
+    localparam logic [LENGTHS-1:0] POSSIBLE = window_possible(x);
 
-  always_comb begin
-    for (int x = 0; x < NUM_STAGES; x++) begin
-      in_window[x] = window_start[x];
-      for (int age = 1; age < HISTORY; age++) begin
-        if (start_history[x][age-1] && int'(length_history[x][age-1]) > age) begin
-          in_window[x] = 1'b1;
+    logic in_window;
+    logic window_checked;
+    window_t open_left;
+    window_t checked_left;
+    window_t checked_length;
+    window_t due_length;
+
+    assign in_window = window_start[x] || open_left != '0;
+    assign window_checked = window_start[x] && POSSIBLE[window_length[x]];
+    assign due_length = (checked_left != '0) ? checked_length : window_length[x];
+
+    // cycles left after this one, in every window and in those of a possible length
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_left      <= '0;
+        checked_left   <= '0;
+        checked_length <= '0;
+      end else begin
+        if (window_start[x] && window_length[x] > open_left) begin
+          open_left <= window_length[x] - 1'b1;
+        end else if (open_left != '0) begin
+          open_left <= open_left - 1'b1;
+        end
+        if (window_checked && window_length[x] > checked_left) begin
+          checked_left   <= window_length[x] - 1'b1;
+          checked_length <= window_length[x];
+        end else if (checked_left != '0) begin
+          checked_left <= checked_left - 1'b1;
         end
       end
     end
-  end
 
-  for (genvar x = 0; x < NUM_STAGES; x++) begin : g_stage_window
     a_enable_inside_window :
-    assert property (@(posedge clk) disable iff (!rst_n) stage_enable[x] |-> in_window[x])
+    assert property (@(posedge clk) disable iff (!rst_n) stage_enable[x] |-> in_window)
     else $error("vx_engine: stage %0d enabled outside the window of every line", x);
 
     a_window_enabled :
-    assert property (@(posedge clk) disable iff (!rst_n) in_window[x] |-> gate_enable[x])
+    assert property (@(posedge clk) disable iff (!rst_n) in_window |-> gate_enable[x])
     else $error("vx_engine: stage %0d clock stopped inside the window of a line", x);
 
-    for (genvar length = 1; length < HISTORY; length++) begin : g_length
-      if (window_possible(x, length)) begin : g_possible
-        a_whole_window :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            window_start[x] && window_length[x] == window_t'(length) |-> gate_enable[x] [* length])
-        else $error("vx_engine: stage %0d clock stopped inside a window of %0d cycles", x, length);
-      end
-    end
+    a_whole_window :
+    assert property (@(posedge clk) disable iff (!rst_n) window_checked || checked_left != '0 |-> gate_enable[x])
+    else
+      $error("vx_engine: stage %0d clock stopped inside a window of %0d cycles", x, $sampled(due_length));
   end
 
   // nothing is left in flight when a stage clock stops
