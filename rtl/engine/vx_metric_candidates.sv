@@ -273,11 +273,24 @@ module vx_metric_candidates
   assign output_decision = decision_table[output_tag];
 
 `ifndef SYNTHESIS
+  logic next_result_owed;
+  logic [PATTERN_W-1:0] previous_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_result_owed <= 1'b0;
+    end else begin
+      next_result_owed <= result_valid && !result.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    previous_index <= result.index;
+  end
+
   a_results_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && !result.last |=> result_valid && result.index == $past(
-      result.index
-  ) + 1'b1)
+      next_result_owed |-> result_valid && result.index == previous_index + 1'b1)
   else $error("vx_engine: pattern results out of order");
 
   a_results_for_a_line :

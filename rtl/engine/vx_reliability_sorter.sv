@@ -169,12 +169,21 @@ module vx_reliability_sorter (
   localparam int unsigned SORTER_LATENCY = 3;
 
   logic in_line;
+  logic [SORTER_LATENCY-1:0] result_owed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_line <= 1'b0;
     end else if (in_valid) begin
       in_line <= !in_last;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_owed <= '0;
+    end else begin
+      result_owed <= {result_owed[SORTER_LATENCY-2:0], in_valid && in_last};
     end
   end
 
@@ -190,7 +199,7 @@ module vx_reliability_sorter (
 
   a_one_result_per_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && in_last |-> ##SORTER_LATENCY out_valid);
+      result_owed[SORTER_LATENCY-1] |-> out_valid);
 
   a_result_only_for_line :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(

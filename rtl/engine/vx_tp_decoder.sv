@@ -365,11 +365,37 @@ module vx_tp_decoder (
   localparam int unsigned BEAT_W = POS_W - 3;
 
   logic [BEAT_W-1:0] previous_beat;
+  logic [BASE_LATENCY-1:0] base_owed;
+  logic [SOLVER_LATENCY-1:0] first_result_owed;
+  logic next_result_owed;
+  logic [PATTERN_W-1:0] previous_index;
 
   always_ff @(posedge clk_a) begin
     if (in_valid) begin
       previous_beat <= in_beat;
     end
+  end
+
+  always_ff @(posedge clk_a or negedge rst_n) begin
+    if (!rst_n) begin
+      base_owed <= '0;
+    end else begin
+      base_owed <= {base_owed[BASE_LATENCY-2:0], in_valid && in_last};
+    end
+  end
+
+  always_ff @(posedge clk_b or negedge rst_n) begin
+    if (!rst_n) begin
+      first_result_owed <= '0;
+      next_result_owed  <= 1'b0;
+    end else begin
+      first_result_owed <= {first_result_owed[SOLVER_LATENCY-2:0], pattern_start};
+      next_result_owed  <= result_valid && !result.last;
+    end
+  end
+
+  always_ff @(posedge clk_b) begin
+    previous_index <= result.index;
   end
 
   // the running sums take the beats of a line in order
@@ -386,7 +412,7 @@ module vx_tp_decoder (
 
   a_base_per_line :
   assert property (@(posedge clk_a) disable iff (!rst_n)
-      in_valid && in_last |-> ##BASE_LATENCY base_valid);
+      base_owed[BASE_LATENCY-1] |-> base_valid);
 
   a_base_only_for_line :
   assert property (@(posedge clk_a) disable iff (!rst_n) base_valid |-> $past(
@@ -407,13 +433,11 @@ module vx_tp_decoder (
 
   a_first_result :
   assert property (@(posedge clk_b) disable iff (!rst_n)
-      pattern_start |-> ##SOLVER_LATENCY result_valid && result.index == '0);
+      first_result_owed[SOLVER_LATENCY-1] |-> result_valid && result.index == '0);
 
   a_results_consecutive :
   assert property (@(posedge clk_b) disable iff (!rst_n)
-      result_valid && !result.last |=> result_valid && result.index == $past(
-      result.index
-  ) + 1'b1);
+      next_result_owed |-> result_valid && result.index == previous_index + 1'b1);
 
   a_result_count :
   assert property (@(posedge clk_b) disable iff (!rst_n)
