@@ -300,61 +300,64 @@ module vx_engine
 
   // output timing of every line length and p
   // A line start marks every cycle in which the line owes a beat or its
-  // report. The marks of overlapping lines are combined, and the reset clears
-  // those still pending, as disable iff ends the threads of a property.
+  // report, in a ring indexed by the cycle count. The marks of overlapping
+  // lines are combined, and the reset clears those still pending, as disable
+  // iff ends the threads of a property.
   localparam int unsigned MAX_SLOT = (MAX_WORDS > (1 << MAX_LRP)) ? MAX_WORDS : (1 << MAX_LRP);
   localparam int unsigned MAX_LATENCY = engine_latency(MAX_SLOT);
-  localparam int unsigned HORIZON = MAX_LATENCY + MAX_WORDS;
   localparam int unsigned LATENCY_W = $clog2(MAX_LATENCY + 1);
+  localparam int unsigned RING_W = $clog2(MAX_LATENCY + MAX_WORDS + 1);
+
+  typedef logic [RING_W-1:0] ring_t;
 
   logic line_timed;
   int unsigned line_slot;
-  int unsigned line_latency;
-  logic [HORIZON-1:0] line_beats;
-  logic [HORIZON-1:0] line_report;
-  logic [HORIZON-1:0][LATENCY_W-1:0] line_latencies;
-  logic [HORIZON-1:0] beats_owed;
-  logic [HORIZON-1:0] report_owed;
-  logic [HORIZON-1:0][LATENCY_W-1:0] latency_owed;
+  logic [LATENCY_W-1:0] line_latency;
+  ring_t now;
+  ring_t first_beat;
+  logic [(1<<RING_W)-1:0] beat_owed;
+  logic [(1<<RING_W)-1:0] report_owed;
+  logic [LATENCY_W-1:0] latency_owed[1<<RING_W];
 
   assign line_timed = line_start && port_words >= words_t'(MIN_WORDS) && port_words <= words_t'(MAX_WORDS)
       && line_cfg.p >= P_W'(MIN_P) && line_cfg.p <= P_W'(MAX_LRP);
   assign line_slot = (int'(port_words) > (1 << line_cfg.p)) ? int'(port_words) : (1 << line_cfg.p);
-  assign line_latency = engine_latency(line_slot);
-
-  always_comb begin
-    line_beats = '0;
-    line_report = '0;
-    line_latencies = latency_owed >> LATENCY_W;
-    if (line_timed) begin
-      for (int unsigned k = 0; k < int'(port_words); k++) begin
-        line_beats[line_latency-1+k] = 1'b1;
-        line_latencies[line_latency-1+k] = LATENCY_W'(line_latency);
-      end
-      line_report[line_latency-1+int'(port_words)] = 1'b1;
-      line_latencies[line_latency-1+int'(port_words)] = LATENCY_W'(line_latency);
-    end
-  end
+  assign line_latency = LATENCY_W'(engine_latency(line_slot));
+  assign first_beat = now + ring_t'(line_latency);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beats_owed   <= '0;
-      report_owed  <= '0;
-      latency_owed <= '0;
+      now         <= '0;
+      beat_owed   <= '0;
+      report_owed <= '0;
     end else begin
-      beats_owed   <= (beats_owed >> 1) | line_beats;
-      report_owed  <= (report_owed >> 1) | line_report;
-      latency_owed <= line_latencies;
+      now <= now + 1'b1;
+      beat_owed[now] <= 1'b0;
+      report_owed[now] <= 1'b0;
+      if (line_timed) begin
+        for (int unsigned k = 0; k < int'(port_words); k++) begin
+          beat_owed[first_beat+ring_t'(k)] <= 1'b1;
+        end
+        report_owed[first_beat+ring_t'(port_words)] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_timed) begin
+      for (int unsigned k = 0; k <= int'(port_words); k++) begin
+        latency_owed[first_beat+ring_t'(k)] <= line_latency;
+      end
     end
   end
 
   a_output_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) beats_owed[0] |-> out_valid)
-  else $error("vx_engine: output of a line off its latency of %0d cycles", $sampled(latency_owed[0]));
+  assert property (@(posedge clk) disable iff (!rst_n) beat_owed[now] |-> out_valid)
+  else $error("vx_engine: output of a line off its latency of %0d cycles", $sampled(latency_owed[now]));
 
   a_report_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) report_owed[0] |-> report_valid)
-  else $error("vx_engine: report of a line off its latency of %0d cycles", $sampled(latency_owed[0]));
+  assert property (@(posedge clk) disable iff (!rst_n) report_owed[now] |-> report_valid)
+  else $error("vx_engine: report of a line off its latency of %0d cycles", $sampled(latency_owed[now]));
 
   // nothing leaves that was not started
   logic [ COUNT_W+3:0] beats_due;
