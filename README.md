@@ -135,12 +135,12 @@ requirements are given beside the result and are never adjusted to it.
 | random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks, the return on about a third of blocks with random ready on the return output, hints on about a third of blocks with random valid on the hint input, hint framing errors, missing lists and resets on the hint input, from seed 5 on row-only blocks on about 15% of blocks, and from seed 8 on 3D blocks on about a tenth of blocks (each CI seed has at least one reset and one framing error, and seeds 5 and 7 a row-only block that is sure to be sent) | pass | the 7 seeds of CI pass, seeds 5 and 7 with 6 and 12 row-only blocks and seed 8 with 6 3D blocks of 60 | `make test` (top_random_1 to 5, 7 and 8) |
 | line and branch coverage of the RTL, Verilator | 90% | 98.2% of lines (995 of 1,013), 98.8% of branches (1,411 of 1,428), in a clean-clone CI run before the last timing changes of the soft array and the controller | `make coverage` |
 | cover points of the test plan, shortened modes, the return path, the hint input, row-only and 3D blocks included | all | 102 of 102 hit | `make coverage` |
-| proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight and at four 3D shapes (row, column and depth regions and line requests of any legal 3D shape, and full 3D half-iterations at 32 x 40 x 32, 40 x 32 x 32, 40 x 40 x 32 and 32 x 64 x 32), block order on the decoded and the return output | pass | 29 of 29 pass, methods and depths in `dv/formal/*/README.rst`. The success, ring and completion proofs cover 2D blocks only (see Known issues) | `make formal` |
-| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 on the return path and the shortened encoder and formatter paths, 12 on the hint input, 14 on row-only blocks and the request structs, and 16 on the lines changed for 3D blocks. Rows 11, 23, 24, 26, 39, 43, 44, 53, 74, 76, 78 and 80 left the table with their lines | at most two waived survivors | 87 of 91 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of a cut miter of the unit), 2 waived (rows 77 and 99, see Known issues), in a clean-clone CI run before the last timing changes. Rows 12, 47, 90 and 91, on the lines those changes touched or moved, were run again on the final RTL. A change that reaches an output is refuted by the same proof in every run | `make mutants` |
-| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met with ideal clocks, worst +119.9 ps (the input formatter's row pick), no failing path. The layout estimate keeps +63.3 ps on whole paths and shows the engine's report port piece at -1.8 ps, as in earlier runs (`syn/README.rst`). 1,879,505 cells, 403,263 flops, 353 macros | `make synth` |
-| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +421.7 ps (decoder queue's read pointer to the input formatter's row register) | `make synth` |
+| proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight and at four 3D shapes (row, column and depth regions and line requests of any legal 3D shape, and full 3D half-iterations at 32 x 40 x 32, 40 x 32 x 32, 40 x 40 x 32 and 32 x 64 x 32), block order on the decoded and the return output, and the success decision of 2D and 3D blocks | pass | 36 of 36 pass, methods and depths in `dv/formal/*/README.rst`. The 3D success proof is unbounded, in two parts that meet at the failing counts of the crossing-line stores, at 32 x 32 x 32 and 40 x 48 x 32 with (64,57) codes. The ring and completion proofs cover 2D blocks only (see Known issues) | `make formal` |
+| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 on the return path and the shortened encoder and formatter paths, 12 on the hint input, 14 on row-only blocks and the request structs, and 16 on the lines changed for 3D blocks. Rows 11, 23, 24, 26, 39, 43, 44, 53, 74, 76, 78 and 80 left the table with their lines. Row 83 followed its line into the package, where the scheduler and the controller now share the group search | at most two waived survivors | 88 of 91 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of a cut miter of the unit), 1 waived (row 77, see Known issues). A change that reaches an output is refuted by the same proof in every run | `make mutants` |
+| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met with ideal clocks, worst +81.5 ps (`s_llr_tvalid` to the input formatter's flat row register), no failing path. The layout estimate keeps +63.3 ps on whole paths and shows the engine's report port piece at -1.8 ps, as in earlier runs (`syn/README.rst`). 1,878,430 cells, 403,263 flops, 353 macros | `make synth` |
+| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +459.3 ps (decoder queue's read pointer to the input formatter's row register) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short, top_encoder_framing and top_3d_clean (a 3D block at gate level) pass with the same checks as on the RTL, and every control output is known through and after reset, on the netlist of the final RTL | `make netlist-test`, `make netlist-x` |
-| layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | missed for the input formatter, whose 3D register files left 743 router violations at best in four attempts (see Known issues). The seven other units that the third dimension changed passed: worst setup +93.4 ps (product encoder, WC), worst hold +10.0 ps (output unit, BC), every routed netlist proved equal. The soft array and the controller were laid out before their last timing changes. The engine and the job queues keep their layouts of the unchanged RTL | `make pnr` |
+| layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met. The eight units that the third dimension changed pass: worst setup +64.2 ps (input formatter, WC, whose 33 macros now stand in columns placed by the project's script), worst hold +10.0 ps (output unit, BC), every routed netlist proved equal. The engine and the job queues keep their layouts, because their synthesized RTL has not changed | `make pnr` |
 | clean-clone CI run, eight cores | at most 30 minutes | missed. The last clean-clone run, on the RTL before the last timing changes of the soft array and the controller, took 51 minutes (3,064 s) and passed every step, with a full-design synthesis, two unit layouts and the netlist simulations running beside it for most of its time. The proofs took 3,033 s on four eighths of the cores, the coverage build 1,589 s and its tests 1,058 s, the mutants 1,072 s and the tests 1,045 s. The proofs now get six eighths. The run was not repeated alone, so its time on an idle machine is not measured | `.ci/run` |
 
 `syn/README.rst` has the synthesis and layout tables and
@@ -151,14 +151,12 @@ eight failing lines.
 
 ## Release
 
-The ID register reads 0x5658_0104 (major version 1, minor version 4).
+The ID register reads 0x5658_0105 (major version 1, minor version 5).
 Minor version 1 added shortened component codes to release 1.0, minor
 version 2 the extrinsic return path, minor version 3 the servo erasure
-hints, and minor version 4 adds row-only re-decode. A descriptor that uses
-none of them behaves exactly as in release 1.0. The third code dimension is
-specified and built in every unit, and its tests pass, but its closure is
-not complete (see Known issues), so the minor version stays at 4 until it
-is. No known data corruption or hang remains.
+hints, minor version 4 row-only re-decode, and minor version 5 adds the
+third code dimension. A descriptor that uses none of them behaves exactly as
+in release 1.0. No known data corruption or hang remains.
 
 ## Known issues
 
@@ -174,23 +172,21 @@ short of what they could show.
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
 | layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
-| layouts before the last timing changes | the soft array was laid out before its region start registers and the convergence controller before the registered bank selects of its 3D stores. Both layouts passed, and neither was repeated on the final RTL, whose changes shorten paths inside these units |
-| input formatter layout | missed. The 3D syndrome and peeling files give the input formatter 24 register-file macros, and the router left between 743 and 1,998 violations near their pins in four attempts (45% and 30% utilization with the flow's macro placer and a 2 um halo, 30% and 20% with a 6 um halo), 743 at best. The project's macro placement script, which solved the same fault in the engine, cannot stack 33 macros in two columns. The formatter's RTL, its synthesis in the full design and its netlist tests are not affected |
 | soft array checks of load and unload beats | the soft array checks every word that a load or unload beat requests against the row length, but it does not receive the column length, so the row of such a beat is checked against n_c' by the input unit's and against k_c' by the output unit's own assertions, not by the array |
 | odd row length at the zero-iteration exit | a fault in the extension lane of the load-time check of a line with an odd word count (mutant 40) is caught only by the random seeds (top_random_1 and top_random_4), because no directed test sends a clean shortened block of that shape with early termination on |
 | shortened blocks in the encoder's unit testbench | `tb_encoder` runs unshortened blocks only. Shortened encoding is checked at the top level (top_short_encoder, top_short_loop, top_short_r10, top_short_codes and the random seeds) |
 | input formatter's `desc_pop` in synthesis | missed. The path from `s_llr_tuser` to `desc_pop` keeps +91.3 ps by the synthesis estimate of the unit, against the 100 ps aimed at in synthesis, and +122.7 ps after layout (`make pnr`). It is one gate between a block port and a unit port, the stream inputs drive only that gate and one other, and the estimate moved between +81 and +99 ps over trials of the same logic. Moving `desc_pop` a cycle later would move the queue level that software reads, which the interface fixes |
-| hold margins at the fast corner | the output unit keeps +10.0 ps of hold slack at the fast corner, at the 10 ps that hold repair keeps in hand. Every other unit laid out for the third dimension keeps at least +10.9 ps, and the input formatter kept +9.2 ps in its last layout that closed, before the third dimension |
+| hold margins at the fast corner | the output unit keeps +10.0 ps of hold slack at the fast corner, at the 10 ps that hold repair keeps in hand. Every other unit laid out for the third dimension keeps at least +10.9 ps (the iteration scheduler) |
 | STAT_RETURNED and STAT_HINTED at their maximum | the register testbench counts returned frames and blocks with hinted positions and checks the edges, but no test reaches 2^32 of them. Every statistics counter goes through the same saturating adder, whose limit STAT_CORRECTED reaches in `apb_regs` |
-| mutant waivers | rows 77 and 99 use the table's two waivers, and each survives its test. Row 77 changes the reset value of `found_q` in the formatter's row pick, which the first edge after reset overwrites while the formatter still waits for a descriptor, before any line can read it. A miter of the formatter could not be built, because its erasure mask RAM left undefined bits in the proof model. Row 99 changes the reset value of `capture_valid` in the 3D store terms of the convergence controller, which starts one capture of unwritten data in the first cycle after reset. Every store word that a half-iteration reads is written fresh by that half-iteration first, and no half-iteration can end within two cycles of reset. The cut miter of the controller leaves the 3D stores out, so it cannot prove this row. No waiver is left for a later survivor |
+| mutant waivers | row 77 uses one of the table's two waivers and survives its test. It changes the reset value of `found_q` in the formatter's row pick, which the first edge after reset overwrites while the formatter still waits for a descriptor, before any line can read it. A miter of the formatter could not be built, because its erasure mask RAM left undefined bits in the proof model. Row 99, waived before, is now killed by `control_cube`, whose crossing-line harness checks the capture stage from reset. One waiver is left for a later survivor |
 | mutant equivalence proofs | rows 72 and 73 are proved equivalent by a SymbiYosys miter of the convergence controller (`dv/mutants/equivalence/README.rst`), not by eqy or mcy. The miter cuts out the controller's six submodules, shares their outputs between the two copies and compares their inputs, which is sound because the submodules start from reset in both copies. Each proof takes about a minute, where the miter of the whole unit did not finish in ten minutes once the 3D stores were added. The registers of the unit without a reset start at zero in both copies, so the proof covers that power-up value only |
 | statistics address branches | the coverage build reports the branches for STAT_RETURNED and STAT_HINTED in the register block's address function `stat_address` as never taken, although both registers are read and counted in `apb_regs` and the top-level tests. The function is called with the index of a constant loop. No exclusion was added, and the two branches count against the branch figure |
 | hint bound in top_hint_back_to_back | the bound from the last beat of a list to the first LLR beat of its block is checked only when a block buffer is surely free. The test keeps a buffer free by running its first eight blocks without half-iterations, with 8 to 17 cycles in hand on four of its blocks, so an output path a few cycles slower would fail the test on its count of checked blocks rather than on a late beat |
 | column work in row-only blocks | the load-time column syndromes and column erasure counts of the input formatter, and the convergence controller's column accumulators, keep running in a row-only block and their results are ignored. They take no engine clock enable, so the engine enable count is not affected, but they draw power that gating could save. The formatter also keeps its own copy of the row map (256 flops) beside the descriptor of the block it loads, because the pick follows the next descriptor before the current block's load has ended |
-| 3D success proof | the success proof (control_success) covers 2D blocks only. The 3D crossing-line stores hold about 80 kbit, and the smallest legal 3D shape writes 256 regions in a half-iteration, which no proof reached in a few minutes. Success over three dimensions is checked by the top_3d tests against the model and by `control_cube`, which checks the stores and their pass against a direct syndrome reference |
+| 3D success proof | proved at 32 x 32 x 32 and 40 x 48 x 32 with (64,57) codes only. The store proofs take n_c' as a multiple of 16, so shapes whose groups of sixteen flat rows span two planes (n_c'/8 odd), other shapes and other codes are checked by `control_cube` and the top_3d tests in simulation. The order and completeness of the scheduler's writes and reports, on which the two parts rely, are checked by the `scheduler` testbench, not proved |
 | 3D completion and ring proofs | the ring and completion proofs keep (64,57)-squared 2D blocks, because a 3D half-iteration (500 to 4,000 cycles) lies far past their depths. The 3D schedule is checked cycle by cycle by the `scheduler` testbench |
 | forwarding in the 3D stores | the controller forwards a store word updated in two consecutive cycles. No schedule of the design updates one word in consecutive cycles, so only `control_cube`, which drives one store alone with back-to-back updates, exercises that path |
 | flops of the 3D stores | the controller's three crossing-line stores are built from flops behind `vx_regfile_1r1w` (banks of 2,048 bits or fewer, below the size at which the wrapper takes a macro), so the controller holds about 100,000 flops and is the largest unit by cells |
 | 3D framing | no directed test sends a short, long or cut 3D frame. top_random_8 draws framing errors at random over its 60 blocks, six of them 3D, and it was not checked whether one falls on a 3D block. Stream gaps and backpressure on 3D blocks are covered by top_3d_mixed |
 | 3D rate | a 3D block decodes at 61 to 239 MB/s of user data by shape and p (top_3d_rate), below the 400 MB/s of the (256,239)-squared mode, because each half-iteration of a 3D block takes 100 to 144 slots of lines of at most 64 positions, where S never drops below 2^p. The requirements set no rate for 3D blocks |
-| engine macro placement | the flow's own macro placer left the engine's five register-file macros with unreachable pins (562 router violations), so the engine keeps the project's placement script (`syn/README.rst`, Macro placement). Every other unit uses the flow's placer |
+| macro placement | the flow's own macro placer left the register-file macros of the engine (562 router violations) and of the input formatter (743 at best in four attempts) with unreachable pins, so these two units take the project's placement script (`syn/README.rst`, Macro placement), which stands the formatter's 33 macros in five columns with routing channels. Every other unit uses the flow's placer |
