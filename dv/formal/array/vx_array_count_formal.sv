@@ -209,10 +209,33 @@ module vx_array_count_formal #(
 
   localparam image_t IMAGE = block_image();
 
-  // one counter per (flat row, word), cleared after each half-iteration
-  logic [FLAT_ROWS-1:0][WORDS-1:0][1:0] count = '0;
-  logic [FLAT_ROWS-1:0][WORDS-1:0][1:0] count_next;
+  // Each bank address is decoded once, in a high and a low part, so that a
+  // word ANDs two decoded lines instead of comparing all nine bits itself.
+  localparam int unsigned LOW_W = 4;
+  localparam int unsigned HIGH_W = BANK_ADDR_W - LOW_W;
+
+  logic [NUM_BANKS-1:0][(1 << HIGH_W)-1:0] high_hit;
+  logic [NUM_BANKS-1:0][ (1 << LOW_W)-1:0] low_hit;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_decode
+    for (genvar h = 0; h < (1 << HIGH_W); h++) begin : g_high
+      assign high_hit[b][h] = phase != DONE && bank_enable[b]
+          && bank_addr[b][BANK_ADDR_W-1:LOW_W] == HIGH_W'(h);
+    end
+    for (genvar l = 0; l < (1 << LOW_W); l++) begin : g_low
+      assign low_hit[b][l] = bank_addr[b][LOW_W-1:0] == LOW_W'(l);
+    end
+  end
+
+  // Each (flat row, word) has two flags, set when it is reached for the
+  // first and for the second time, and cleared after each half-iteration.
+  logic [FLAT_ROWS-1:0][WORDS-1:0] seen = '0;
+  logic [FLAT_ROWS-1:0][WORDS-1:0] twice = '0;
+  logic [FLAT_ROWS-1:0][WORDS-1:0] high_reached;
+  logic [FLAT_ROWS-1:0][WORDS-1:0] low_reached;
   logic [FLAT_ROWS-1:0][WORDS-1:0] reached;
+  logic [FLAT_ROWS-1:0][WORDS-1:0] seen_next;
+  logic [FLAT_ROWS-1:0][WORDS-1:0] twice_next;
   logic [FLAT_ROWS-1:0][WORDS-1:0] single;
 
   for (genvar r = 0; r < FLAT_ROWS; r++) begin : g_row
@@ -220,14 +243,19 @@ module vx_array_count_formal #(
       localparam int unsigned BANK = position_bank(r, j);
       localparam bank_addr_t ADDRESS = word_addr(r, j, ROW_CODE, short_t'(ROW_SHORT));
 
-      assign reached[r][j] = phase != DONE && bank_enable[BANK] && bank_addr[BANK] == ADDRESS;
-      assign single[r][j] = count_next[r][j] == 2'd1;
-      assign count_next[r][j] = count[r][j] + {1'b0, reached[r][j] && count[r][j] != 2'd3};
+      assign high_reached[r][j] = high_hit[BANK][ADDRESS[BANK_ADDR_W-1:LOW_W]];
+      assign low_reached[r][j]  = low_hit[BANK][ADDRESS[LOW_W-1:0]];
     end
   end
 
+  assign reached = high_reached & low_reached;
+  assign seen_next = seen | reached;
+  assign twice_next = twice | (seen & reached);
+  assign single = seen_next & ~twice_next;
+
   always_ff @(posedge clk) begin
-    count <= half_end ? '0 : count_next;
+    seen  <= half_end ? '0 : seen_next;
+    twice <= half_end ? '0 : twice_next;
   end
 
   // The requests of a half-iteration number exactly the words of the block,
