@@ -342,9 +342,9 @@ pnr-%:
 
 # proofs: each line is <folder under dv/formal> <sby file> <task>, longest first
 FORMAL_TASKS = $(foreach task,completion_run ring success completion,control control.sby $(task))
-FORMAL_TASKS += $(foreach task,count_32_64_32 count_40_40_32 count_32_40_32 count_40_32_32 count_256_256 \
-	count_136_248 count_248_88 count_128_256 count_256_128 map map_column map_depth count_120_72 count_128_128 \
-	count_64_256 count_256_64 count_40_56 count_64_128 count_128_64 count_64_64 once once_column once_depth beat,\
+FORMAL_TASKS += $(foreach task,map_depth map map_column count_256_256 count_32_64_32 once_depth count_40_40_32 \
+	count_40_32_32 count_128_256 count_32_40_32 count_256_128 count_136_248 once count_248_88 count_128_128 \
+	count_256_64 once_column beat count_120_72 count_64_256 count_64_128 count_128_64 count_40_56 count_64_64,\
 	array array.sby $(task))
 FORMAL_TASKS += control control.sby enable
 

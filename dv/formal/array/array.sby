@@ -81,6 +81,9 @@ count_32_40_32: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=4 
 count_40_32_32: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=3 -G N_C=64 -G COL_SHORT=4 -G N_D=64 -G DEPTH_SHORT=4 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
 count_40_40_32: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=3 -G N_C=64 -G COL_SHORT=3 -G N_D=64 -G DEPTH_SHORT=4 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
 count_32_64_32: read_slang --top vx_array_count_formal -G N_R=64 -G ROW_SHORT=4 -G N_C=128 -G COL_SHORT=8 -G N_D=64 -G DEPTH_SHORT=4 vx_pkg.sv vx_array_row_base.sv vx_array_half_group.sv vx_array_region_start.sv vx_array_region_banks.sv vx_array_region_map.sv vx_array_count_formal.sv
+# The row base tables of all instances are merged before prep, because the
+# first check of prep takes half a minute on the unmerged tables.
+opt_merge
 maps: prep -top vx_array_map_formal
 pairs: prep -top vx_array_once_formal
 beat: prep -top vx_array_beat_formal
