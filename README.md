@@ -133,7 +133,7 @@ requirements are given beside the result and are never adjusted to it.
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
 | random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks, the return on about a third of blocks with random ready on the return output, hints on about a third of blocks with random valid on the hint input, hint framing errors, missing lists and resets on the hint input, from seed 5 on row-only blocks on about 15% of blocks, and from seed 8 on 3D blocks on about a tenth of blocks (each CI seed has at least one reset and one framing error, and seeds 5 and 7 a row-only block that is sure to be sent) | pass | the 7 seeds of CI pass, seeds 5 and 7 with 6 and 12 row-only blocks and seed 8 with 6 3D blocks of 60 | `make test` (top_random_1 to 5, 7 and 8) |
-| line and branch coverage of the RTL, Verilator | 90% | 98.2% of lines (995 of 1,013), 98.8% of branches (1,411 of 1,428), in a clean-clone CI run before the last timing changes of the soft array and the controller | `make coverage` |
+| line and branch coverage of the RTL, Verilator | 90% | 98.2% of lines (987 of 1,005), 98.8% of branches (1,433 of 1,450), in a clean-clone CI run on the final RTL | `make coverage` |
 | cover points of the test plan, shortened modes, the return path, the hint input, row-only and 3D blocks included | all | 102 of 102 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight and at four 3D shapes (row, column and depth regions and line requests of any legal 3D shape, and full 3D half-iterations at 32 x 40 x 32, 40 x 32 x 32, 40 x 40 x 32 and 32 x 64 x 32), block order on the decoded and the return output, and the success decision of 2D and 3D blocks | pass | 36 of 36 pass, methods and depths in `dv/formal/*/README.rst`. The 3D success proof is unbounded, in two parts that meet at the failing counts of the crossing-line stores, at 32 x 32 x 32 and 40 x 48 x 32 with (64,57) codes. The ring and completion proofs cover 2D blocks only (see Known issues) | `make formal` |
 | mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 on the return path and the shortened encoder and formatter paths, 12 on the hint input, 14 on row-only blocks and the request structs, and 16 on the lines changed for 3D blocks. Rows 11, 23, 24, 26, 39, 43, 44, 53, 74, 76, 78 and 80 left the table with their lines. Row 83 followed its line into the package, where the scheduler and the controller now share the group search | at most two waived survivors | 88 of 91 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of a cut miter of the unit), 1 waived (row 77, see Known issues). A change that reaches an output is refuted by the same proof in every run | `make mutants` |
@@ -141,7 +141,7 @@ requirements are given beside the result and are never adjusted to it.
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +459.3 ps (decoder queue's read pointer to the input formatter's row register) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short, top_encoder_framing and top_3d_clean (a 3D block at gate level) pass with the same checks as on the RTL, and every control output is known through and after reset, on the netlist of the final RTL | `make netlist-test`, `make netlist-x` |
 | layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met. The eight units that the third dimension changed pass: worst setup +64.2 ps (input formatter, WC, whose 33 macros now stand in columns placed by the project's script), worst hold +10.0 ps (output unit, BC), every routed netlist proved equal. The engine and the job queues keep their layouts, because their synthesized RTL has not changed | `make pnr` |
-| clean-clone CI run, eight cores | at most 30 minutes | missed. The last clean-clone run, on the RTL before the last timing changes of the soft array and the controller, took 51 minutes (3,064 s) and passed every step, with a full-design synthesis, two unit layouts and the netlist simulations running beside it for most of its time. The proofs took 3,033 s on four eighths of the cores, the coverage build 1,589 s and its tests 1,058 s, the mutants 1,072 s and the tests 1,045 s. The proofs now get six eighths. The run was not repeated alone, so its time on an idle machine is not measured | `.ci/run` |
+| clean-clone CI run, eight cores | at most 30 minutes | met, 29.6 minutes (1,773 s), every step passed, on the final RTL before the array proofs were shortened. The proofs were the longest step (1,750 s on six eighths of the cores), then the coverage build (1,074 s) and its tests (208 s), the tests (732 s) and the mutants (658 s). For its first few minutes, proofs on two cores ran beside it. After the array proofs were shortened, `make formal` took 663 s on all eight cores for its 36 tasks, beside one coverage simulation, so the coverage build and its tests are now the longest path. No whole CI run was timed after that change | `.ci/run` |
 
 `syn/README.rst` has the synthesis and layout tables and
 `dv/model/results.rst` the model figures with the settings behind them.
