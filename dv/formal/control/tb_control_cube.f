@@ -5,5 +5,6 @@ rtl/decoder/vx_convergence_cube_terms.sv
 rtl/decoder/vx_convergence_cube_store.sv
 rtl/decoder/vx_convergence_cube_pass.sv
 rtl/decoder/vx_convergence_cube.sv
+dv/formal/control/vx_formal_reset.sv
 dv/formal/control/vx_control_cube_lines_formal.sv
 dv/formal/control/tb_control_cube.sv

@@ -16,6 +16,7 @@ rtl/decoder/vx_convergence_cube_pass.sv
 rtl/decoder/vx_convergence_cube_verdict.sv
 rtl/decoder/vx_convergence_cube.sv
 rtl/decoder/vx_convergence_ctrl.sv
+dv/formal/control/vx_formal_reset.sv
 dv/formal/control/vx_control_ring_formal.sv
 dv/formal/control/vx_control_success_formal.sv
 dv/formal/control/vx_control_completion_formal.sv

@@ -38,22 +38,12 @@ module vx_control_completion_formal #(
   localparam int unsigned TIMER_W = 12;
 
   // reset in the first cycle, as an edge in simulation
-`ifdef SYNTHESIS
-  logic rst_n = 1'b0;
-
-  always_ff @(posedge clk) begin
-    rst_n <= 1'b1;
-  end
-`else
   logic rst_n;
 
-  initial begin
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-    @(posedge clk);
-    #1 rst_n = 1'b1;
-  end
-`endif
+  vx_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   logic                                load_ready;
   logic         [            1:0]      load_buffer;

@@ -27,22 +27,12 @@ module vx_control_success_3d_formal (
   localparam int unsigned LINES_W = $clog2(MAX_LINES + 1);
 
   // reset in the first cycle, as an edge in simulation
-`ifdef SYNTHESIS
-  logic rst_n = 1'b0;
-
-  always_ff @(posedge clk) begin
-    rst_n <= 1'b1;
-  end
-`else
   logic rst_n;
 
-  initial begin
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-    @(posedge clk);
-    #1 rst_n = 1'b1;
-  end
-`endif
+  vx_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // scheduler side
   logic                                   block_start;

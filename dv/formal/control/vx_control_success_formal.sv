@@ -29,22 +29,12 @@ module vx_control_success_formal (
   localparam int unsigned ORDER = (1 << M) - 1;
 
   // reset in the first cycle, as an edge in simulation
-`ifdef SYNTHESIS
-  logic rst_n = 1'b0;
-
-  always_ff @(posedge clk) begin
-    rst_n <= 1'b1;
-  end
-`else
   logic rst_n;
 
-  initial begin
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-    @(posedge clk);
-    #1 rst_n = 1'b1;
-  end
-`endif
+  vx_formal_reset u_reset (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   // scheduler side, regions written in schedule order with free timing
   logic                                   block_start;
