@@ -109,6 +109,7 @@ module vx_formatter_checks (
       .col_code(col_code),
       .row_odd_words(row_short[0]),
       .col_short(col_short),
+      .row_only(row_only),
       .beat_valid(beat_valid),
       .beat_index(beat_index),
       .beat_row(beat_row),
@@ -351,6 +352,33 @@ module vx_formatter_checks (
   assert property (@(posedge clk) disable iff (!rst_n)
       checks_done && row_only |-> col_valid == '1 && (row_valid | row_list) == '1
       && dead_cols == '0 && !erasure_overload && (dead_rows & ~row_list) == '0);
+
+  // no column or depth-line work in a row-only block
+  logic column_work;
+  logic row_only_idle_q;
+
+  assign column_work = u_syndromes.column_write != '0 || u_erasures.bitmap_write
+      || u_erasures.heavy_write || u_erasures.stuck_write || u_erasures.group_write
+      || u_erasures.mask_enable || depth_en && (beat_valid || line_end_q || final_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_only_idle_q <= 1'b0;
+    end else if (beat_valid && beat_block_first) begin
+      row_only_idle_q <= row_only && !column_work;
+    end else if (column_work) begin
+      row_only_idle_q <= 1'b0;
+    end
+  end
+
+  a_row_only_depth_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_only |-> !(depth_en && (beat_valid || line_end_q || final_q)))
+  else $error("vx_formatter_checks: depth-line work in a row-only block");
+
+  c_row_only_columns_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      checks_done && row_only && row_only_idle_q && !column_work);
 `endif
 
 endmodule

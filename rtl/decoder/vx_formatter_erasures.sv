@@ -47,6 +47,16 @@ module vx_formatter_erasures (
     col_distance_q <= HEAVY_W'(code_d(col_code));
   end
 
+  // column side
+  // A row-only block has no stuck or dead columns, and its lines leave the
+  // erasure bitmap, h(c), the stuck columns and the mask RAM alone. The
+  // enables take row_only from the descriptor register of the block, away
+  // from the stream inputs.
+  logic bitmap_write;
+  logic heavy_write;
+  logic stuck_write;
+  logic group_write;
+
   // erasure counts of the line
   logic [LANE_COUNT_W-1:0] beat_erasures;
   logic [COUNT_W-1:0] line_erasures_q;
@@ -60,10 +70,14 @@ module vx_formatter_erasures (
     end
   end
 
+  assign bitmap_write = beat_valid && !row_only;
+
   always_ff @(posedge clk) begin
     if (beat_valid) begin
       line_erasures_q <= COUNT_W'(beat_erasures) + (beat_line_first ? '0 : line_erasures_q);
       beat_erasures_q <= beat_erasures;
+    end
+    if (bitmap_write) begin
       line_bitmap_q[beat_index*LANES_IN+:LANES_IN] <= beat_erased;
     end
   end
@@ -74,7 +88,8 @@ module vx_formatter_erasures (
   logic [MAX_N-1:0][HEAVY_W-1:0] heavy_count_q;
   logic [BLOCK_COUNT_W-1:0] block_erasures_q;
 
-  assign line_heavy = line_erasures_q >= row_distance_q;
+  assign line_heavy  = line_erasures_q >= row_distance_q;
+  assign heavy_write = line_end && !row_only;
 
   always_ff @(posedge clk) begin
     if (line_end) begin
@@ -95,7 +110,7 @@ module vx_formatter_erasures (
     assign add  = line_heavy && line_bitmap_q[c] && column_mask[c];
 
     always_ff @(posedge clk) begin
-      if (line_end) begin
+      if (heavy_write) begin
         heavy_count_q[c] <= (add && base != '1) ? base + 1'b1 : base;
       end
     end
@@ -127,11 +142,15 @@ module vx_formatter_erasures (
   logic [MAX_N-1:0] dead_q;
   logic [BLOCK_COUNT_W-1:0] erasure_count_q;
 
+  assign stuck_write = block_final && !row_only;
+
   always_ff @(posedge clk) begin
-    if (block_final) begin
+    if (stuck_write) begin
       for (int c = 0; c < MAX_N; c++) begin
         stuck_q[c] <= column_mask[c] && heavy_count_q[c] >= col_distance_q;
       end
+    end
+    if (block_final) begin
       heavy_out_q <= heavy_rows_q & row_mask;
       erasure_count_q <= block_erasures_q;
     end
@@ -162,8 +181,10 @@ module vx_formatter_erasures (
   // takes its verdict from the 3D pass instead.
   assign pass_needed = !row_only && !depth_en && stuck_total >= row_distance_q;
 
+  assign group_write = count_q && !row_only;
+
   always_ff @(posedge clk) begin
-    if (count_q) begin
+    if (group_write) begin
       group_count_q <= group_count;
     end
   end
@@ -174,7 +195,7 @@ module vx_formatter_erasures (
   pos_t mask_addr;
   logic [MAX_N-1:0] mask_rdata;
 
-  assign mask_write  = line_end && line_heavy;
+  assign mask_write  = heavy_write && line_heavy;
   assign mask_enable = mask_write || (pass_read_q && heavy_out_q[pass_row_q]);
   assign mask_addr   = mask_write ? line_end_row : pass_row_q;
 
@@ -419,6 +440,22 @@ module vx_formatter_erasures (
       checks_done |-> erasure_overload == ($countones(
       dead_cols_q
   ) >= 32'(row_distance_q)));
+
+  a_row_only_columns_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_only |-> !bitmap_write && !heavy_write && !stuck_write && !group_write && !mask_enable
+      && !pass_start && !add_valid_q ##1 $stable(
+      line_bitmap_q
+  ) && $stable(
+      heavy_count_q
+  ) && $stable(
+      stuck_q
+  ) && $stable(
+      group_count_q
+  ) && $stable(
+      dead_count_q
+  ))
+  else $error("vx_formatter_erasures: column erasure store used in a row-only block");
 `endif
 
 endmodule

@@ -13,7 +13,7 @@ module vx_formatter_position (
     input  vx_pkg::pos_t                                 desc_offset,
     input  logic              [vx_pkg::PLANE_STEP_W-1:0] desc_offset_planes,
     input  logic                                         desc_row_only,
-    input  logic              [       vx_pkg::MAX_N-1:0] desc_row_map,
+    input  logic              [       vx_pkg::MAX_N-1:0] row_map,
     input  logic                                         block_waiting,
     input  logic                                         block_idle,
     input  logic                                         start_beat,
@@ -109,7 +109,7 @@ module vx_formatter_position (
   vx_formatter_row_pick u_row_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .desc_map(desc_row_map),
+      .row_map(row_map),
       .block_idle(block_idle),
       .line_row(row_q),
       .first_row(pick_first),

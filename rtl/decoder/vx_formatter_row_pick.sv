@@ -1,7 +1,7 @@
 module vx_formatter_row_pick (
     input  logic                             clk,
     input  logic                             rst_n,
-    input  logic         [vx_pkg::MAX_N-1:0] desc_map,
+    input  logic         [vx_pkg::MAX_N-1:0] row_map,
     input  logic                             block_idle,
     input  vx_pkg::pos_t                     line_row,
     output vx_pkg::pos_t                     first_row,
@@ -56,17 +56,6 @@ module vx_formatter_row_pick (
     return bits;
   endfunction
 
-  // The map follows the head descriptor between blocks and holds the popped
-  // one during the block. Taken rows are not cleared from it, so that no
-  // register of the pick is enabled by the stream.
-  logic [MAX_N-1:0] map_q;
-
-  always_ff @(posedge clk) begin
-    if (block_idle) begin
-      map_q <= desc_map;
-    end
-  end
-
   // first and second listed rows
   group_bits_t map_groups;
   group_bits_t first_group;
@@ -77,11 +66,11 @@ module vx_formatter_row_pick (
   group_bits_t second_bits;
 
   always_comb begin
-    map_groups = groups_used(map_q);
+    map_groups = groups_used(row_map);
     first_group = lowest(map_groups);
     second_group = lowest(map_groups & ~first_group);
-    first_bits = group_rows(map_q, first_group);
-    second_bits = group_rows(map_q, second_group);
+    first_bits = group_rows(row_map, first_group);
+    second_bits = group_rows(row_map, second_group);
     first_bit = lowest(first_bits);
     first_rest = first_bits & ~first_bit;
   end
@@ -101,7 +90,7 @@ module vx_formatter_row_pick (
   always_comb begin
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       for (int unsigned k = 0; k < GROUP_ROWS; k++) begin
-        rows_left[GROUP_ROWS*g+k] = map_q[GROUP_ROWS*g+k]
+        rows_left[GROUP_ROWS*g+k] = row_map[GROUP_ROWS*g+k]
             && (group_t'(g) > line_group || group_t'(g) == line_group && INDEX_W'(k) > line_index);
       end
     end
@@ -159,7 +148,7 @@ module vx_formatter_row_pick (
   logic [MAX_N-1:0] second_past;
 
   always_ff @(posedge clk) begin
-    map_past  <= map_q;
+    map_past  <= row_map;
     left_past <= rows_left;
   end
 
@@ -167,8 +156,8 @@ module vx_formatter_row_pick (
 
   a_first_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      map_q != '0 |-> int'(first_row) == lowest_row(
-      map_q
+      row_map != '0 |-> int'(first_row) == lowest_row(
+      row_map
   ));
 
   // the group stage holds reset values in the first cycle after reset

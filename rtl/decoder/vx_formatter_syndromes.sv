@@ -5,6 +5,7 @@ module vx_formatter_syndromes (
     input  vx_pkg::code_e                      col_code,
     input  logic                               row_odd_words,
     input  vx_pkg::short_t                     col_short,
+    input  logic                               row_only,
     input  logic                               beat_valid,
     input  logic           [              3:0] beat_index,
     input  vx_pkg::pos_t                       beat_row,
@@ -149,13 +150,21 @@ module vx_formatter_syndromes (
     endcase
   end
 
+  // Beats of a row-only block leave the column accumulators alone. row_only
+  // is a descriptor register, so the enables stay off the stream inputs.
+  logic column_valid;
+  logic [MAX_N-1:0] column_write;
   element_t [MAX_N-1:0] col_s1_q;
   element_t [MAX_N-1:0] col_s3_q;
   logic [MAX_N-1:0] col_parity_q;
 
+  assign column_valid = beat_valid && !row_only;
+
   for (genvar c = 0; c < MAX_N; c++) begin : g_column
+    assign column_write[c] = column_valid && beat_index == 4'(c / LANES_IN);
+
     always_ff @(posedge clk) begin
-      if (beat_valid && beat_index == 4'(c / LANES_IN)) begin
+      if (column_write[c]) begin
         col_s1_q[c] <= (beat_hard[c%LANES_IN] ? column_entry[GF_W-1:0] : '0)
             ^ (beat_first_line ? '0 : col_s1_q[c]);
         col_s3_q[c] <= (beat_hard[c%LANES_IN] ? column_entry[2*GF_W-1:GF_W] : '0)
@@ -183,6 +192,16 @@ module vx_formatter_syndromes (
   ) && 32'(column_index) < code_n(
       col_code
   ));
+
+  a_row_only_columns_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) row_only |-> column_write == '0 ##1 $stable(
+      col_s1_q
+  ) && $stable(
+      col_s3_q
+  ) && $stable(
+      col_parity_q
+  ))
+  else $error("vx_formatter_syndromes: column accumulator written in a row-only block");
 `endif
 
 endmodule

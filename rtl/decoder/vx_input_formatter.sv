@@ -180,7 +180,7 @@ module vx_input_formatter #(
       .desc_offset(desc.offset),
       .desc_offset_planes(desc.offset_planes),
       .desc_row_only(desc.row_only),
-      .desc_row_map(desc.row_map),
+      .row_map(block_desc_q.row_map),
       .block_waiting(state_q == INTAKE_WAIT_START),
       .block_idle(block_idle),
       .start_beat(start_beat),
@@ -195,11 +195,21 @@ module vx_input_formatter #(
       .half_beat(half_beat)
   );
 
+  // The row map of the block is also the map of the row pick, which needs
+  // the head's map in the cycle of the start beat. The map therefore follows
+  // the head between blocks, from the cycle of load_done on, and holds during
+  // the block and its checks. Its assignment comes last and overrides the
+  // capture at the start, so that the stream does not enable its flops.
+  logic map_follows;
+
+  assign map_follows = block_idle && (state_q != INTAKE_FINISH || checks_done);
+
   always_ff @(posedge clk) begin
     if (start_beat) begin
       block_desc_q <= desc;
       buffer_q <= load_buffer;
     end
+    block_desc_q.row_map <= map_follows ? desc.row_map : block_desc_q.row_map;
   end
 
   // framing
@@ -657,6 +667,24 @@ module vx_input_formatter #(
   a_done_follows_last_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid_q && write_block_last_q |-> !load_done [*5] ##[1:MAX_FLAT_ROWS + 6] load_done);
+
+  // the pick starts from the popped map, which the block keeps until load_done
+  logic [MAX_N-1:0] popped_map_q;
+
+  always_ff @(posedge clk) begin
+    if (desc_pop) begin
+      popped_map_q <= desc.row_map;
+    end
+  end
+
+  a_map_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> block_desc_q.row_map == desc.row_map)
+  else $error("vx_input_formatter: row map not taken from the head before the start");
+
+  a_map_held_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loading_q || load_start |-> block_desc_q.row_map == popped_map_q)
+  else $error("vx_input_formatter: row map changed before load_done");
 `endif
 
 endmodule
