@@ -247,6 +247,8 @@ module vx_convergence_ctrl
   );
 
   // syndromes of the crossing lines
+  // A row-only block has no column to judge, so its decisions are not
+  // accumulated and cross_valid is never taken.
   logic             syndrome_busy;
   logic [MAX_N-1:0] cross_valid;
 
@@ -254,6 +256,7 @@ module vx_convergence_ctrl
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (half_start),
+      .accumulate  (!row_only),
       .cross_code  (cross_code),
       .last_group  (cross_last_group),
       .last_half   (cross_last_half),
@@ -330,7 +333,7 @@ module vx_convergence_ctrl
     end else if (settled) begin
       if (half_column) begin
         row_valid <= cross_valid;
-      end else begin
+      end else if (!row_only) begin
         col_valid <= cross_valid;
       end
     end
@@ -723,6 +726,22 @@ module vx_convergence_ctrl
       block_done |-> (block_status.fail_row_map & ~row_mask) == '0
       && (block_status.fail_col_map & ~col_mask) == '0)
   else $error("vx_convergence_ctrl: failing map bit past the block");
+
+  // idle column accumulators of row-only blocks
+  a_row_only_columns_unread :
+  assert property (@(posedge clk) disable iff (!rst_n) row_only && !block_start_q |=> $stable(
+      col_valid
+  ))
+  else $error("vx_convergence_ctrl: column syndromes taken in row-only block %h", block_tag);
+
+  a_row_only_cube_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) row_only |-> !depth && !cube_busy)
+  else $error("vx_convergence_ctrl: crossing-line stores busy in row-only block %h", block_tag);
+
+  c_row_only_done_idle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      block_done && row_only && block_status.half_iters == HALF_ITER_W'(1)
+      && col_valid == block_info.col_valid);
 `endif
 
 endmodule

@@ -27,8 +27,29 @@ module vx_convergence_cube
 
   localparam int unsigned ROW_ENTRY_W = 8;
   localparam int unsigned WORD_W = LANES * ROW_ENTRY_W;
+  localparam int unsigned MIN_3D_N = line_n(CODE_N64, short_t'(short_max(CODE_N64)));
+
+  // A word store bank holds ceil(n/16) n_r'/8 words, where n is n_d' for the
+  // column store and n_c' for the depth store. The largest count over the
+  // legal shapes (every line 32 to 64 long, at most 65,536 positions) is 18,
+  // from 48 x 32 x 40 and 48 x 40 x 32.
+  function automatic int unsigned word_store_depth();
+    int unsigned depth;
+    int unsigned words;
+    depth = 0;
+    for (int unsigned outer = MIN_3D_N; outer <= MAX_3D_N; outer += LANES) begin
+      for (int unsigned row = MIN_3D_N; row <= MAX_3D_N; row += LANES) begin
+        words = ((outer + NUM_BANKS - 1) / NUM_BANKS) * (row / LANES);
+        if (outer * row * MIN_3D_N <= BLOCK_POSITIONS && words > depth) begin
+          depth = words;
+        end
+      end
+    end
+    return depth;
+  endfunction
+
   localparam int unsigned ROW_DEPTH = MAX_FLAT_ROWS / NUM_BANKS;
-  localparam int unsigned WORD_DEPTH = (MAX_PLANES / NUM_BANKS) * LANES;
+  localparam int unsigned WORD_DEPTH = word_store_depth();
   localparam int unsigned ROW_ADDR_W = $clog2(ROW_DEPTH);
   localparam int unsigned WORD_ADDR_W = $clog2(WORD_DEPTH);
 
@@ -106,6 +127,7 @@ module vx_convergence_cube
       .row_last    (row_last),
       .col_last    (col_last),
       .depth_last  (depth_last),
+      .row_words   (row_words),
       .col_words   (col_words),
       .write_valid (write_valid),
       .write_region(write_region),

@@ -78,17 +78,20 @@ module vx_convergence_cube_pass
   assign row_read = row_run;
   assign row_addr = row_group;
 
-  // sequences of the word stores: address {z div 16, j} or {r div 16, j}
-  logic       col_run;
-  logic [1:0] col_quarter;
-  logic [2:0] col_word;
-  logic       depth_run;
-  logic [1:0] depth_quarter;
-  logic [2:0] depth_word;
-  logic [1:0] plane_quarters;
-  logic [1:0] row_quarters;
-  logic       col_word_last;
-  logic       depth_word_last;
+  // sequences of the word stores: word j of quarter z div 16 or r div 16 lies
+  // at quarter n_r'/8 + j, so the pass reads consecutive addresses
+  logic                   col_run;
+  logic [            1:0] col_quarter;
+  logic [            2:0] col_word;
+  logic [WORD_ADDR_W-1:0] col_index;
+  logic                   depth_run;
+  logic [            1:0] depth_quarter;
+  logic [            2:0] depth_word;
+  logic [WORD_ADDR_W-1:0] depth_index;
+  logic [            1:0] plane_quarters;
+  logic [            1:0] row_quarters;
+  logic                   col_word_last;
+  logic                   depth_word_last;
 
   assign plane_quarters = 2'((depth_words - 1'b1) >> 1);
   assign row_quarters = 2'((col_words - 1'b1) >> 1);
@@ -100,19 +103,24 @@ module vx_convergence_cube_pass
       col_run       <= 1'b0;
       col_quarter   <= '0;
       col_word      <= '0;
+      col_index     <= '0;
       depth_run     <= 1'b0;
       depth_quarter <= '0;
       depth_word    <= '0;
+      depth_index   <= '0;
     end else if (start) begin
       col_run       <= dimension != DIM_COLUMN;
       col_quarter   <= '0;
       col_word      <= '0;
+      col_index     <= '0;
       depth_run     <= dimension != DIM_DEPTH;
       depth_quarter <= '0;
       depth_word    <= '0;
+      depth_index   <= '0;
     end else begin
       if (col_run) begin
-        col_word <= col_word_last ? '0 : col_word + 1'b1;
+        col_index <= col_index + 1'b1;
+        col_word  <= col_word_last ? '0 : col_word + 1'b1;
         if (col_word_last) begin
           col_quarter <= col_quarter + 1'b1;
           if (col_quarter == plane_quarters) begin
@@ -121,7 +129,8 @@ module vx_convergence_cube_pass
         end
       end
       if (depth_run) begin
-        depth_word <= depth_word_last ? '0 : depth_word + 1'b1;
+        depth_index <= depth_index + 1'b1;
+        depth_word  <= depth_word_last ? '0 : depth_word + 1'b1;
         if (depth_word_last) begin
           depth_quarter <= depth_quarter + 1'b1;
           if (depth_quarter == row_quarters) begin
@@ -133,9 +142,9 @@ module vx_convergence_cube_pass
   end
 
   assign col_read   = col_run;
-  assign col_addr   = {col_quarter, col_word};
+  assign col_addr   = col_index;
   assign depth_read = depth_run;
-  assign depth_addr = {depth_quarter, depth_word};
+  assign depth_addr = depth_index;
 
   // read stage context
   logic       row_read_q;
@@ -327,6 +336,16 @@ module vx_convergence_cube_pass
   assert property (@(posedge clk) disable iff (!rst_n)
       row_run |-> 32'(row_group) < MAX_FLAT_ROWS / NUM_BANKS)
   else $error("vx_convergence_cube_pass: row group %0d past the store", row_group);
+
+  a_col_addr_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      col_run |-> 32'(col_addr) == 32'(col_quarter) * 32'(row_words) + 32'(col_word))
+  else $error("vx_convergence_cube_pass: column word address %0d", col_addr);
+
+  a_depth_addr_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      depth_run |-> 32'(depth_addr) == 32'(depth_quarter) * 32'(row_words) + 32'(depth_word))
+  else $error("vx_convergence_cube_pass: depth word address %0d", depth_addr);
 `endif
 
 endmodule

@@ -127,6 +127,19 @@ module vx_convergence_cube_store
     else $error("vx_convergence_cube_store: bank %0d takes updates %b", b, hit[b]);
   end
 
+  // every address formed lies below the depth, which the legal shapes fill
+  for (genvar i = 0; i < NUM_ENGINES; i++) begin : g_update_check
+    a_update_in_store :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        update_valid[i] |-> 32'(update_addr[i]) < DEPTH)
+    else
+      $error("vx_convergence_cube_store: update %0d at word %0d of %0d", i, update_addr[i], DEPTH);
+  end
+
+  a_pass_in_store :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_read |-> 32'(pass_addr) < DEPTH)
+  else $error("vx_convergence_cube_store: pass read at word %0d of %0d", pass_addr, DEPTH);
+
   a_pass_after_updates :
   assert property (@(posedge clk) disable iff (!rst_n)
       pass_read |-> update_valid == '0 && select_valid == '0 && stage_valid == '0)

@@ -15,6 +15,7 @@ module vx_convergence_cube_terms
     input  logic        [            5:0]                  row_last,
     input  logic        [            5:0]                  col_last,
     input  logic        [            5:0]                  depth_last,
+    input  logic        [            3:0]                  row_words,
     input  logic        [            3:0]                  col_words,
     input  logic                                           write_valid,
     input  region_t                                        write_region,
@@ -125,6 +126,13 @@ module vx_convergence_cube_terms
     return ((ROW_ADDR_W + 4)'(z) * (ROW_ADDR_W + 4)'(words) << 3) + (ROW_ADDR_W + 4)'(r);
   endfunction
 
+  // word j of the lines of quarter q (planes or rows 16q to 16q+15), packed
+  // as q n_r'/8 + j
+  function automatic logic [WORD_ADDR_W-1:0] word_addr(logic [1:0] quarter, logic [2:0] word,
+                                                       logic [3:0] words);
+    return WORD_ADDR_W'(quarter) * WORD_ADDR_W'(words) + WORD_ADDR_W'(word);
+  endfunction
+
   // terms of every store
   logic   [NUM_ENGINES-1:0]                  next_row_valid;
   logic   [NUM_ENGINES-1:0][            3:0] next_row_bank;
@@ -184,7 +192,7 @@ module vx_convergence_cube_terms
         end
         next_col_valid[0] = 1'b1;
         next_col_bank[0]  = plane[3:0] + {step[0], 3'b000};
-        next_col_addr[0]  = {plane[5:4], step};
+        next_col_addr[0]  = word_addr(plane[5:4], step, row_words);
         next_col_fresh[0] = group == '0;
         for (int k = 0; k < LANES; k++) begin
           for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -199,7 +207,7 @@ module vx_convergence_cube_terms
           line_row = {group[1:0], 4'(e)};
           next_depth_valid[e] = engine_line[e];
           next_depth_bank[e] = line_row[3:0] + {step[0], 3'b000};
-          next_depth_addr[e] = {line_row[5:4], step};
+          next_depth_addr[e] = word_addr(line_row[5:4], step, row_words);
           next_depth_fresh[e] = plane == '0;
           for (int k = 0; k < LANES; k++) begin
             next_depth_data[e][k] =
@@ -236,7 +244,7 @@ module vx_convergence_cube_terms
             line_word = {group[1:0], 1'(h)};
             next_depth_valid[LANES*h+k] = engine_line[LANES*h];
             next_depth_bank[LANES*h+k] = line_row[3:0] + {line_word[0], 3'b000};
-            next_depth_addr[LANES*h+k] = {line_row[5:4], line_word};
+            next_depth_addr[LANES*h+k] = word_addr(line_row[5:4], line_word, row_words);
             next_depth_fresh[LANES*h+k] = plane == '0;
             for (int l = 0; l < LANES; l++) begin
               next_depth_data[LANES*h+k][l] =
@@ -269,7 +277,7 @@ module vx_convergence_cube_terms
           line_plane = {plane[2:0], 3'(k)};
           next_col_valid[k] = 1'b1;
           next_col_bank[k] = line_plane[3:0] + {step[0], 3'b000};
-          next_col_addr[k] = {line_plane[5:4], step};
+          next_col_addr[k] = word_addr(line_plane[5:4], step, row_words);
           next_col_fresh[k] = group == '0;
           for (int l = 0; l < LANES; l++) begin
             next_col_data[k][l] =

@@ -90,4 +90,31 @@ module vx_convergence_maps
       .count(fail_col_count)
   );
 
+`ifndef SYNTHESIS
+  a_maps_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> invalid_rows == '0 && invalid_cols == '0
+      && fail_rows == '0 && fail_cols == '0)
+  else $error("vx_convergence_maps: maps not cleared in reset");
+
+  // an invalid line always fails
+  a_invalid_rows_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) (invalid_rows & ~fail_rows) == '0)
+  else $error("vx_convergence_maps: invalid rows %h outside the failing rows", invalid_rows & ~fail_rows);
+
+  a_invalid_cols_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) (invalid_cols & ~fail_cols) == '0)
+  else $error("vx_convergence_maps: invalid columns %h outside the failing columns",
+              invalid_cols & ~fail_cols);
+
+  a_loaded_within_masks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load |=> (fail_rows & ~$past(load_row_mask)) == '0 && (fail_cols & ~$past(load_col_mask)) == '0)
+  else $error("vx_convergence_maps: loaded maps past the block");
+
+  a_row_only_no_columns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !load && row_only && !erasure_overload && col_mask == '0 |=> fail_cols == '0 && invalid_cols == '0)
+  else $error("vx_convergence_maps: failing columns in a row-only block");
+`endif
+
 endmodule

@@ -48,6 +48,27 @@ module vx_convergence_popcount #(
     assert (WIDTH % CHUNK == 0)
     else $error("vx_convergence_popcount: width %0d not a multiple of %0d", WIDTH, CHUNK);
   end
+
+  // two cycles from bits to count
+  logic [1:0] settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= '0;
+    end else begin
+      settled_q <= {settled_q[0], 1'b1};
+    end
+  end
+
+  a_count_of_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled_q[1] |-> 32'(count) == $past($countones(bits), 2))
+  else $error("vx_convergence_popcount: count %0d, %0d bits set two cycles ago", count,
+              $past($countones(bits), 2));
+
+  a_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= WIDTH)
+  else $error("vx_convergence_popcount: count %0d past the width", count);
 `endif
 
 endmodule

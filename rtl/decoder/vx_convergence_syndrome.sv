@@ -4,6 +4,7 @@ module vx_convergence_syndrome
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          clear,
+    input  logic                          accumulate,
     input  code_e                         cross_code,
     input  logic        [            3:0] last_group,
     input  logic                          last_half,
@@ -76,7 +77,11 @@ module vx_convergence_syndrome
   assign field = cross_code;
 
   // write capture
+  // The write valids run whatever accumulate says, so busy and the settle
+  // step of the controller keep their cycles. Only the data path and the
+  // accumulators are held.
   logic                              capture_valid;
+  logic                              capture_accumulate;
   logic [     STEP_W-1:0]            capture_step;
   logic                              capture_last;
   logic                              capture_half;
@@ -89,14 +94,16 @@ module vx_convergence_syndrome
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      capture_valid <= 1'b0;
+      capture_valid      <= 1'b0;
+      capture_accumulate <= 1'b0;
     end else begin
-      capture_valid <= write_valid;
+      capture_valid      <= write_valid;
+      capture_accumulate <= write_valid && accumulate;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (write_valid) begin
+    if (write_valid && accumulate) begin
       capture_step <= write_region.step;
       capture_last <= write_last;
       capture_half <= write_half;
@@ -118,6 +125,7 @@ module vx_convergence_syndrome
   // S3 by alpha^9 and alpha^27 instead of alpha and alpha^3. Only their zero
   // test is used, and a constant factor does not change it.
   logic                  term_valid;
+  logic                  term_accumulate;
   logic     [STEP_W-1:0] term_step;
   element_t [ LANES-1:0] term_s1;
   element_t [ LANES-1:0] term_s3;
@@ -125,9 +133,11 @@ module vx_convergence_syndrome
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      term_valid <= 1'b0;
+      term_valid      <= 1'b0;
+      term_accumulate <= 1'b0;
     end else begin
-      term_valid <= capture_valid;
+      term_valid      <= capture_valid;
+      term_accumulate <= capture_accumulate;
     end
   end
 
@@ -154,7 +164,7 @@ module vx_convergence_syndrome
   end
 
   always_ff @(posedge clk) begin
-    if (capture_valid) begin
+    if (capture_accumulate) begin
       term_step   <= capture_step;
       term_s1     <= next_s1;
       term_s3     <= next_s3;
@@ -193,11 +203,11 @@ module vx_convergence_syndrome
       accum_s1     <= '0;
       accum_s3     <= '0;
       accum_parity <= '0;
-    end else if (clear) begin
+    end else if (clear && accumulate) begin
       accum_s1     <= '0;
       accum_s3     <= '0;
       accum_parity <= '0;
-    end else if (term_valid) begin
+    end else if (term_accumulate) begin
       for (int k = 0; k < LANES; k++) begin
         accum_s1[term_step][k] <= shift_element(old_s1[k], SHIFT_S1[lane_field[k]]) ^ term_s1[k];
         accum_s3[term_step][k] <= shift_element(old_s3[k], SHIFT_S3[lane_field[k]]) ^ term_s3[k];
@@ -232,6 +242,37 @@ module vx_convergence_syndrome
   a_lane_field_settled :
   assert property (@(posedge clk) disable iff (!rst_n) term_valid |-> lane_field == {LANES{field}})
   else $error("vx_convergence_syndrome: crossing code changed within a half-iteration");
+
+  // held accumulators
+  logic [$bits(accum_s1)+$bits(accum_s3)+$bits(accum_parity)-1:0] accumulators;
+  logic [$bits({capture_step, capture_last, capture_half, capture_bits})-1:0] capture_registers;
+  logic [$bits({term_step, term_s1, term_s3, term_parity})-1:0] term_registers;
+
+  assign accumulators = {accum_s1, accum_s3, accum_parity};
+  assign capture_registers = {capture_step, capture_last, capture_half, capture_bits};
+  assign term_registers = {term_step, term_s1, term_s3, term_parity};
+
+  a_accumulate_between_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(accumulate) |-> !busy)
+  else $error("vx_convergence_syndrome: accumulate changed with writes in flight");
+
+  a_held_when_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !accumulate |=> $stable(accumulators))
+  else $error("vx_convergence_syndrome: accumulator written while accumulate is off");
+
+  a_capture_held_when_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !accumulate |=> $stable(capture_registers))
+  else $error("vx_convergence_syndrome: write captured while accumulate is off");
+
+  a_terms_held_when_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !accumulate |=> $stable(term_registers))
+  else $error("vx_convergence_syndrome: terms formed while accumulate is off");
+
+  c_writes_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !accumulate && term_valid ##1 !busy && $stable(
+      accumulators
+  ));
 `endif
 
 endmodule
