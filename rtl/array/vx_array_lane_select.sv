@@ -205,4 +205,76 @@ module vx_array_lane_select (
     read_data <= read_output;
   end
 
+`ifndef SYNTHESIS
+  a_idle_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !read_access_valid && !read_return_valid
+      && !unload_access_valid && !unload_return_valid && !return_access_valid && !return_ram_valid)
+  else $error("vx_array_lane_select: read, unload or return valid in reset");
+
+  // a response is selected by the request two cycles before it
+  a_read_select_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) read_return_valid |-> $past(
+      read_valid, 2
+  ) && read_return_select == $past(
+      read_select, 2
+  ))
+  else $error("vx_array_lane_select: read response selected by another request");
+
+  a_unload_select_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) unload_return_valid |-> $past(
+      unload_valid, 2
+  ) && unload_return_select == $past(
+      unload_select, 2
+  ))
+  else $error("vx_array_lane_select: unload response selected by another request");
+
+  a_return_select_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) return_ram_valid |-> $past(
+      return_valid, 2
+  ) && return_ram_select == $past(
+      return_select, 2
+  ))
+  else $error("vx_array_lane_select: return response selected by another request");
+
+  // The response muxes give zero for a buffer out of range and the last of
+  // two selected copies, so neither may reach them.
+  a_read_select_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_return_valid |-> read_return_select.buffer < 2'(NUM_BUFFERS)
+      && $onehot0(
+      read_return_select.ext_copies
+  ))
+  else
+    $error(
+        "vx_array_lane_select: read of buffer %0d with copies %b",
+        $sampled(
+            read_return_select.buffer
+        ),
+        $sampled(
+            read_return_select.ext_copies
+        )
+    );
+
+  a_unload_buffer_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unload_return_valid |-> unload_return_select.buffer < 2'(NUM_BUFFERS))
+  else $error("vx_array_lane_select: unload of buffer %0d", $sampled(unload_return_select.buffer));
+
+  a_return_buffer_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_ram_valid |-> return_ram_select.buffer < 2'(NUM_BUFFERS))
+  else $error("vx_array_lane_select: return of buffer %0d", $sampled(return_ram_select.buffer));
+
+  // single-word beats
+  a_unload_single_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unload_return_valid && unload_return_select.single |=> unload_data[NUM_BANKS-1:HALF] == '0)
+  else $error("vx_array_lane_select: second word of a single unload beat not zero");
+
+  a_return_single_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_ram_valid && return_ram_select.single |=> return_data[NUM_BANKS-1:HALF] == '0)
+  else $error("vx_array_lane_select: second word of a single return beat not zero");
+`endif
+
 endmodule

@@ -59,4 +59,73 @@ module vx_array_port_regs #(
     write_data_q <= write_data;
   end
 
+`ifndef SYNTHESIS
+  logic started;
+
+  // the registers follow their inputs from the second cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+    end else begin
+      started <= 1'b1;
+    end
+  end
+
+  a_requests_idle_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !load_req_q.valid && !read_req_q.valid
+      && !write_req_q.valid && !pass_req_q.valid && !unload_req_q.valid && !return_req_q.valid
+      && decode_shape_q == '0)
+  else $error("vx_array_port_regs: request valid or block shape set in reset");
+
+  // every port one cycle late
+  a_load_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> load_req_q == $past(load_req))
+  else $error("vx_array_port_regs: load request not delayed by one cycle");
+
+  a_shape_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> decode_shape_q == $past(
+      decode_shape
+  ))
+  else $error("vx_array_port_regs: block shape not delayed by one cycle");
+
+  a_read_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> read_req_q == $past(read_req))
+  else $error("vx_array_port_regs: read request not delayed by one cycle");
+
+  a_write_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> write_req_q == $past(write_req))
+  else $error("vx_array_port_regs: write request not delayed by one cycle");
+
+  a_pass_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> pass_req_q == $past(pass_req))
+  else $error("vx_array_port_regs: pass request not delayed by one cycle");
+
+  a_unload_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> unload_req_q == $past(
+      unload_req
+  ))
+  else $error("vx_array_port_regs: unload request not delayed by one cycle");
+
+  a_return_delayed :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> return_req_q == $past(
+      return_req
+  ))
+  else $error("vx_array_port_regs: return request not delayed by one cycle");
+
+  // data stays with its request
+  a_load_data_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) load_req_q.valid |-> load_llr_q == $past(
+      load_llr
+  ) && load_hard_q == $past(
+      load_hard
+  ))
+  else $error("vx_array_port_regs: load data of row %0d not aligned", $sampled(load_req_q.row));
+
+  a_write_data_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) write_req_q.valid |-> write_data_q == $past(
+      write_data
+  ))
+  else $error("vx_array_port_regs: write data not aligned with its region");
+`endif
+
 endmodule

@@ -148,12 +148,14 @@ module vx_regfile_1r1w #(
 
 `ifndef SYNTHESIS
   if (DEPTH < (1 << ADDR_W)) begin : g_range_check
+    // The wrapper has no reset, so the checks start at the second clock edge.
+    // At the first, the enables of a random start state are not yet reset.
     write_address_in_range :
-    assert property (@(posedge clk) write_enable |-> write_addr < ADDR_W'(DEPTH))
+    assert property (@(posedge clk) 1'b1 |=> !write_enable || write_addr < ADDR_W'(DEPTH))
     else $error("vx_regfile_1r1w: write address %0d beyond depth %0d", write_addr, DEPTH);
 
     read_address_in_range :
-    assert property (@(posedge clk) read_enable |-> read_addr < ADDR_W'(DEPTH))
+    assert property (@(posedge clk) 1'b1 |=> !read_enable || read_addr < ADDR_W'(DEPTH))
     else $error("vx_regfile_1r1w: read address %0d beyond depth %0d", read_addr, DEPTH);
   end
 `endif

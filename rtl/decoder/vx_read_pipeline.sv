@@ -75,4 +75,108 @@ module vx_read_pipeline #(
   assign capture_token = capture_token_q;
   assign capture_data  = capture_data_q;
 
+`ifndef SYNTHESIS
+  // A read is in flight from the cycle after its issue through the cycle of
+  // its capture. The shadow queue holds one read more than the pipeline, so
+  // an excess read trips the bound check instead of overwriting a token.
+  localparam int unsigned CAPACITY = STAGES + 1;
+  localparam int unsigned SHADOW_DEPTH = CAPACITY + 1;
+  localparam int unsigned SHADOW_W = $clog2(SHADOW_DEPTH + 1);
+
+  token_t [SHADOW_DEPTH-1:0] shadow_token;
+  logic [SHADOW_W-1:0] shadow_count;
+  logic [SHADOW_W-1:0] shadow_kept;
+  logic shadow_pop;
+  logic shadow_push;
+
+  assign shadow_pop  = capture_valid_q && shadow_count != '0;
+  assign shadow_push = issue_req.valid && shadow_kept < SHADOW_W'(SHADOW_DEPTH);
+  assign shadow_kept = shadow_count - SHADOW_W'(shadow_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_count <= '0;
+    end else begin
+      shadow_count <= shadow_kept + SHADOW_W'(shadow_push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (shadow_pop) begin
+      for (int i = 0; i < SHADOW_DEPTH - 1; i++) begin
+        shadow_token[i] <= shadow_token[i+1];
+      end
+    end
+    if (shadow_push) begin
+      shadow_token[shadow_kept] <= issue_token;
+    end
+  end
+
+  // in-flight bound
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_count <= SHADOW_W'(CAPACITY))
+  else
+    $error("vx_read_pipeline: %0d reads in flight, capacity %0d", $sampled(shadow_count), CAPACITY);
+
+  a_inflight_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(inflight) == 32'(shadow_count))
+  else
+    $error(
+        "vx_read_pipeline: inflight %0d, %0d reads issued and not captured",
+        $sampled(
+            inflight
+        ),
+        $sampled(
+            shadow_count
+        )
+    );
+
+  a_capture_of_read :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_valid_q |-> shadow_count != '0)
+  else $error("vx_read_pipeline: capture without a read in flight");
+
+  // order and latency of the captures
+  a_capture_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_valid_q && shadow_count != '0 |-> capture_token_q == shadow_token[0])
+  else
+    $error(
+        "vx_read_pipeline: capture token %h, oldest read in flight has %h",
+        $sampled(
+            capture_token_q
+        ),
+        $sampled(
+            shadow_token[0]
+        )
+    );
+
+  a_capture_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_req.valid |-> ##CAPACITY capture_valid_q)
+  else $error("vx_read_pipeline: read not captured %0d cycles after its issue", CAPACITY);
+
+  // array request
+  a_request_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      array_req.valid |-> {array_req.plane, array_req.row, array_req.beat}
+      == $past(
+      {issue_req.plane, issue_req.row, issue_req.beat}
+  ))
+  else
+    $error(
+        "vx_read_pipeline: read of row %0d beat %0d not the one issued",
+        $sampled(
+            array_req.row
+        ),
+        $sampled(
+            array_req.beat
+        )
+    );
+
+  a_valid_low_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !array_req.valid && !capture_valid_q
+      && inflight == '0)
+  else $error("vx_read_pipeline: read or capture valid in reset");
+`endif
+
 endmodule
