@@ -11,6 +11,7 @@ cube_depth_32_32_32
 cube_rows_40_48_32
 cube_columns_40_48_32
 cube_depth_40_48_32
+cube_columns_48_32_40
 
 [options]
 ring: mode prove
@@ -36,6 +37,8 @@ cube_columns_40_48_32: mode prove
 cube_columns_40_48_32: depth 3
 cube_depth_40_48_32: mode prove
 cube_depth_40_48_32: depth 3
+cube_columns_48_32_40: mode prove
+cube_columns_48_32_40: depth 3
 
 [engines]
 ring: abc pdr
@@ -50,6 +53,7 @@ cube_depth_32_32_32: smtbmc bitwuzla
 cube_rows_40_48_32: smtbmc bitwuzla
 cube_columns_40_48_32: smtbmc bitwuzla
 cube_depth_40_48_32: smtbmc bitwuzla
+cube_columns_48_32_40: smtbmc bitwuzla
 
 [script]
 ring: read_slang -DSYNTHESIS --top vx_control_ring_formal vx_pkg.sv vx_scheduler_slot_counter.sv vx_scheduler_ring.sv vx_scheduler_regions.sv vx_iteration_scheduler.sv vx_formal_reset.sv vx_control_ring_formal.sv
@@ -64,6 +68,7 @@ cube_depth_32_32_32: read_slang -DSYNTHESIS -G LINE=2 --top vx_control_cube_line
 cube_rows_40_48_32: read_slang -DSYNTHESIS -G LINE=0 -G ROW_SHORT=3 -G COL_SHORT=2 -G DEPTH_SHORT=4 --top vx_control_cube_lines_formal vx_pkg.sv vx_macro_pkg.sv vx_regfile_1r1w.sv vx_convergence_cube_terms.sv vx_convergence_cube_store.sv vx_convergence_cube_pass.sv vx_convergence_cube.sv vx_formal_reset.sv vx_control_cube_lines_formal.sv
 cube_columns_40_48_32: read_slang -DSYNTHESIS -G LINE=1 -G ROW_SHORT=3 -G COL_SHORT=2 -G DEPTH_SHORT=4 --top vx_control_cube_lines_formal vx_pkg.sv vx_macro_pkg.sv vx_regfile_1r1w.sv vx_convergence_cube_terms.sv vx_convergence_cube_store.sv vx_convergence_cube_pass.sv vx_convergence_cube.sv vx_formal_reset.sv vx_control_cube_lines_formal.sv
 cube_depth_40_48_32: read_slang -DSYNTHESIS -G LINE=2 -G ROW_SHORT=3 -G COL_SHORT=2 -G DEPTH_SHORT=4 --top vx_control_cube_lines_formal vx_pkg.sv vx_macro_pkg.sv vx_regfile_1r1w.sv vx_convergence_cube_terms.sv vx_convergence_cube_store.sv vx_convergence_cube_pass.sv vx_convergence_cube.sv vx_formal_reset.sv vx_control_cube_lines_formal.sv
+cube_columns_48_32_40: read_slang -DSYNTHESIS -G LINE=1 -G ROW_SHORT=2 -G COL_SHORT=4 -G DEPTH_SHORT=3 --top vx_control_cube_lines_formal vx_pkg.sv vx_macro_pkg.sv vx_regfile_1r1w.sv vx_convergence_cube_terms.sv vx_convergence_cube_store.sv vx_convergence_cube_pass.sv vx_convergence_cube.sv vx_formal_reset.sv vx_control_cube_lines_formal.sv
 ring: prep -top vx_control_ring_formal
 success: prep -top vx_control_success_formal
 completion: prep -top vx_control_completion_formal
@@ -77,6 +82,7 @@ cube_depth_32_32_32: prep -top vx_control_cube_lines_formal
 cube_rows_40_48_32: prep -top vx_control_cube_lines_formal
 cube_columns_40_48_32: prep -top vx_control_cube_lines_formal
 cube_depth_40_48_32: prep -top vx_control_cube_lines_formal
+cube_columns_48_32_40: prep -top vx_control_cube_lines_formal
 
 [files]
 ../../../rtl/vx_pkg.sv

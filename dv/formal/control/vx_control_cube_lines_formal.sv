@@ -406,12 +406,12 @@ module vx_control_cube_lines_formal #(
       end
       DIM_COLUMN: begin
         word_bank = line_plane[3:0] + {line_column[3], 3'b000};
-        word_addr = ADDR_W'({line_plane[5:4], line_column[5:3]});
+        word_addr = ADDR_W'(32'(line_plane[5:4]) * ROW_WORDS + 32'(line_column[5:3]));
         word_lane = line_column[2:0];
       end
       default: begin
         word_bank = line_row[3:0] + {line_column[3], 3'b000};
-        word_addr = ADDR_W'({line_row[5:4], line_column[5:3]});
+        word_addr = ADDR_W'(32'(line_row[5:4]) * ROW_WORDS + 32'(line_column[5:3]));
         word_lane = line_column[2:0];
       end
     endcase
@@ -614,7 +614,7 @@ module vx_control_cube_lines_formal #(
         : u_cube.u_pass.row_fail_high[line_slot[2:0]];
     assign chunk_nonzero = 1'b0;
   end else if (LINE_DIM == DIM_COLUMN) begin : g_col_pass
-    assign line_read   = 8'(32'(line_plane[5:4]) * ROW_WORDS + 32'(line_column[5:3]));
+    assign line_read   = 8'(word_addr);
     assign read_q      = u_cube.u_pass.col_read_q;
     assign fail_valid  = u_cube.u_pass.col_fail_valid;
     assign chunk_valid = u_cube.u_pass.col_chunk_valid;
@@ -622,7 +622,7 @@ module vx_control_cube_lines_formal #(
     assign stage_fail  = u_cube.u_pass.col_fail[line_slot][word_lane];
     assign chunk_nonzero = u_cube.u_pass.col_chunk[line_slot] != '0;
   end else begin : g_depth_pass
-    assign line_read   = 8'(32'(line_row[5:4]) * ROW_WORDS + 32'(line_column[5:3]));
+    assign line_read   = 8'(word_addr);
     assign read_q      = u_cube.u_pass.depth_read_q;
     assign fail_valid  = u_cube.u_pass.depth_fail_valid;
     assign chunk_valid = u_cube.u_pass.depth_chunk_valid;
@@ -653,13 +653,15 @@ module vx_control_cube_lines_formal #(
     assign run_index = 8'(32'(u_cube.u_pass.col_quarter) * ROW_WORDS
         + 32'(u_cube.u_pass.col_word));
     assign run_legal = 32'(u_cube.u_pass.col_word) < ROW_WORDS
-        && 32'(u_cube.u_pass.col_quarter) < PLANE_QUARTERS;
+        && 32'(u_cube.u_pass.col_quarter) < PLANE_QUARTERS
+        && 8'(u_cube.col_read_addr) == run_index;
   end else begin : g_depth_run
     assign run = u_cube.u_pass.depth_run;
     assign run_index = 8'(32'(u_cube.u_pass.depth_quarter) * ROW_WORDS
         + 32'(u_cube.u_pass.depth_word));
     assign run_legal = 32'(u_cube.u_pass.depth_word) < ROW_WORDS
-        && 32'(u_cube.u_pass.depth_quarter) < ROW_QUARTERS;
+        && 32'(u_cube.u_pass.depth_quarter) < ROW_QUARTERS
+        && 8'(u_cube.depth_read_addr) == run_index;
   end
 
   always_ff @(posedge clk) begin
@@ -715,6 +717,11 @@ module vx_control_cube_lines_formal #(
         assert (u_cube.u_terms.capture_bits == copy_bits);
       end
       assert (!u_cube.u_terms.term_valid || running || ended);
+
+      // every update lies among the words that the shape fills
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        assert (!update_valid[e] || 32'(update_addr[e]) < PASS_READS);
+      end
 
       // updates of the line's word, one per bank and cycle
       assert ((bank_hit[word_bank] & (bank_hit[word_bank] - 1'b1)) == '0);

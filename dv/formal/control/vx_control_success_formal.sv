@@ -383,7 +383,9 @@ module vx_control_success_formal (
         col_ok <= half_report;
       end else begin
         row_ok <= half_report;
-        col_ok <= cross_ok;
+        if (!block_row_only) begin
+          col_ok <= cross_ok;
+        end
       end
     end
   end
@@ -536,6 +538,14 @@ module vx_control_success_formal (
       ) == 1 : u_convergence.evaluate_step == '0);
       assert (u_convergence.u_syndrome.capture_valid == sum_valid);
       assert (u_convergence.u_syndrome.term_valid == term_valid);
+      // a row-only block holds the column accumulators
+      assert (u_convergence.u_syndrome.capture_accumulate == (sum_valid && !block_row_only));
+      assert (u_convergence.u_syndrome.term_accumulate == (term_valid && !block_row_only));
+      // a row-only block runs its row half-iteration alone
+      assert (!block_row_only || (u_convergence.max_half_iters <= 4'd1 && half_index <= 4'd1));
+      assert (!block_row_only || !go || half_index == '0);
+      assert (!block_row_only || !running || half_index == '0);
+      assert (!block_row_only || !(in_half || after_half) || !column);
       assert (write_group <= 3'(GROUPS) && write_step < 4'(STEPS) && (!writes_done || write_step == '0));
       assert (running || write_step == '0);
       assert (!(in_half || after_half) || write_group <= slots);
@@ -559,12 +569,12 @@ module vx_control_success_formal (
         assert ((u_convergence.invalid_col_count == '0)
             == (u_convergence.u_maps.u_invalid_col_count.chunk_count == '0));
       end
-      if (sum_valid) begin
+      if (sum_valid && !block_row_only) begin
         assert (u_convergence.u_syndrome.capture_step == 5'(sum_step));
         assert (u_convergence.u_syndrome.capture_last == sum_last);
         assert (u_convergence.u_syndrome.capture_bits == sum_bits);
       end
-      if (term_valid) begin
+      if (term_valid && !block_row_only) begin
         assert (u_convergence.u_syndrome.term_step == 5'(term_step));
         assert (term_parity == u_convergence.u_syndrome.term_parity);
         for (int k = 0; k < LANES; k++) begin
@@ -580,7 +590,7 @@ module vx_control_success_formal (
         assert (written == added + 6'(sum_valid) + 6'(term_valid));
         assert (!term_valid || term_step == added_step);
         assert (!sum_valid || 6'(STEPS * 32'(sum_group) + 32'(sum_step)) == added + 6'(term_valid));
-        assert (syndrome_match == '1);
+        assert (block_row_only || syndrome_match == '1);
         assert (u_convergence.report_group == slot_group(
             report_count - 3'(u_convergence.report_captured)
         ));
@@ -607,7 +617,7 @@ module vx_control_success_formal (
         assert (writes_done && report_count == slots);
         assert (commit_due || (!sum_valid && !term_valid));
         assert (commit_due || row_ok == (column ? cross_ok : half_report));
-        assert (commit_due || col_ok == (column ? half_report : cross_ok));
+        assert (commit_due || col_ok == (column ? half_report : block_row_only ? col_before : cross_ok));
       end
       if (!in_half && !after_half) begin
         assert (!commit_due && !sum_valid && !term_valid);
@@ -634,7 +644,7 @@ module vx_control_success_formal (
 
   a_syndromes_match :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_half || after_half |-> syndrome_match == '1);
+      (in_half || after_half) && !block_row_only |-> syndrome_match == '1);
 
   a_maps_match :
   assert property (@(posedge clk) disable iff (!rst_n)
