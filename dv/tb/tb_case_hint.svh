@@ -2,7 +2,7 @@
   function automatic logic hint_dropped_after_reset(int unsigned final_beat);
     if (!hint_seeking || hint_pointer < final_beat) return 1'b0;
     for (int unsigned i = final_beat; i < hint_pointer; i++) begin
-      if (u_hint_source.hint_in[i][64]) return 1'b0;
+      if (u_hint_source.hint_in[i].user) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -21,7 +21,7 @@
     int unsigned holds;
     holds = 0;
     for (int unsigned i = 0; i < num_hint; i++) begin
-      if (u_hint_source.hint_in[i][66+MARK_STALL]) holds++;
+      if (u_hint_source.hint_in[i].marks[MARK_STALL]) holds++;
     end
     return holds;
   endfunction
@@ -34,8 +34,8 @@
       int unsigned hinted;
       int unsigned plain;
       int unsigned cycles[2];
-      hinted = int'(hint_pairs[p][31:0]);
-      plain  = int'(hint_pairs[p][63:32]);
+      hinted = int'(hint_pairs[p].hinted);
+      plain  = int'(hint_pairs[p].plain);
       for (int unsigned i = 0; i < 2; i++) begin
         int unsigned block;
         block = i == 0 ? hinted : plain;
@@ -47,7 +47,7 @@
         end
       end
       $display("hint timing: tag %h with hints %0d cycles from its first llr beat to the next block, tag %h without %0d",
-               dec_desc[hinted][63:48], cycles[0], dec_desc[plain][63:48], cycles[1]);
+               dec_desc[hinted].desc1.tag, cycles[0], dec_desc[plain].desc1.tag, cycles[1]);
       if (cycles[0] == NONE || cycles[0] != cycles[1]) met = 1'b0;
     end
     return met;

@@ -52,7 +52,8 @@
   // the next encoder block waits for the llr source
   function automatic logic encoder_gated();
     return enc_queue_model == 0 && enc_pushed < enc_section_end &&
-        enc_push_delay[enc_pushed][31:30] == 2'b01 && !encoder_push_due(enc_pushed);
+        enc_push_delay[enc_pushed].llr_gate && !enc_push_delay[enc_pushed].early &&
+        !encoder_push_due(enc_pushed);
   endfunction
 
   // Pushes to full queues, with both sources held before their next first
@@ -61,12 +62,12 @@
   // full queue has an invalid field in about half of the cases.
   task automatic full_push();
     logic [ 31:0] resets_at_start;
-    logic [ 31:0] level;
+    queue_level_t level;
     logic [  4:0] refused;
     logic [  4:0] bits;
-    logic [159:0] words;
+    dec_desc_words_t words;
     logic [ROW_MAP_W-1:0] map;
-    logic [ 63:0] encoder_words;
+    enc_desc_words_t encoder_words;
     resets_at_start = resets_done;
     source_hold = 1'b1;
     psel <= 1'b0;
@@ -98,13 +99,13 @@
       @(posedge clk);
     end
     check_now(ADDR_QUEUE_LEVEL, "QUEUE_LEVEL with the sources held");
-    level   = {21'd0, 3'(read_enc_level), 5'd0, 3'(read_dec_level)};
+    level   = register_value(ADDR_QUEUE_LEVEL);
 
     // invalid pushes
     refused = '0;
     if (num_dec_blocks != 0) begin
       bits = 5'(1 << ERROR_DEC_INVALID);
-      if (level[2:0] == 3'(QUEUE_DEPTH)) bits[ERROR_DEC_FULL] = 1'b1;
+      if (level.dec == 3'(QUEUE_DEPTH)) bits[ERROR_DEC_FULL] = 1'b1;
       expected_refusal <= bits;
       push_decoder_words(invalid_decoder_words(dec_desc[0], $urandom_range(8)), dec_row_map[0]);
       expected_refusal <= '0;
@@ -112,7 +113,7 @@
     end
     if (num_enc_blocks != 0) begin
       bits = 5'(1 << ERROR_ENC_INVALID);
-      if (level[10:8] == 3'(QUEUE_DEPTH)) bits[ERROR_ENC_FULL] = 1'b1;
+      if (level.enc == 3'(QUEUE_DEPTH)) bits[ERROR_ENC_FULL] = 1'b1;
       expected_refusal <= bits;
       push_encoder_words(invalid_encoder_words(enc_desc[0], $urandom_range(3)));
       expected_refusal <= '0;
@@ -124,21 +125,21 @@
     end
 
     // fill both queues
-    while (level[2:0] < 3'(QUEUE_DEPTH) && dec_pushed < dec_section_end) begin
+    while (level.dec < 3'(QUEUE_DEPTH) && dec_pushed < dec_section_end) begin
       push_decoder(dec_pushed);
       dec_pushed++;
-      level[2:0]++;
+      level.dec++;
     end
-    while (level[10:8] < 3'(QUEUE_DEPTH) && enc_pushed < enc_section_end &&
+    while (level.enc < 3'(QUEUE_DEPTH) && enc_pushed < enc_section_end &&
            enc_push_delay[enc_pushed] == NONE) begin
       push_encoder(enc_pushed);
       enc_pushed++;
-      level[10:8]++;
+      level.enc++;
     end
 
     // one more push to each full queue
     refused = '0;
-    if (level[2:0] == 3'(QUEUE_DEPTH)) begin
+    if (level.dec == 3'(QUEUE_DEPTH)) begin
       bits  = 5'(1 << ERROR_DEC_FULL);
       words = dec_desc[dec_pushed%num_dec_blocks];
       map   = dec_row_map[dec_pushed%num_dec_blocks];
@@ -152,7 +153,7 @@
       dec_full_refusals++;
       refused |= bits;
     end
-    if (level[10:8] == 3'(QUEUE_DEPTH)) begin
+    if (level.enc == 3'(QUEUE_DEPTH)) begin
       bits = 5'(1 << ERROR_ENC_FULL);
       encoder_words = enc_desc[enc_pushed%num_enc_blocks];
       if ($urandom_range(1) == 1) begin

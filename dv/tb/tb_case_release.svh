@@ -1,7 +1,7 @@
   // register checks of top_apb, with both streams held back
   task automatic register_checks();
-    logic [159:0] words;
-    logic [ 63:0] encoder_words;
+    dec_desc_words_t words;
+    enc_desc_words_t encoder_words;
     logic [  4:0] invalid;
     logic [  4:0] full;
     apb_write(ADDR_DEC_DESC0 + 12'h8, 32'h0015_0123);
@@ -27,7 +27,7 @@
     refused_decoder_push(dec_desc[QUEUE_DEPTH], dec_row_map[QUEUE_DEPTH], full, 32'(QUEUE_DEPTH),
                          "push to a full decoder queue");
     words = dec_desc[QUEUE_DEPTH];
-    words[32+:8] = 8'd4;
+    words.desc1.stride = 8'd4;
     expected_refusal <= full | invalid;
     refused_decoder_push(words, dec_row_map[QUEUE_DEPTH], full | invalid, 32'(QUEUE_DEPTH),
                          "invalid push to a full queue");
@@ -112,7 +112,7 @@
     int unsigned events;
     events = 0;
     for (int unsigned i = 0; i < num_enc_in; i++) begin
-      if (enc_in[i][ENC_EVENT]) events++;
+      if (enc_in[i].event_beat) events++;
     end
     return events;
   endfunction

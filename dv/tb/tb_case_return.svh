@@ -1,6 +1,6 @@
   // row length of the block that a frame belongs to
   function automatic int unsigned frame_line_length(int unsigned block);
-    return line_n(code_e'(dec_desc[block][1:0]), short_t'(dec_desc[block][24:20]));
+    return line_n(dec_desc[block].desc0.row_code, dec_desc[block].desc0.row_short);
   endfunction
 
   // The read channel's next round of a block, lane by lane: the channel value

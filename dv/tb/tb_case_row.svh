@@ -10,10 +10,10 @@
   // a test with a row-only descriptor among its blocks or its refused pushes
   function automatic logic row_only_test();
     for (int unsigned b = 0; b < num_dec_blocks; b++) begin
-      if (dec_desc[b][DESC_ROW_ONLY]) return 1'b1;
+      if (dec_desc[b].desc0.row_only) return 1'b1;
     end
     for (int unsigned r = 0; r < num_refused; r++) begin
-      if (refused_rows[r][REFUSED_KIND+:4] == 0 && refused_rows[r][DESC_ROW_ONLY]) return 1'b1;
+      if (refused_rows[r].kind == REFUSED_DECODER && refused_rows[r].dec.desc0.row_only) return 1'b1;
     end
     return 1'b0;
   endfunction

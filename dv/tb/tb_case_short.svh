@@ -3,22 +3,24 @@
     for (int unsigned r = 0; r < num_refused; r++) begin
       logic [4:0] bits;
       string what;
-      bits = refused_rows[r][REFUSED_ERROR+:5];
+      refused_record_t row;
+      row  = refused_rows[r];
+      bits = 5'(row.error);
       expected_refusal <= bits;
-      if (refused_rows[r][REFUSED_KIND+:4] == 0) begin
-        what = $sformatf("refused decoder push %0d, DEC_DESC0 %h DEC_DESC1 %h", r,
-                         refused_rows[r][31:0], refused_rows[r][63:32]);
-        refused_decoder_push(refused_rows[r][159:0], refused_map[r], bits, '0, what);
+      if (row.kind == REFUSED_DECODER) begin
+        what = $sformatf("refused decoder push %0d, DEC_DESC0 %h DEC_DESC1 %h", r, row.dec.desc0,
+                         row.dec.desc1);
+        refused_decoder_push(row.dec, refused_map[r], bits, '0, what);
       end else begin
-        what = $sformatf("refused encoder push %0d, ENC_DESC0 %h ENC_DESC1 %h", r,
-                         refused_rows[r][191:160], refused_rows[r][223:192]);
-        refused_encoder_push(refused_rows[r][223:160], bits, '0, what);
+        what = $sformatf("refused encoder push %0d, ENC_DESC0 %h ENC_DESC1 %h", r, row.enc.desc0,
+                         row.enc.desc1);
+        refused_encoder_push(row.enc, bits, '0, what);
       end
-      if (refused_rows[r][REFUSED_REASON+REASON_SHORTENING]) shortening_refusals++;
-      if (refused_rows[r][REFUSED_REASON+REASON_STRIDE]) stride_refusals++;
-      if (refused_rows[r][REFUSED_REASON+REASON_ROW_ONLY]) row_rule_refusals++;
-      if (refused_rows[r][REFUSED_KIND+:4] == 0 ? refused_rows[r][DESC_DEPTH_CODE+:2] != 2'd0 :
-          refused_rows[r][160+ENC_DESC_DEPTH_CODE+:2] != 2'd0)
+      if (row.reasons[REASON_SHORTENING]) shortening_refusals++;
+      if (row.reasons[REASON_STRIDE]) stride_refusals++;
+      if (row.reasons[REASON_ROW_ONLY]) row_rule_refusals++;
+      if (row.kind == REFUSED_DECODER ? row.dec.desc2.depth_code != 2'd0 :
+          row.enc.desc0.depth_code != 2'd0)
         depth_refusals++;
     end
     llr_enabled = 1'b1;
@@ -35,10 +37,10 @@
       int unsigned count;
       int unsigned cycles;
       int unsigned bits;
-      logic [159:0] words;
-      first = int'(rate_rows[g][15:0]);
-      count = int'(rate_rows[g][31:16]);
-      bits = int'(rate_rows[g][63:32]);
+      dec_desc_words_t words;
+      first = int'(rate_rows[g].first);
+      count = int'(rate_rows[g].count);
+      bits = int'(rate_rows[g].user_bits);
       words = dec_desc[first];
       if (out_block < first + count || count < 2) begin
         $display("rate: group %0d has only %0d of %0d blocks, no figure", g, out_block, first + count);
@@ -46,18 +48,18 @@
         continue;
       end
       cycles = (first_beat_cycle[first+count-1] - first_beat_cycle[first]) / (count - 1);
-      if (words[DESC_DEPTH_CODE+:2] != 2'd0) begin
+      if (words.desc2.depth_code != 2'd0) begin
         code_e depth_code;
-        depth_code = code_e'(words[DESC_DEPTH_CODE+:2] - 2'd1);
+        depth_code = code_e'(words.desc2.depth_code - 2'd1);
         $display("rate: 3D n_r' x n_c' x n_d' %0d x %0d x %0d p %0d: %0d bits, %0d cycles, %0.1f MB/s, estimate %0d, enable %0d",
-                 line_n(code_e'(words[1:0]), short_t'(words[24:20])),
-                 line_n(code_e'(words[3:2]), short_t'(words[29:25])),
-                 line_n(depth_code, short_t'(words[DESC_DEPTH_SHORT+:SHORT_W])), words[10:8], bits, cycles,
-                 real'(bits) * 425.0 / (8.0 * real'(cycles)), rate_rows[g][95:64],
-                 dec_out[status_start(first)+2][31:0]);
+                 line_n(words.desc0.row_code, words.desc0.row_short),
+                 line_n(words.desc0.col_code, words.desc0.col_short),
+                 line_n(depth_code, words.desc2.depth_short), words.desc0.p, bits, cycles,
+                 real'(bits) * 425.0 / (8.0 * real'(cycles)), rate_rows[g].estimate,
+                 status_beat2(first).enable_cycles);
 
         // the schedule leaves no block faster than its estimate
-        if (cycles < rate_rows[g][95:64]) begin
+        if (cycles < rate_rows[g].estimate) begin
           $display("error: rate group %0d takes %0d cycles per block, below its schedule estimate",
                    g, cycles);
           measured = 1'b0;
@@ -65,12 +67,13 @@
         continue;
       end
       $display("rate: (%0d,%0d) x (%0d,%0d) short %0d x %0d p %0d: %0d bits, %0d cycles, %0.1f MB/s, estimate %0d, enable %0d",
-               line_n(code_e'(words[1:0]), short_t'(words[24:20])),
-               line_k(code_e'(words[1:0]), short_t'(words[24:20])),
-               line_n(code_e'(words[3:2]), short_t'(words[29:25])),
-               line_k(code_e'(words[3:2]), short_t'(words[29:25])), words[24:20], words[29:25],
-               words[10:8], bits, cycles, real'(bits) * 425.0 / (8.0 * real'(cycles)),
-               rate_rows[g][95:64], dec_out[status_start(first)+2][31:0]);
+               line_n(words.desc0.row_code, words.desc0.row_short),
+               line_k(words.desc0.row_code, words.desc0.row_short),
+               line_n(words.desc0.col_code, words.desc0.col_short),
+               line_k(words.desc0.col_code, words.desc0.col_short), words.desc0.row_short,
+               words.desc0.col_short, words.desc0.p, bits, cycles,
+               real'(bits) * 425.0 / (8.0 * real'(cycles)), rate_rows[g].estimate,
+               status_beat2(first).enable_cycles);
     end
     return measured;
   endfunction

@@ -1,4 +1,6 @@
-module tb_hint_source #(
+module tb_hint_source
+  import vx_pkg::*;
+#(
     parameter int unsigned MAX_HINT = 65536
 ) (
     input logic clk,
@@ -21,9 +23,10 @@ module tb_hint_source #(
 
   localparam logic [31:0] NONE = 32'hffff_ffff;
 
-  // beat rows: tdata, tuser, tlast, marks, then the cycles to wait before the beat
-  logic [95:0] hint_in[MAX_HINT];
-  logic [95:0] beat;
+  `include "tb_tpc_records.svh"
+
+  hint_in_record_t hint_in[MAX_HINT];
+  hint_in_record_t beat;
   int unsigned delay_index;
   int unsigned delay_left;
 
@@ -50,10 +53,10 @@ module tb_hint_source #(
   end
 
   assign beat = hint_in[pointer];
-  assign s_hint_tdata = beat[63:0];
-  assign s_hint_tuser = beat[64];
-  assign s_hint_tlast = beat[65];
-  assign marks = beat[71:66];
+  assign s_hint_tdata = beat.data;
+  assign s_hint_tuser = beat.user;
+  assign s_hint_tlast = beat.last;
+  assign marks = beat.marks;
 
   // The servo takes no notice of a reset. It offers every beat below the
   // limit, in reset at once, so that a beat is on offer in the first cycle
@@ -66,7 +69,7 @@ module tb_hint_source #(
       int unsigned wait_cycles;
       next = (s_hint_tvalid && s_hint_tready) ? pointer + 1 : pointer;
       if (next != delay_index) begin
-        wait_cycles = next < num_hint ? int'(hint_in[next][95:72]) : 0;
+        wait_cycles = next < num_hint ? int'(hint_in[next].delay) : 0;
         delay_index <= next;
         hold_length <= wait_cycles;
       end else begin

@@ -2,6 +2,7 @@ module tb_tpc;
   import vx_pkg::*;
 
   `include "tb_tpc_defs.svh"
+  `include "tb_tpc_records.svh"
 
   logic clk;
   logic rst_n;
@@ -122,5 +123,6 @@ module tb_tpc;
   `include "tb_case_hint.svh"
   `include "tb_case_random.svh"
   `include "tb_case_row.svh"
+  `include "tb_case_cube.svh"
 
 endmodule

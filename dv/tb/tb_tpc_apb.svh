@@ -92,8 +92,8 @@
   // A row-only descriptor takes its row map first. Any other descriptor
   // leaves the staging map as the last row-only push wrote it, which the
   // design must ignore.
-  task automatic push_decoder_words(input logic [159:0] words, input logic [ROW_MAP_W-1:0] map);
-    if (words[DESC_ROW_ONLY]) begin
+  task automatic push_decoder_words(input dec_desc_words_t words, input logic [ROW_MAP_W-1:0] map);
+    if (words.desc0.row_only) begin
       for (int unsigned w = 0; w < ROW_MAP_WORDS; w++) begin
         apb_write(ADDR_DEC_ROW_MAP + 12'(4 * w), map[32*w+:32]);
         if (apb_aborted) return;
@@ -102,16 +102,16 @@
       if (apb_aborted) return;
     end
     for (int unsigned w = 0; w < 5; w++) begin
-      apb_write(ADDR_DEC_DESC0 + 12'(4 * w), words[32*w+:32]);
+      apb_write(ADDR_DEC_DESC0 + 12'(4 * w), words[APB_DATA_W*w+:APB_DATA_W]);
       if (apb_aborted) return;
     end
     apb_write(ADDR_DEC_PUSH, '0);
   endtask
 
-  task automatic push_encoder_words(input logic [63:0] words);
-    apb_write(ADDR_ENC_DESC0, words[31:0]);
+  task automatic push_encoder_words(input enc_desc_words_t words);
+    apb_write(ADDR_ENC_DESC0, words.desc0);
     if (apb_aborted) return;
-    apb_write(ADDR_ENC_DESC0 + 12'h4, words[63:32]);
+    apb_write(ADDR_ENC_DESC0 + 12'h4, words.desc1);
     if (apb_aborted) return;
     apb_write(ADDR_ENC_PUSH, '0);
   endtask
@@ -141,11 +141,11 @@
       end
       if (w == 5 && race_armed) race_release <= 1'b1;
       beat = '0;
-      if (done != 0 && w / 2 < status_count(block)) beat = dec_out[status_start(block)+w/2][63:0];
+      if (done != 0 && w / 2 < status_count(block)) beat = dec_out[status_start(block)+w/2].data;
       apb_checks++;
       if (data !== beat[32*(w%2)+:32]) begin
         $display("error: %sLAST_STATUS%0d of tag %h read %h, expected %h", what, w,
-                 done == 0 ? 16'h0 : dec_desc[block][63:48], data, beat[32*(w%2)+:32]);
+                 done == 0 ? 16'h0 : dec_desc[block].desc1.tag, data, beat[32*(w%2)+:32]);
         apb_errors++;
       end
     end
@@ -169,7 +169,7 @@
     sum   = 0;
     first = section_start();
     for (int unsigned b = first; b < first + count && b < num_dec_blocks; b++) begin
-      sum += longint'(dec_out[status_start(b)+2][31:0]);
+      sum += longint'(status_beat2(b).enable_cycles);
     end
     return sum;
   endfunction
@@ -203,15 +203,27 @@
     enable_previous = value;
   endtask
 
+  // status beat 0 fields that the statistics sum
+  typedef enum {
+    SUM_HALF_ITERS,
+    SUM_CORRECTED_BITS,
+    SUM_FRAMING
+  } status_sum_e;
+
   // sums of status beat 0 fields over the first count decoded blocks since the last reset
-  function automatic longint unsigned model_sum(int unsigned count, int unsigned low,
-                                                int unsigned width);
+  function automatic longint unsigned model_sum(int unsigned count, status_sum_e field);
     longint unsigned sum;
     int unsigned first;
+    status_beat0_t beat;
     sum   = 0;
     first = section_start();
     for (int unsigned b = first; b < first + count && b < num_dec_blocks; b++) begin
-      sum += longint'((dec_out[status_start(b)][63:0] >> low) & ((64'd1 << width) - 1));
+      beat = status_beat0(b);
+      case (field)
+        SUM_HALF_ITERS: sum += longint'(beat.half_iters);
+        SUM_CORRECTED_BITS: sum += longint'(beat.corrected_bits);
+        default: sum += longint'(beat.framing_error);
+      endcase
     end
     return sum;
   endfunction
@@ -223,7 +235,7 @@
     blocks = 0;
     first  = section_start();
     for (int unsigned b = first; b < first + count && b < num_dec_blocks; b++) begin
-      if (status_failed(dec_out[status_start(b)][63:0])) blocks++;
+      if (status_failed(status_beat0(b))) blocks++;
     end
     return blocks;
   endfunction
@@ -235,23 +247,27 @@
     blocks = 0;
     first  = section_start();
     for (int unsigned b = first; b < first + count && b < num_dec_blocks; b++) begin
-      if (dec_out[status_start(b)+2][48:32] != 0) blocks++;
+      if (status_beat2(b).hinted_count != 0) blocks++;
     end
     return blocks;
   endfunction
 
   // register value in the access cycle of the last read
   function automatic logic [31:0] register_value(logic [11:0] address);
+    queue_level_t level;
+    level = '0;
+    level.enc = QUEUE_LEVEL_W'(read_enc_level);
+    level.dec = QUEUE_LEVEL_W'(read_dec_level);
     case (address)
-      ADDR_QUEUE_LEVEL: return {21'd0, 3'(read_enc_level), 5'd0, 3'(read_dec_level)};
+      ADDR_QUEUE_LEVEL: return level;
       ADDR_ERROR: return {27'd0, read_error};
       ADDR_IRQ_STATUS: return {28'd0, read_irq_status};
       ADDR_STAT: return read_dec_done;
       ADDR_STAT + 12'h4: return model_failed(read_dec_done);
       ADDR_STAT + 12'h8: return read_enc_done;
-      ADDR_STAT + 12'hc: return 32'(model_sum(read_dec_done, 16, 4));
-      ADDR_STAT + 12'h10: return 32'(model_sum(read_dec_done, 32, 17));
-      ADDR_STAT + 12'h14: return 32'(model_sum(read_dec_done, 22, 1));
+      ADDR_STAT + 12'hc: return 32'(model_sum(read_dec_done, SUM_HALF_ITERS));
+      ADDR_STAT + 12'h10: return 32'(model_sum(read_dec_done, SUM_CORRECTED_BITS));
+      ADDR_STAT + 12'h14: return 32'(model_sum(read_dec_done, SUM_FRAMING));
       ADDR_STAT_RETURNED: return read_ret_done;
       ADDR_STAT_HINTED: return model_hinted(read_dec_done);
       default: return 'x;
@@ -290,7 +306,7 @@
     apb_check(ADDR_ERROR, '0, {"ERROR cleared after ", what});
   endtask
 
-  task automatic refused_decoder_push(input logic [159:0] words, input logic [ROW_MAP_W-1:0] map,
+  task automatic refused_decoder_push(input dec_desc_words_t words, input logic [ROW_MAP_W-1:0] map,
                                       input logic [4:0] bits, input logic [31:0] level,
                                       input string what);
     push_decoder_words(words, map);
@@ -301,7 +317,7 @@
     expect_error(bits, what);
   endtask
 
-  task automatic refused_encoder_push(input logic [63:0] words, input logic [4:0] bits,
+  task automatic refused_encoder_push(input enc_desc_words_t words, input logic [4:0] bits,
                                       input logic [31:0] level, input string what);
     push_encoder_words(words);
 
@@ -312,31 +328,33 @@
   endtask
 
   // descriptors with one invalid field, nine decoder and four encoder variants
-  function automatic logic [159:0] invalid_decoder_words(logic [159:0] words, int unsigned variant);
+  function automatic dec_desc_words_t invalid_decoder_words(dec_desc_words_t words,
+                                                            int unsigned variant);
     case (variant)
-      0: words[1:0] = 2'd3;
-      1: words[3:2] = 2'd3;
-      2: words[10:8] = 3'd2;
-      3: {words[14:12], words[10:8]} = {3'd3, 3'd6};
-      4: {words[14:12], words[10:8]} = {3'd2, 3'd4};
-      5: {words[14:12], words[10:8]} = {3'd4, 3'd3};
-      6: words[7:4] = 4'd9;
+      0: words.desc0.row_code = CODE_RESERVED;
+      1: words.desc0.col_code = CODE_RESERVED;
+      2: words.desc0.p = 3'd2;
+      3: {words.desc0.reduced_p, words.desc0.p} = {3'd3, 3'd6};
+      4: {words.desc0.reduced_p, words.desc0.p} = {3'd2, 3'd4};
+      5: {words.desc0.reduced_p, words.desc0.p} = {3'd4, 3'd3};
+      6: words.desc0.max_half_iters = 4'd9;
       // a row-only descriptor ignores its stride, so it takes the return enable instead
       7: begin
-        if (words[DESC_ROW_ONLY]) words[DESC_RETURN_EN] = 1'b1;
-        else words[32+:8] = 8'd2;
+        if (words.desc0.row_only) words.desc0.return_en = 1'b1;
+        else words.desc1.stride = 8'd2;
       end
-      default: {words[18], words[14:12]} = {1'b0, 3'd6};
+      default: {words.desc0.reduce_en, words.desc0.reduced_p} = {1'b0, 3'd6};
     endcase
     return words;
   endfunction
 
-  function automatic logic [63:0] invalid_encoder_words(logic [63:0] words, int unsigned variant);
+  function automatic enc_desc_words_t invalid_encoder_words(enc_desc_words_t words,
+                                                            int unsigned variant);
     case (variant)
-      0: words[1:0] = 2'd3;
-      1: words[3:2] = 2'd3;
-      2: words[32+:8] = 8'd6;
-      default: words[32+:8] = 8'd0;
+      0: words.desc0.row_code = CODE_RESERVED;
+      1: words.desc0.col_code = CODE_RESERVED;
+      2: words.desc1.stride = 8'd6;
+      default: words.desc1.stride = 8'd0;
     endcase
     return words;
   endfunction

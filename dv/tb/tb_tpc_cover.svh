@@ -106,7 +106,7 @@
 
   assign ret_done_event = tb_rst_n && m_ret_tvalid && m_ret_tready && m_ret_tlast &&
       ret_frame_block < num_dec_blocks;
-  assign frame_limit = ret_frame_block < num_dec_blocks ? dec_desc[ret_frame_block][7:4] : '0;
+  assign frame_limit = ret_frame_block < num_dec_blocks ? dec_desc[ret_frame_block].desc0.max_half_iters : '0;
 
   assign half_group_beat = tb_rst_n && u_dut.engine_out_valid == 16'h00ff &&
       engine_pointer < num_engine;
@@ -159,9 +159,9 @@
     cover_hit[COVER_ROW_ODD] = block_done_pulse && block_done_flags[FLAG_ROW_ODD];
     cover_hit[COVER_COL_ODD] = block_done_pulse && block_done_flags[FLAG_COL_ODD];
     cover_hit[COVER_HALF_ROW_GROUP] = half_group_beat &&
-        !engine_expect[engine_pointer][ENGINE_COLUMN];
+        !engine_expect[engine_pointer].column;
     cover_hit[COVER_HALF_COL_GROUP] = half_group_beat &&
-        engine_expect[engine_pointer][ENGINE_COLUMN];
+        engine_expect[engine_pointer].column;
     cover_hit[COVER_REFUSED_SHORTENING] = counter_moved[4];
     cover_hit[COVER_REFUSED_STRIDE] = counter_moved[5];
 
@@ -236,7 +236,7 @@
     cover_hit[COVER_THIRD_DEPTH_ODD] = third_block_done && block_done_flags[FLAG_DEPTH_ODD];
     cover_hit[COVER_THIRD_RET_FRAME] = ret_done_event && third_block(ret_frame_block);
     cover_hit[COVER_THIRD_DEPTH_BEAT] = tb_rst_n && u_dut.engine_out_valid == '1 &&
-        engine_pointer < num_engine && engine_expect[engine_pointer][ENGINE_DEPTH];
+        engine_pointer < num_engine && engine_expect[engine_pointer].depth;
     cover_hit[COVER_THIRD_HINTED] = third_block_done && block_done_hints[HINT_MATCHED] &&
         block_done_hints[HINT_HINTED];
     cover_hit[COVER_THIRD_RESET_MID] = reset_taken && !reset_sampled && reset_third_mid;

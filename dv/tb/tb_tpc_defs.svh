@@ -9,11 +9,6 @@
   localparam int unsigned PLAN_WORDS = 50;
   localparam int unsigned MAX_HINT = 65536;
   localparam int unsigned MAX_HINT_PAIRS = 16;
-  localparam int unsigned ENGINE_W = NUM_ENGINES * $bits(engine_out_t);
-  localparam int unsigned ENGINE_ROW_W = ENGINE_W + 32;
-  localparam int unsigned ENGINE_MASK = ENGINE_W;
-  localparam int unsigned ENGINE_COLUMN = ENGINE_W + NUM_ENGINES;
-  localparam int unsigned ENGINE_DEPTH = ENGINE_W + NUM_ENGINES + 1;
   localparam int unsigned MAX_REFUSED = 64;
   localparam int unsigned MAX_RATE_GROUPS = 32;
   localparam int unsigned DETAIL_ERRORS = 4;
@@ -104,12 +99,6 @@
   localparam int unsigned FLAG_DEPTH_LONG = 15;
   localparam int unsigned FLAG_NO_DRAIN = 31;
 
-  // status beat 0 bits
-  localparam int unsigned STATUS_SUCCESS = 20;
-  localparam int unsigned STATUS_ROW_ONLY = 26;
-  localparam int unsigned STATUS_ROWS_VALID = 27;
-  localparam int unsigned STATUS_THIRD = 28;
-
   // hint beat marks and per-block hint flags from the model
   localparam int unsigned MARK_DROP = 0;
   localparam int unsigned MARK_STALL = 1;
@@ -128,9 +117,7 @@
   localparam int unsigned HINT_FIRST_BEAT_BOUND = 4;
 
   // refused push rows
-  localparam int unsigned REFUSED_KIND = 224;
-  localparam int unsigned REFUSED_REASON = 228;
-  localparam int unsigned REFUSED_ERROR = 232;
+  localparam logic [3:0] REFUSED_DECODER = 4'd0;
   localparam int unsigned REASON_SHORTENING = 0;
   localparam int unsigned REASON_STRIDE = 1;
   localparam int unsigned REASON_ROW_ONLY = 3;
@@ -138,18 +125,6 @@
   // row map of a row-only descriptor
   localparam int unsigned ROW_MAP_WORDS = 8;
   localparam int unsigned ROW_MAP_W = ROW_MAP_WORDS * APB_DATA_W;
-  localparam int unsigned DESC_ROW_ONLY = 31;
-  localparam int unsigned DESC_RETURN_EN = 19;
-  localparam int unsigned DESC_DEPTH_CODE = 94;
-  localparam int unsigned DESC_DEPTH_SHORT = 74;
-  localparam int unsigned ENC_DESC_DEPTH_CODE = 30;
-
-  // encoder input beat fields
-  localparam int unsigned ENC_BEAT_W = 84;
-  localparam int unsigned ENC_USER = 64;
-  localparam int unsigned ENC_LAST = 65;
-  localparam int unsigned ENC_EVENT = 66;
-  localparam int unsigned ENC_EVENT_TAG = 68;
 
   // llr beat kinds, KIND_END marking the beat at which the input unit ends a block
   localparam int unsigned KIND_USER = 0;
@@ -159,13 +134,6 @@
 
   // reset table rows
   localparam int unsigned MAX_RESETS = 16;
-  localparam int unsigned RESET_STREAM = 32;
-  localparam int unsigned RESET_TAIL = 40;
-  localparam int unsigned RESET_APB = 41;
-  localparam int unsigned RESET_DRAIN = 42;
-  localparam int unsigned RESET_DEC_FIRST = 64;
-  localparam int unsigned RESET_ENC_FIRST = 96;
-  localparam int unsigned RESET_HINT_LIMIT = 128;
   localparam int unsigned RESET_APB_WAIT = 200;
 
   // register map

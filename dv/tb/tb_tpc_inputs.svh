@@ -41,7 +41,7 @@
     hint_checks++;
     if (hint_pointer !== hint_end(block)) begin
       $display("error: cycle %0d tag %h %s with %0d hint beats taken, the model has %0d", cycle,
-               dec_desc[block][63:48], when, hint_pointer, hint_end(block));
+               dec_desc[block].desc1.tag, when, hint_pointer, hint_end(block));
       hint_errors++;
     end
   endtask
@@ -56,7 +56,7 @@
       // at most one block held in the three buffers, so that one is surely free
       hint_last_room <= llr_blocks_started <= dec_blocks_done + 1;
       if (s_hint_tuser) begin
-        hint_records_left <= int'(s_hint_tdata[19:16]);
+        hint_records_left <= int'(header_records(s_hint_tdata));
         hint_seeking <= 1'b0;
       end else if (hint_records_left != 0) begin
         hint_records_left <= hint_records_left - 1;
@@ -84,7 +84,7 @@
         hint_bound_checks++;
         if (cycle - hint_last_cycle > HINT_FIRST_BEAT_BOUND) begin
           $display("error: tag %h first llr beat %0d cycles after the last beat of its list",
-                   dec_desc[llr_head_block][63:48], cycle - hint_last_cycle);
+                   dec_desc[llr_head_block].desc1.tag, cycle - hint_last_cycle);
           hint_errors++;
         end
       end
@@ -97,14 +97,14 @@
       no_drain_checks <= no_drain_checks + 1;
       if (out_block >= llr_head_block) begin
         $display("error: cycle %0d tag %h started after the block ahead of it had left", cycle,
-                 dec_desc[llr_head_block][63:48]);
+                 dec_desc[llr_head_block].desc1.tag);
         queue_errors <= queue_errors + 1;
       end
     end
     if (tb_rst_n && llr_first_taken && llr_head_block < MAX_BLOCKS) begin
       llr_first_cycle[llr_head_block] <= cycle;
     end
-    if (tb_rst_n && s_llr_tvalid && s_llr_tready && (s_llr_tlast || llr_beat[128+KIND_END])) begin
+    if (tb_rst_n && s_llr_tvalid && s_llr_tready && (s_llr_tlast || llr_beat.kind[KIND_END])) begin
       llr_end_cycle <= cycle;
     end
 

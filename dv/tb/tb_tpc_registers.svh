@@ -11,7 +11,7 @@
   assign apb_write_done = psel && penable && pready && pwrite;
   assign dec_done_event = m_dec_tvalid && m_dec_tready && m_dec_tlast;
   assign dec_fail_event = dec_done_event && out_block < num_dec_blocks &&
-      status_failed(dec_out[status_start(out_block)][63:0]);
+      status_failed(status_beat0(out_block));
   assign enc_done_event = m_enc_tvalid && m_enc_tready && m_enc_tlast;
   assign refused_push = apb_write_done && expected_refusal != '0 &&
       (paddr[11:2] == ADDR_DEC_PUSH[11:2] || paddr[11:2] == ADDR_ENC_PUSH[11:2]);

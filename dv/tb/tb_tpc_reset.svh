@@ -104,9 +104,9 @@
       end
 
       // blocks and beats after the reset, then the next trigger
-      first_after_reset = reset_table[reset_index][RESET_DEC_FIRST+:32];
-      enc_first_after_reset = reset_table[reset_index][RESET_ENC_FIRST+:32];
-      reset_tail = reset_table[reset_index][RESET_TAIL];
+      first_after_reset = reset_table[reset_index].dec_first;
+      enc_first_after_reset = reset_table[reset_index].enc_first;
+      reset_tail = reset_table[reset_index].tail;
       reset_marker = reset_markers[reset_index];
       enc_post_in = enc_first_after_reset < num_enc_blocks ? enc_in_start(enc_first_after_reset) :
           num_enc_in;
@@ -142,7 +142,7 @@
       ret_in_block <= 1'b0;
     end else begin
       if (s_llr_tvalid && s_llr_tready) begin
-        llr_in_block <= !s_llr_tlast && !llr_in[llr_pointer][128+KIND_END] &&
+        llr_in_block <= !s_llr_tlast && !llr_in[llr_pointer].kind[KIND_END] &&
             (s_llr_tuser || llr_in_block);
       end
       if (m_dec_tvalid && m_dec_tready) dec_out_in_block <= !m_dec_tlast;

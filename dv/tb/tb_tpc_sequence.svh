@@ -1,17 +1,19 @@
   // An encoder descriptor with a delay waits until the block's first beat has
-  // stalled for that many cycles. With bit 31 set it waits only until the
-  // source is within bits 15:0 beats of that first beat, so that the push
-  // lands near the end of the block before, and with bit 30 set until the llr
-  // source has reached beat bits 29:0. The tail of a block cut by a reset is
-  // dropped only once a descriptor is queued, so the other delays end there.
+  // stalled for that many cycles. An early delay waits only until the source
+  // is within its beat count of that first beat, so that the push lands near
+  // the end of the block before, and an llr gate until the llr source has
+  // reached its beat. The tail of a block cut by a reset is dropped only once
+  // a descriptor is queued, so the other delays end there.
   function automatic logic encoder_push_due(int unsigned block);
-    if (enc_push_delay[block] == NONE) return 1'b1;
-    if (enc_push_delay[block][31:30] == 2'b01) begin
-      return llr_pointer >= enc_push_delay[block][29:0] || llr_held_by_hints();
+    enc_push_record_t delay;
+    delay = enc_push_delay[block];
+    if (delay == NONE) return 1'b1;
+    if (delay.llr_gate && !delay.early) begin
+      return llr_pointer >= delay.beat || llr_held_by_hints();
     end
     if (enc_drop_tail) return 1'b1;
-    if (enc_push_delay[block][31]) begin
-      return enc_in_pointer + enc_push_delay[block][15:0] >= enc_in_start(block);
+    if (delay.early) begin
+      return enc_in_pointer + 32'(delay.beat) >= enc_in_start(block);
     end
     return enc_in_pointer == enc_in_start(
         block
@@ -23,7 +25,7 @@
     int unsigned events;
     events = 0;
     for (int unsigned i = 0; i < enc_in_start(block) && i < num_enc_in; i++) begin
-      if (enc_in[i][ENC_EVENT]) events++;
+      if (enc_in[i].event_beat) events++;
     end
     return framing_checked >= events;
   endfunction
@@ -70,7 +72,7 @@
   endtask
 
   initial begin
-    logic [31:0] level;
+    queue_level_t level;
     int unsigned dec_limit;
     int unsigned enc_limit_blocks;
     wait (rst_n === 1'b0);
@@ -112,7 +114,7 @@
       end else if (read_period != 0 && cycle >= next_random_read && out_pointer < num_out) begin
         random_access();
       end else if (race_armed && !race_release && m_dec_tvalid && !m_dec_tready &&
-                   out_pointer < num_out && dec_out[out_pointer][66]) begin
+                   out_pointer < num_out && dec_out[out_pointer].last) begin
         shadow_race();
       end else if (!race_armed && races_done < shadow_races && dec_blocks_done >= 1 &&
                    out_block < num_dec_blocks) begin
@@ -124,21 +126,21 @@
                    level, read_dec_level, read_enc_level);
           apb_errors++;
         end
-        if (!apb_aborted && dec_pushed < dec_limit && 32'(level[2:0]) < QUEUE_DEPTH) begin
+        if (!apb_aborted && dec_pushed < dec_limit && 32'(level.dec) < QUEUE_DEPTH) begin
           push_decoder(dec_pushed);
           if (!apb_aborted) dec_pushed++;
         end
-        if (!apb_aborted && enc_pushed < enc_limit_blocks && 32'(level[10:8]) < QUEUE_DEPTH &&
+        if (!apb_aborted && enc_pushed < enc_limit_blocks && 32'(level.enc) < QUEUE_DEPTH &&
             encoder_push_allowed(
                 enc_pushed
             ) && encoder_push_due(
                 enc_pushed
             )) begin
-          if (enc_push_delay[enc_pushed] != NONE && enc_push_delay[enc_pushed][31]) begin
+          if (enc_push_delay[enc_pushed] != NONE && enc_push_delay[enc_pushed].early) begin
             $display("encoder block %0d pushed %0d beats before its first beat", enc_pushed,
                      enc_in_start(enc_pushed) - enc_in_pointer);
             delayed_pushes++;
-          end else if (enc_push_delay[enc_pushed] != NONE && enc_push_delay[enc_pushed][30]) begin
+          end else if (enc_push_delay[enc_pushed] != NONE && enc_push_delay[enc_pushed].llr_gate) begin
             $display("encoder block %0d pushed at llr beat %0d", enc_pushed, llr_pointer);
           end else if (enc_push_delay[enc_pushed] != NONE) begin
             $display("encoder block %0d pushed after its first beat stalled for %0d cycles",

@@ -136,7 +136,7 @@
 
   // stress settings and the queue levels that the testbench follows
   logic [31:0] stress[STRESS_WORDS];
-  logic [31:0] enc_push_delay[MAX_BLOCKS];
+  enc_push_record_t enc_push_delay[MAX_BLOCKS];
   int unsigned percent_period;
   int unsigned full_pushes;
   int unsigned full_pushes_done;

@@ -1,24 +1,24 @@
   // llr source, fed from the vectors or from the read channel model
-  logic [135:0] llr_beat;
+  llr_record_t llr_beat;
   assign llr_beat = llr_in[llr_pointer];
 
   always @(posedge clk) begin
     if (!tb_rst_n && !reset_taken) begin
       s_llr_tvalid <= started && llr_enabled && llr_pointer < llr_available &&
-          llr_beat[135:128] != KIND_RESET;
+          llr_beat.kind != KIND_RESET;
     end else if (!tb_rst_n) begin
       if (!llr_reset_seen) begin
         llr_reset_seen <= 1'b1;
 
         // the tail of a cut block stays on offer through the reset
-        if (reset_tail && llr_pointer < reset_marker && !llr_beat[128+KIND_USER]) begin
+        if (reset_tail && llr_pointer < reset_marker && !llr_beat.kind[KIND_USER]) begin
           llr_drop_tail <= 1'b1;
           s_llr_tvalid  <= 1'b1;
         end else begin
           llr_drop_tail <= 1'b0;
           llr_pointer <= reset_marker + 1;
           s_llr_tvalid  <= reset_marker + 1 < llr_available &&
-              llr_in[reset_marker+1][135:128] != KIND_RESET;
+              llr_in[reset_marker+1].kind != KIND_RESET;
         end
       end
     end else begin
@@ -26,13 +26,13 @@
         int unsigned next;
         next = (s_llr_tvalid && s_llr_tready) ? llr_pointer + 1 : llr_pointer;
         if (llr_drop_tail &&
-            (llr_in[next][135:128] == KIND_RESET || llr_in[next][128+KIND_USER])) begin
+            (llr_in[next].kind == KIND_RESET || llr_in[next].kind[KIND_USER])) begin
           next = reset_marker + 1;
           llr_drop_tail <= 1'b0;
         end
         llr_pointer <= next;
-        if (llr_enabled && next < llr_available && llr_in[next][135:128] != KIND_RESET &&
-            !(source_hold && llr_in[next][128+KIND_USER])) begin
+        if (llr_enabled && next < llr_available && llr_in[next].kind != KIND_RESET &&
+            !(source_hold && llr_in[next].kind[KIND_USER])) begin
           s_llr_tvalid <= reset_trigger || $urandom_range(99) < llr_valid_percent;
         end else begin
           s_llr_tvalid <= 1'b0;
@@ -41,13 +41,13 @@
     end
   end
 
-  assign s_llr_tdata = llr_beat[127:0];
-  assign s_llr_tuser = llr_beat[128+KIND_USER];
-  assign s_llr_tlast = llr_beat[128+KIND_LAST];
+  assign s_llr_tdata = llr_beat.data;
+  assign s_llr_tuser = llr_beat.kind[KIND_USER];
+  assign s_llr_tlast = llr_beat.kind[KIND_LAST];
 
   // servo hint source, which stops before the limit of the next reset
   assign hint_limit = reset_index < num_resets ?
-      int'(reset_table[reset_index][RESET_HINT_LIMIT+:32]) : num_hint;
+      int'(reset_table[reset_index].hint_limit) : num_hint;
 
   tb_hint_source #(
       .MAX_HINT(MAX_HINT)
@@ -87,7 +87,7 @@
       logic hold;
       next = (m_dec_tvalid && m_dec_tready) ? out_pointer + 1 : out_pointer;
       next_block = (m_dec_tvalid && m_dec_tready && m_dec_tlast) ? out_block + 1 : out_block;
-      hold = race_armed && !race_release && next < num_out && dec_out[next][66];
+      hold = race_armed && !race_release && next < num_out && dec_out[next].last;
       m_dec_tready <= !sink_hold && !hold && !dec_held(next_block) && (dec_steady(next_block) ||
           $urandom_range(99) < dec_ready_percent);
       if (m_dec_tvalid && m_dec_tready) begin
@@ -96,13 +96,14 @@
           $display("error: decoded beat %h user %b last %b after the last expected beat",
                    m_dec_tdata, m_dec_tuser, m_dec_tlast);
           out_errors <= out_errors + 1;
-        end else if (m_dec_tdata !== dec_out[out_pointer][63:0] ||
-                     {m_dec_tlast, m_dec_tuser} !== dec_out[out_pointer][66:64]) begin
+        end else if (m_dec_tdata !== dec_out[out_pointer].data ||
+                     {m_dec_tlast, m_dec_tuser} !== {dec_out[out_pointer].last,
+                                                     dec_out[out_pointer].user}) begin
           $display(
               "error: tag %h decoded beat %0d: data %h user %b last %b, expected %h user %b last %b",
-              dec_desc[out_block][63:48], out_pointer - out_start(out_block), m_dec_tdata,
-              m_dec_tuser, m_dec_tlast, dec_out[out_pointer][63:0], dec_out[out_pointer][65:64],
-              dec_out[out_pointer][66]);
+              dec_desc[out_block].desc1.tag, out_pointer - out_start(out_block), m_dec_tdata,
+              m_dec_tuser, m_dec_tlast, dec_out[out_pointer].data, dec_out[out_pointer].user,
+              dec_out[out_pointer].last);
           out_errors <= out_errors + 1;
         end
         if (m_dec_tuser[0] && out_block < MAX_BLOCKS) first_beat_cycle[out_block] <= cycle;
@@ -110,8 +111,8 @@
         // block enable count from status beat 2
         if (out_block < num_dec_blocks && out_pointer == status_start(out_block) + 2) begin
           if (out_block < power_blocks)
-            power_enable_rtl <= power_enable_rtl + 64'(m_dec_tdata[31:0]);
-          else baseline_enable_rtl <= baseline_enable_rtl + 64'(m_dec_tdata[31:0]);
+            power_enable_rtl <= power_enable_rtl + 64'(enable_cycles(m_dec_tdata));
+          else baseline_enable_rtl <= baseline_enable_rtl + 64'(enable_cycles(m_dec_tdata));
         end
         if (m_dec_tlast) begin
           dec_blocks_done <= dec_blocks_done + 1;
@@ -149,17 +150,17 @@
         end else begin
           int unsigned beat;
           beat = ret_pointer - ret_start(ret_frame_block);
-          if (m_ret_tdata !== ret_out[ret_pointer][RET_W-1:0] ||
-              {m_ret_tlast, m_ret_tuser} !== ret_out[ret_pointer][RET_W+:2]) begin
+          if (m_ret_tdata !== ret_out[ret_pointer].data ||
+              {m_ret_tlast, m_ret_tuser} !== {ret_out[ret_pointer].last, ret_out[ret_pointer].user}) begin
             $display("error: tag %h return beat %0d of %0d: data %h user %b last %b, expected %h user %b last %b",
-                     dec_desc[ret_frame_block][63:48], beat, ret_count(ret_frame_block),
-                     m_ret_tdata, m_ret_tuser, m_ret_tlast, ret_out[ret_pointer][RET_W-1:0],
-                     ret_out[ret_pointer][RET_W], ret_out[ret_pointer][RET_W+1]);
+                     dec_desc[ret_frame_block].desc1.tag, beat, ret_count(ret_frame_block),
+                     m_ret_tdata, m_ret_tuser, m_ret_tlast, ret_out[ret_pointer].data,
+                     ret_out[ret_pointer].user, ret_out[ret_pointer].last);
             ret_errors <= ret_errors + 1;
           end
           if (ret_frame_block >= section_start() + llr_blocks_started) begin
             $display("error: return beat of tag %h before the first llr beat of its block",
-                     dec_desc[ret_frame_block][63:48]);
+                     dec_desc[ret_frame_block].desc1.tag);
             ret_errors <= ret_errors + 1;
           end
 
@@ -168,15 +169,15 @@
             int unsigned target;
             logic [RET_W-1:0] formed;
             target = int'(ret_derived(ret_frame_block)) + beat;
-            formed = next_round_beat(llr_in[ret_channel(ret_frame_block)+beat][RET_W-1:0],
+            formed = next_round_beat(llr_in[ret_channel(ret_frame_block)+beat].data,
                                      m_ret_tdata, beat, frame_line_length(ret_frame_block));
             loop_beats <= loop_beats + 1;
-            if (formed !== llr_in[target][RET_W-1:0]) begin
+            if (formed !== llr_in[target].data) begin
               $display("error: tag %h next round beat %0d formed %h, the model has %h",
-                       dec_desc[ret_frame_block][63:48], beat, formed, llr_in[target][RET_W-1:0]);
+                       dec_desc[ret_frame_block].desc1.tag, beat, formed, llr_in[target].data);
               loop_errors <= loop_errors + 1;
             end
-            llr_in[target][RET_W-1:0] = formed;
+            llr_in[target].data = formed;
             if (m_ret_tlast) llr_available <= next_loop_gate(ret_frame_block + 1);
           end
         end
@@ -206,7 +207,7 @@
         ret_hold_left <= ret_hold_cycles;
         ret_hold_block <= ret_frame_block;
         $display("%s: return output held for %0d cycles from cycle %0d, frame of tag %h", test_name,
-                 ret_hold_cycles, cycle, dec_desc[ret_frame_block][63:48]);
+                 ret_hold_cycles, cycle, dec_desc[ret_frame_block].desc1.tag);
       end else if (ret_hold_active) begin
         if (s_llr_tvalid && s_llr_tready && s_llr_tuser &&
             section_start() + llr_blocks_started >= ret_hold_block + 3) begin
@@ -252,17 +253,17 @@
         dec_holds_done <= dec_holds_done + 1;
         if (ret_count(block) == 0) begin
           $display("%s: decoded output of tag %h held for %0d cycles, no frame", test_name,
-                   dec_desc[block][63:48], dec_hold_offered);
+                   dec_desc[block].desc1.tag, dec_hold_offered);
         end else begin
           $display("%s: decoded output of tag %h held for %0d cycles, its frame of %0d beats sent after %0d of them",
-                   test_name, dec_desc[block][63:48], dec_hold_offered, ret_count(block),
+                   test_name, dec_desc[block].desc1.tag, dec_hold_offered, ret_count(block),
                    dec_hold_frame_at == NONE ? dec_hold_offered : dec_hold_frame_at);
         end
       end else if (dec_hold_offered >= dec_hold_limit(block)) begin
         dec_released[block] <= 1'b1;
         dec_holds_done <= dec_holds_done + 1;
         $display("error: tag %h has %0d return beats up to the end of its frame still to come after %0d cycles with the decoded output held",
-                 dec_desc[block][63:48], ret_start(block) + ret_count(block) - ret_pointer,
+                 dec_desc[block].desc1.tag, ret_start(block) + ret_count(block) - ret_pointer,
                  dec_hold_offered);
         ret_errors <= ret_errors + 1;
       end
@@ -293,11 +294,10 @@
       logic [NUM_ENGINES-1:0] expected_valid;
       logic differs;
       engine_checks <= engine_checks + 1;
-      expected_valid = engine_pointer < num_engine ?
-          engine_expect[engine_pointer][ENGINE_MASK+:NUM_ENGINES] : '1;
+      expected_valid = engine_pointer < num_engine ? engine_expect[engine_pointer].valid : '1;
       differs = 1'b0;
       for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
-        if (expected_valid[e] && u_dut.engine_out[e] !== engine_expect[engine_pointer][56*e+:56]) begin
+        if (expected_valid[e] && u_dut.engine_out[e] !== engine_expect[engine_pointer].engine[e]) begin
           differs = 1'b1;
         end
       end
@@ -312,14 +312,14 @@
       end else if (differs) begin
         int unsigned block;
         block = engine_block(engine_pointer);
-        $display("error: tag %h engine beat %0d of %0d differs", dec_desc[block][63:48],
+        $display("error: tag %h engine beat %0d of %0d differs", dec_desc[block].desc1.tag,
                  engine_pointer - engine_start(block), engine_count(block));
         for (int unsigned e = 0; e < NUM_ENGINES && engine_errors < DETAIL_ERRORS; e++) begin
-          if (expected_valid[e] && u_dut.engine_out[e] !== engine_expect[engine_pointer][56*e+:56]) begin
+          if (expected_valid[e] && u_dut.engine_out[e] !== engine_expect[engine_pointer].engine[e]) begin
             $display("  engine %0d: decision %b ext %h, expected decision %b ext %h", e,
                      u_dut.engine_out[e].decision, u_dut.engine_out[e].ext,
-                     engine_expect[engine_pointer][56*e+48+:8],
-                     engine_expect[engine_pointer][56*e+:48]);
+                     engine_expect[engine_pointer].engine[e].decision,
+                     engine_expect[engine_pointer].engine[e].ext);
           end
         end
         engine_errors <= engine_errors + 1;
@@ -329,19 +329,19 @@
   end
 
   // encoder source, which stops before the blocks meant for after the next reset
-  logic [ENC_BEAT_W-1:0] enc_beat;
+  enc_in_record_t enc_beat;
   int unsigned enc_limit;
   assign enc_beat = enc_in[enc_in_pointer];
-  assign s_enc_tdata = enc_beat[63:0];
-  assign s_enc_tuser = enc_beat[ENC_USER];
-  assign s_enc_tlast = enc_beat[ENC_LAST];
+  assign s_enc_tdata = enc_beat.data;
+  assign s_enc_tuser = enc_beat.user;
+  assign s_enc_tlast = enc_beat.last;
   assign enc_limit = enc_section_end < num_enc_blocks ? enc_in_start(enc_section_end) : num_enc_in;
 
   always @(posedge clk) begin
     if (!tb_rst_n && reset_taken) begin
       if (!enc_reset_seen) begin
         enc_reset_seen <= 1'b1;
-        if (enc_in_pointer < enc_post_in && !enc_beat[ENC_USER]) begin
+        if (enc_in_pointer < enc_post_in && !enc_beat.user) begin
           enc_drop_tail <= 1'b1;
           s_enc_tvalid  <= 1'b1;
         end else begin
@@ -353,12 +353,12 @@
     end else if (tb_rst_n && !(s_enc_tvalid && !s_enc_tready)) begin
       int unsigned next;
       next = (s_enc_tvalid && s_enc_tready) ? enc_in_pointer + 1 : enc_in_pointer;
-      if (enc_drop_tail && (next >= enc_post_in || enc_in[next][ENC_USER])) begin
+      if (enc_drop_tail && (next >= enc_post_in || enc_in[next].user)) begin
         next = enc_post_in;
         enc_drop_tail <= 1'b0;
       end
       enc_in_pointer <= next;
-      s_enc_tvalid <= enc_enabled && next < enc_limit && !(source_hold && enc_in[next][ENC_USER]) &&
+      s_enc_tvalid <= enc_enabled && next < enc_limit && !(source_hold && enc_in[next].user) &&
           (reset_trigger || $urandom_range(
           99
       ) < enc_valid_percent);
@@ -376,7 +376,7 @@
 
   function automatic int unsigned enc_line_length(int unsigned block);
     if (block >= num_enc_blocks) return AXIS_OUT_W;
-    return line_n(code_e'(enc_desc[block][1:0]), short_t'(enc_desc[block][24:20]));
+    return line_n(enc_desc[block].desc0.row_code, enc_desc[block].desc0.row_short);
   endfunction
 
   function automatic logic [6:0] channel_value(logic bit_value, logic [7:0] sample);
@@ -403,12 +403,13 @@
         if (enc_out_pointer >= num_enc_out) begin
           $display("error: encoder beat %h after the last expected beat", m_enc_tdata);
           enc_errors <= enc_errors + 1;
-        end else if (m_enc_tdata !== enc_out[enc_out_pointer][63:0] ||
-                     {m_enc_tlast, m_enc_tuser} !== enc_out[enc_out_pointer][65:64]) begin
+        end else if (m_enc_tdata !== enc_out[enc_out_pointer].data ||
+                     {m_enc_tlast, m_enc_tuser} !== {enc_out[enc_out_pointer].last,
+                                                     enc_out[enc_out_pointer].user}) begin
           $display("error: encoder beat %0d: data %h user %b last %b, expected %h user %b last %b",
                    enc_out_pointer, m_enc_tdata, m_enc_tuser, m_enc_tlast,
-                   enc_out[enc_out_pointer][63:0], enc_out[enc_out_pointer][64],
-                   enc_out[enc_out_pointer][65]);
+                   enc_out[enc_out_pointer].data, enc_out[enc_out_pointer].user,
+                   enc_out[enc_out_pointer].last);
           enc_errors <= enc_errors + 1;
         end
         if (m_enc_tlast) enc_blocks_done <= enc_blocks_done + 1;
@@ -424,22 +425,22 @@
           // Lanes past the end of the line get random values and erasure
           // flags, which the formatter must ignore.
           for (int unsigned quarter = 0; quarter < 4; quarter++) begin
-            logic [135:0] beat;
+            llr_record_t beat;
             if (base + 16 * quarter >= length) continue;
             beat = '0;
             for (int unsigned lane = 0; lane < 16; lane++) begin
               int unsigned position;
               position = 16 * quarter + lane;
               if (base + position < length) begin
-                beat[8*lane+:8] = {
+                beat.data[IN_LANE_W*lane+:IN_LANE_W] = {
                   1'b0, channel_value(m_enc_tdata[position], noise[noise_pointer+position])
                 };
               end else begin
-                beat[8*lane+:8] = 8'($urandom);
+                beat.data[IN_LANE_W*lane+:IN_LANE_W] = 8'($urandom);
               end
             end
-            beat[128+KIND_USER] = m_enc_tuser && quarter == 0;
-            beat[128+KIND_LAST] = m_enc_tlast && base + 16 * (quarter + 1) >= length;
+            beat.kind[KIND_USER] = m_enc_tuser && quarter == 0;
+            beat.kind[KIND_LAST] = m_enc_tlast && base + 16 * (quarter + 1) >= length;
             llr_in[llr_available+made] = beat;
             made++;
           end
@@ -460,14 +461,14 @@
   assign llr_first_taken = s_llr_tvalid && s_llr_tready && s_llr_tuser;
   assign llr_marker_cuts = llr_first_taken && llr_in_block;
   assign enc_first_taken = s_enc_tvalid && s_enc_tready && s_enc_tuser;
-  assign enc_framing_event = tb_rst_n && s_enc_tvalid && s_enc_tready && enc_beat[ENC_EVENT];
+  assign enc_framing_event = tb_rst_n && s_enc_tvalid && s_enc_tready && enc_beat.event_beat;
 
   // framing cases, engine activity and llr blocks started
   always @(posedge clk) begin
     if (enc_framing_event) begin
       framing_seen   <= framing_seen + 1;
       framing_settle <= ENC_FRAMING_SETTLE;
-      if (framing_seen < MAX_BLOCKS) framing_tag_seen[framing_seen] <= enc_beat[ENC_EVENT_TAG+:16];
+      if (framing_seen < MAX_BLOCKS) framing_tag_seen[framing_seen] <= enc_beat.event_tag;
     end else if (framing_settle != 0) begin
       framing_settle <= framing_settle - 1;
     end

@@ -49,6 +49,7 @@
       return_end_checks(all_errors);
       hint_end_checks(all_errors, all_checks);
       row_end_checks(all_errors, all_checks);
+      cube_end_checks(all_errors, all_checks);
       if (no_drain_checks != no_drain_blocks()) begin
         $display("error: %0d of %0d marked blocks seen starting", no_drain_checks, no_drain_blocks());
         all_errors++;

@@ -1,24 +1,24 @@
   // vectors
   logic [31:0] plan[PLAN_WORDS];
-  logic [135:0] llr_in[MAX_LLR];
-  logic [159:0] dec_desc[MAX_BLOCKS];
-  logic [127:0] dec_block[MAX_BLOCKS];
+  llr_record_t llr_in[MAX_LLR];
+  dec_desc_words_t dec_desc[MAX_BLOCKS];
+  dec_block_record_t dec_block[MAX_BLOCKS];
   logic [31:0] dec_flags[MAX_BLOCKS];
-  logic [67:0] dec_out[MAX_OUT];
-  logic [ENGINE_ROW_W-1:0] engine_expect[MAX_ENGINE];
-  logic [239:0] refused_rows[MAX_REFUSED];
-  logic [95:0] rate_rows[MAX_RATE_GROUPS];
-  logic [63:0] enc_desc[MAX_BLOCKS];
-  logic [127:0] enc_block[MAX_BLOCKS];
-  logic [ENC_BEAT_W-1:0] enc_in[MAX_ENC];
-  logic [67:0] enc_out[MAX_ENC];
+  dec_out_record_t dec_out[MAX_OUT];
+  engine_record_t engine_expect[MAX_ENGINE];
+  refused_record_t refused_rows[MAX_REFUSED];
+  rate_record_t rate_rows[MAX_RATE_GROUPS];
+  enc_desc_words_t enc_desc[MAX_BLOCKS];
+  enc_block_record_t enc_block[MAX_BLOCKS];
+  enc_in_record_t enc_in[MAX_ENC];
+  enc_out_record_t enc_out[MAX_ENC];
   logic [7:0] noise[MAX_NOISE];
-  logic [159:0] reset_table[MAX_RESETS];
-  logic [127:0] ret_block[MAX_BLOCKS];
-  logic [RET_W+1:0] ret_out[MAX_RET];
-  logic [64:0] dec_hold_table[MAX_BLOCKS];
-  logic [95:0] hint_table[MAX_BLOCKS];
-  logic [63:0] hint_pairs[MAX_HINT_PAIRS];
+  reset_record_t reset_table[MAX_RESETS];
+  ret_block_record_t ret_block[MAX_BLOCKS];
+  ret_out_record_t ret_out[MAX_RET];
+  dec_hold_record_t dec_hold_table[MAX_BLOCKS];
+  hint_block_record_t hint_table[MAX_BLOCKS];
+  hint_pair_record_t hint_pairs[MAX_HINT_PAIRS];
   logic [ROW_MAP_W-1:0] dec_row_map[MAX_BLOCKS];
   logic [ROW_MAP_W-1:0] refused_map[MAX_REFUSED];
 
@@ -53,19 +53,19 @@
   logic [IRQ_W-1:0] irq_enable_setting;
 
   function automatic int unsigned out_start(int unsigned block);
-    return int'(dec_block[block][31:0]);
+    return int'(dec_block[block].out_start);
   endfunction
 
   function automatic int unsigned out_count(int unsigned block);
-    return int'(dec_block[block][63:32]);
+    return int'(dec_block[block].out_count);
   endfunction
 
   function automatic int unsigned engine_start(int unsigned block);
-    return int'(dec_block[block][95:64]);
+    return int'(dec_block[block].engine_start);
   endfunction
 
   function automatic int unsigned engine_count(int unsigned block);
-    return int'(dec_block[block][127:96]);
+    return int'(dec_block[block].engine_count);
   endfunction
 
   function automatic int unsigned engine_block(int unsigned entry);
@@ -76,16 +76,16 @@
   endfunction
 
   function automatic int unsigned enc_in_start(int unsigned block);
-    return int'(enc_block[block][31:0]);
+    return int'(enc_block[block].in_start);
   endfunction
 
   function automatic int unsigned enc_out_start(int unsigned block);
-    return int'(enc_block[block][95:64]);
+    return int'(enc_block[block].out_start);
   endfunction
 
   // 3D blocks send a twelfth status beat, the plane map
   function automatic logic third_block(int unsigned block);
-    return block < num_dec_blocks && dec_desc[block][DESC_DEPTH_CODE+:2] != 2'd0;
+    return block < num_dec_blocks && dec_desc[block].desc2.depth_code != 2'd0;
   endfunction
 
   function automatic int unsigned status_count(int unsigned block);
@@ -97,36 +97,53 @@
     return out_start(block) + out_count(block) - status_count(block);
   endfunction
 
+  // status fields of a decoded block and of single beats
+  function automatic status_beat0_t status_beat0(int unsigned block);
+    return status_beat0_t'(dec_out[status_start(block)].data);
+  endfunction
+
+  function automatic status_beat2_t status_beat2(int unsigned block);
+    return status_beat2_t'(dec_out[status_start(block)+2].data);
+  endfunction
+
+  function automatic logic [BLOCK_ENABLE_W-1:0] enable_cycles(status_beat2_t beat);
+    return beat.enable_cycles;
+  endfunction
+
+  function automatic logic [HINT_COUNT_W-1:0] header_records(hint_header_t header);
+    return header.records;
+  endfunction
+
   // return frame of a block, and the llr beats of the next round and its channel in the loop
   function automatic int unsigned ret_start(int unsigned block);
     if (block >= num_dec_blocks) return num_ret;
-    return int'(ret_block[block][31:0]);
+    return int'(ret_block[block].start);
   endfunction
 
   function automatic int unsigned ret_count(int unsigned block);
-    return int'(ret_block[block][63:32]);
+    return int'(ret_block[block].count);
   endfunction
 
   function automatic logic [31:0] ret_derived(int unsigned block);
-    return ret_block[block][95:64];
+    return ret_block[block].next_round;
   endfunction
 
   function automatic int unsigned ret_channel(int unsigned block);
-    return int'(ret_block[block][127:96]);
+    return int'(ret_block[block].channel);
   endfunction
 
   // decoded output holds: shortest hold, limit for the frame, and full ready outside the hold
   function automatic int unsigned dec_hold_min(int unsigned block);
     if (block >= num_dec_blocks) return 0;
-    return int'(dec_hold_table[block][31:0]);
+    return int'(dec_hold_table[block].shortest);
   endfunction
 
   function automatic int unsigned dec_hold_limit(int unsigned block);
-    return int'(dec_hold_table[block][63:32]);
+    return int'(dec_hold_table[block].limit);
   endfunction
 
   function automatic logic dec_steady(int unsigned block);
-    return block < num_dec_blocks && dec_hold_table[block][64];
+    return block < num_dec_blocks && dec_hold_table[block].steady;
   endfunction
 
   function automatic logic dec_held(int unsigned block);
@@ -150,24 +167,24 @@
 
   // hint list of a block: enable, the hint beats of its take and its flags
   function automatic logic hint_enabled(int unsigned block);
-    return block < num_dec_blocks && dec_desc[block][30];
+    return block < num_dec_blocks && dec_desc[block].desc0.hint_en;
   endfunction
 
   function automatic logic [31:0] hint_flags(int unsigned block);
-    return block < num_dec_blocks ? hint_table[block][63:32] : '0;
+    return block < num_dec_blocks ? hint_table[block].flags : '0;
   endfunction
 
   function automatic logic [31:0] hint_end(int unsigned block);
-    return block < num_dec_blocks ? hint_table[block][31:0] : NONE;
+    return block < num_dec_blocks ? hint_table[block].take_end : NONE;
   endfunction
 
   // row-only blocks, and the blocks that the statistics count as failed
   function automatic logic row_only_block(int unsigned block);
-    return block < num_dec_blocks && dec_desc[block][DESC_ROW_ONLY];
+    return block < num_dec_blocks && dec_desc[block].desc0.row_only;
   endfunction
 
-  function automatic logic status_failed(logic [63:0] beat);
-    return beat[STATUS_ROW_ONLY] ? !beat[STATUS_ROWS_VALID] : !beat[STATUS_SUCCESS];
+  function automatic logic status_failed(status_beat0_t beat);
+    return beat.row_only ? !beat.rows_valid : !beat.success;
   endfunction
 
   function automatic int unsigned dec_out_limit(int unsigned block);
@@ -202,7 +219,7 @@
     int unsigned found;
     found = 0;
     for (int unsigned i = 0; i < num_llr; i++) begin
-      if (llr_in[i][135:128] == KIND_RESET) begin
+      if (llr_in[i].kind == KIND_RESET) begin
         if (found < MAX_RESETS) reset_markers[found] = i;
         found++;
       end
@@ -215,12 +232,12 @@
   // trigger of the next reset, and the blocks that may be pushed before it
   function automatic void pending_reset();
     if (reset_index < num_resets) begin
-      reset_beat = reset_table[reset_index][31:0];
-      reset_stream = 32'(reset_table[reset_index][RESET_STREAM+:8]);
-      reset_apb = reset_table[reset_index][RESET_APB];
-      reset_drain = reset_table[reset_index][RESET_DRAIN];
-      dec_section_end = reset_table[reset_index][RESET_DEC_FIRST+:32];
-      enc_section_end = reset_table[reset_index][RESET_ENC_FIRST+:32];
+      reset_beat = reset_table[reset_index].beat;
+      reset_stream = 32'(reset_table[reset_index].stream);
+      reset_apb = reset_table[reset_index].apb;
+      reset_drain = reset_table[reset_index].drain;
+      dec_section_end = reset_table[reset_index].dec_first;
+      enc_section_end = reset_table[reset_index].enc_first;
     end else begin
       reset_beat = NONE;
       reset_stream = STREAM_LLR;
@@ -256,24 +273,23 @@
     string what;
     for (int unsigned r = 0; r < num_resets; r++) begin
       $display("%s: reset %0d after %s beat %0d, then decoder block %0d and encoder block %0d%s%s%s",
-               test_name, r + 1, stream_name(32'(reset_table[r][RESET_STREAM+:8])),
-               reset_table[r][31:0], reset_table[r][RESET_DEC_FIRST+:32],
-               reset_table[r][RESET_ENC_FIRST+:32],
-               reset_table[r][RESET_TAIL] ? ", cut blocks offered on" : "",
-               reset_table[r][RESET_APB] ? ", during an apb access" : "",
-               reset_table[r][RESET_DRAIN] ? ", once the outputs have drained" : "");
+               test_name, r + 1, stream_name(32'(reset_table[r].stream)),
+               reset_table[r].beat, reset_table[r].dec_first, reset_table[r].enc_first,
+               reset_table[r].tail ? ", cut blocks offered on" : "",
+               reset_table[r].apb ? ", during an apb access" : "",
+               reset_table[r].drain ? ", once the outputs have drained" : "");
       $display("%s: reset %0d with the hint input at beat %0d", test_name, r + 1,
-               reset_table[r][RESET_HINT_LIMIT+:32]);
+               reset_table[r].hint_limit);
     end
     framing = 0;
     for (int unsigned b = 0; b < num_dec_blocks; b++) begin
-      if (!dec_out[status_start(b)][22]) continue;
+      if (!status_beat0(b).framing_error) continue;
       if (dec_flags[b][FLAG_EARLY_TLAST]) what = "early tlast";
       else if (dec_flags[b][FLAG_CUT_BY_TUSER]) what = "start marker inside the block";
       else if (dec_flags[b][FLAG_LONG]) what = "tlast late or missing, surplus beats";
       else what = "tlast missing";
       $display("%s: framing error in decoder block %0d (tag %h), %s", test_name, b,
-               dec_desc[b][63:48], what);
+               dec_desc[b].desc1.tag, what);
       framing++;
     end
     $display("%s: %0d resets and %0d llr framing errors drawn", test_name, num_resets, framing);
@@ -290,7 +306,7 @@
       else if (flags[HINT_CUT]) what = "cut by a header";
       else if (hint_end(b) == NONE) what = "lost before its list is taken";
       else continue;
-      $display("%s: hint list of decoder block %0d (tag %h), %s", test_name, b, dec_desc[b][63:48],
+      $display("%s: hint list of decoder block %0d (tag %h), %s", test_name, b, dec_desc[b].desc1.tag,
                what);
     end
     $display("%s: %0d decoder blocks with hints, %0d hint beats", test_name, framing, num_hint);

@@ -36,7 +36,7 @@ STRESS_WORDS = (
 )
 
 # registered tests: name, seed and simulated cycle budget. Seed 6 draws no reset.
-CI_TESTS = [(f"top_random_{seed}", seed) for seed in (1, 2, 3, 4, 5, 7, 8)]
+CI_TESTS = [(f"top_random_{seed}", seed) for seed in (1, 2, 3, 4, 5, 7, 8, 9)]
 CI_BUDGET = 300000
 REGRESSION_BUDGET = 300000
 SEED_BASE = 0x5EED0000
@@ -47,8 +47,7 @@ HALF_ITER_WEIGHTS = np.array([1, 1, 1, 1, 1, 2, 2, 2, 5]) / 16
 STRIDE_CHOICES = (1, 3, 5, 255)
 # share of blocks with shortened codes, which take the place of unshortened ones within the cycle budget
 SHORT_PROBABILITY = 0.3
-EARLY = 1 << 31
-LLR_GATE = 1 << 30
+EARLY = 1 << vectors.field_low(vectors.ENC_PUSH_FIELDS, "early")
 
 # LLR framing cases and resets come from a generator of their own, so that a seed keeps its blocks
 EVENT_STREAM = 1
@@ -92,6 +91,14 @@ THIRD_PROBABILITY = 0.12
 THIRD_DIMENSIONS = ((0, 0), (0, 1), (0, 2), (0, 3), (0, 4), (1, 8))
 THIRD_ERASURES = ("none", "scattered", "plane", "box")
 THIRD_ERASURE_WEIGHTS = (0.5, 0.25, 0.15, 0.1)
+
+# 3D encoder blocks come from a seventh generator and start at seed 9, so that
+# seeds 1 to 8 keep every block. A 3D encoder block takes the place of a drawn
+# encoder block other than the first, with a shape drawn as for the decoder and
+# its own user data.
+ENCODER_THIRD_STREAM = 6
+ENCODER_THIRD_FIRST_SEED = 9
+ENCODER_THIRD_PROBABILITY = 0.4
 
 
 def estimate_cycles(desc, rates):
@@ -226,6 +233,23 @@ def third_block(third, desc):
         z, r, c = (int(third.integers(0, length - 3)) for length in (n_d, n_c, n_r))
         erased[z : z + 4, r : r + 4, c : c + 4] = True
     return soft, erased, kind
+
+
+def third_encoder(generator, enc_desc):
+    """User data and descriptor of a 3D encoder block of a drawn shape, which
+    keeps the tag of the drawn 2D descriptor."""
+    while True:
+        dimensions = [THIRD_DIMENSIONS[int(index)] for index in generator.integers(0, len(THIRD_DIMENSIONS), 3)]
+        lengths = [vectors.line_length(code, short) for code, short in dimensions]
+        if np.prod(lengths) <= vectors.MAX_POSITIONS:
+            break
+    (row_code, row_short), (col_code, col_short), (depth_parent, depth_short) = dimensions
+    desc = dict(enc_desc, row_code=row_code, row_short=row_short, col_code=col_code, col_short=col_short,
+                depth_code=depth_parent + 1, depth_short=depth_short, offset=int(generator.integers(0, 256)))
+    desc["stride"] = vectors.stride_3d(generator, desc)
+    assert vectors.refusal(desc, decoder=False) == 0 and not model.push_refusals(desc, decoder=False), desc
+    user = generator.integers(0, 2, vectors.user_array_shape(desc)).astype(np.uint8)
+    return user, desc
 
 
 def random_erasures(rng, desc):
@@ -425,6 +449,9 @@ def case_random(name, seed, budget, registered=False):
     hints = np.random.default_rng([SEED_BASE + seed, HINT_STREAM])
     rows = np.random.default_rng([SEED_BASE + seed, ROW_STREAM]) if seed >= ROW_FIRST_SEED else None
     third = np.random.default_rng([SEED_BASE + seed, THIRD_STREAM]) if seed >= THIRD_FIRST_SEED else None
+    encoder_third = None
+    if seed >= ENCODER_THIRD_FIRST_SEED:
+        encoder_third = np.random.default_rng([SEED_BASE + seed, ENCODER_THIRD_STREAM])
     case = vectors.Case(name)
     low, high = random_rates(rng)
     mean_rates = [(a + b) // 2 for a, b in zip(low, high)]
@@ -466,6 +493,8 @@ def case_random(name, seed, budget, registered=False):
         stride = allowed_stride(rng, 2 * int(rng.integers(0, 128)) + 1, n_c)
         tag = int(tags[63 - index])
         enc_desc = vectors.enc_descriptor(row_code, col_code, tag, stride, int(rng.integers(0, 256)), **shortening)
+        if encoder_third is not None and index and encoder_third.random() < ENCODER_THIRD_PROBABILITY:
+            user, enc_desc = third_encoder(encoder_third, enc_desc)
         encoders.append((user, enc_desc))
 
     # sections between resets, each with at least two decoder blocks
@@ -553,7 +582,7 @@ def case_random(name, seed, budget, registered=False):
         for _ in range(encoder_blocks)
     ]
     for block, beat in gates.items():
-        case.enc_push_delays[block] = LLR_GATE | beat
+        case.enc_push_delays[block] = vectors.pack(vectors.ENC_PUSH_FIELDS, {"early": 0, "llr_gate": 1, "beat": beat})
     results = case.dec_results
     summary = " ".join(
         f"{mode_name(desc)}:{result.half_iters}{vectors.outcome(result)}:{kind}"
@@ -569,6 +598,8 @@ def case_random(name, seed, budget, registered=False):
     rows_text = f", {row_blocks} row-only blocks" if rows is not None else ""
     if third is not None:
         rows_text += f", {sum(1 for desc in case.dec_descs if vectors.is_3d(desc))} 3D blocks"
+    if encoder_third is not None:
+        rows_text += f", {sum(1 for desc in case.enc_descs if vectors.is_3d(desc))} 3D encoder blocks"
     print(f"{name}: seed {seed}, about {used} cycles, {len(case.resets)} resets ({hint_resets} on the hint input), "
           f"{framing} framing errors, {frames} return frames, {hinted} blocks hinted, {hint_framing} hint framing "
           f"errors, {mismatches} hint mismatches{rows_text}, {summary}")
@@ -579,6 +610,10 @@ def case_random(name, seed, budget, registered=False):
             assert any(results[block].row_only for block in checked), f"{name} sends no row-only block for sure"
         if third is not None:
             assert any(vectors.is_3d(case.dec_descs[block]) for block in checked), f"{name} sends no 3D block for sure"
+        if encoder_third is not None:
+            # every encoder block after the last reset is sent
+            last_section = case.enc_descs[case.enc_first_after_reset :]
+            assert any(vectors.is_3d(desc) for desc in last_section), f"{name} sends no 3D encoder block for sure"
     markers = sum(1 for block in checked if kinds[block].endswith("/start_marker"))
     return case, markers
 
@@ -636,7 +671,8 @@ def write_case(case, folder):
     case.write(path)
     header = f"generated by dv/tb/write_random.py for {case.name}"
     model.write_memh(os.path.join(path, "stress.hex"), [case.stress[name] for name in STRESS_WORDS], 32, header)
-    model.write_memh(os.path.join(path, "enc_push.hex"), case.enc_push_delays or [NONE], 32, header)
+    model.write_memh(os.path.join(path, "enc_push.hex"), case.enc_push_delays or [NONE],
+                     vectors.record_bits(vectors.ENC_PUSH_FIELDS), header)
 
 
 def write_random(folder, name, seed, budget, registered, shortening_off=False):

@@ -17,12 +17,6 @@ import vx_model as model  # noqa: E402
 NONE = 0xFFFFFFFF
 BLOCK_BUDGET = 7587
 CHANNEL_SCALE = 8
-ENGINE_BITS = model.NUM_ENGINES * (model.LANES + model.LANES * 6)
-# engine beat rows: the sixteen engine outputs, then the engines that must be valid and the dimension
-ENGINE_MASK_SHIFT = ENGINE_BITS
-ENGINE_COLUMN_SHIFT = ENGINE_BITS + model.NUM_ENGINES
-ENGINE_DEPTH_SHIFT = ENGINE_BITS + model.NUM_ENGINES + 1
-ENGINE_ROW_BITS = ENGINE_BITS + 32
 SHORT_UNIT = 8
 ODD_PRIMES = (3, 5, 7, 11, 13, 17, 19, 23, 29, 31)
 
@@ -372,6 +366,87 @@ def enc_descriptor(row_code, col_code, tag, stride=1, offset=0, row_short=0, col
             "row_short": row_short, "col_short": col_short}
 
 
+# Record layouts of the vector files and of the descriptor registers, each
+# field as (name, bits) from the top bit down, the same list as the packed
+# structs of the testbench. Reserved fields are written as 0.
+ENGINE_EXT_BITS = 6
+DEC_DESC0_FIELDS = (
+    ("row_only", 1), ("hint_en", 1), ("col_short", 5), ("row_short", 5), ("return_en", 1), ("reduce_en", 1),
+    ("skip_en", 1), ("early_term_en", 1), ("reserved_15", 1), ("reduced_p", 3), ("reserved_11", 1), ("p", 3),
+    ("max_half_iters", 4), ("col_code", 2), ("row_code", 2),
+)
+DESC_INTERLEAVE_FIELDS = (("tag", 16), ("offset", 8), ("stride", 8))
+DEC_DESC2_FIELDS = (
+    ("depth_code", 2), ("reserved_29", 1), ("tracks_minus_one", 5), ("reserved_23", 3), ("skip_threshold", 5),
+    ("reserved_15", 1), ("depth_short", 5), ("reduce_threshold", 10),
+)
+DEC_DESC_WORDS_FIELDS = (("desc4", 32), ("desc3", 32), ("desc2", 32), ("desc1", 32), ("desc0", 32))
+ENC_DESC0_FIELDS = (
+    ("depth_code", 2), ("col_short", 5), ("row_short", 5), ("reserved_19", 5), ("depth_short", 5),
+    ("reserved_9", 6), ("col_code", 2), ("row_code", 2),
+)
+ENC_DESC_WORDS_FIELDS = (("desc1", 32), ("desc0", 32))
+LLR_FIELDS = (("kind", 8), ("data", 128))
+DEC_BLOCK_FIELDS = (("engine_count", 32), ("engine_start", 32), ("out_count", 32), ("out_start", 32))
+DEC_OUT_FIELDS = (("reserved_67", 1), ("last", 1), ("user", 2), ("data", 64))
+ENGINE_OUT_FIELDS = (("decision", model.LANES), ("ext", model.LANES * ENGINE_EXT_BITS))
+ENGINE_FIELDS = (
+    ("reserved_927", 14), ("depth", 1), ("column", 1), ("valid", model.NUM_ENGINES),
+    ("engine", model.NUM_ENGINES * (model.LANES + model.LANES * ENGINE_EXT_BITS)),
+)
+ENC_BLOCK_FIELDS = (("out_count", 32), ("out_start", 32), ("in_count", 32), ("in_start", 32))
+ENC_IN_FIELDS = (("event_tag", 16), ("reserved_67", 1), ("event_beat", 1), ("last", 1), ("user", 1), ("data", 64))
+ENC_OUT_FIELDS = (("reserved_67", 2), ("last", 1), ("user", 1), ("data", 64))
+RESET_FIELDS = (
+    ("hint_limit", 32), ("enc_first", 32), ("dec_first", 32), ("reserved_63", 21), ("drain", 1), ("apb", 1),
+    ("tail", 1), ("stream", 8), ("beat", 32),
+)
+RET_BLOCK_FIELDS = (("channel", 32), ("next_round", 32), ("count", 32), ("start", 32))
+RET_OUT_FIELDS = (("last", 1), ("user", 1), ("data", 128))
+DEC_HOLD_FIELDS = (("steady", 1), ("limit", 32), ("shortest", 32))
+HINT_IN_FIELDS = (("delay", 24), ("marks", 6), ("last", 1), ("user", 1), ("data", 64))
+HINT_BLOCK_FIELDS = (("start", 32), ("flags", 32), ("take_end", 32))
+HINT_PAIR_FIELDS = (("plain", 32), ("hinted", 32))
+REFUSED_FIELDS = (("error", 8), ("reasons", 4), ("kind", 4), ("enc", 64), ("dec", 160))
+RATE_FIELDS = (("estimate", 32), ("user_bits", 32), ("count", 16), ("first", 16))
+ENC_PUSH_FIELDS = (("early", 1), ("llr_gate", 1), ("beat", 30))
+
+
+def record_bits(fields):
+    return sum(width for _, width in fields)
+
+
+def field_low(fields, name):
+    """Lowest bit of a field in its record."""
+    low = record_bits(fields)
+    for field, width in fields:
+        low -= width
+        if field == name:
+            return low
+    raise KeyError(name)
+
+
+def pack(fields, values):
+    """One record from its field values."""
+    row = 0
+    for name, width in fields:
+        value = 0 if name.startswith("reserved") else int(values[name])
+        assert 0 <= value < 1 << width, (name, value)
+        row = row << width | value
+    return row
+
+
+ENGINE_OUT_BITS = record_bits(ENGINE_OUT_FIELDS)
+ENGINE_DECISION_LOW = field_low(ENGINE_OUT_FIELDS, "decision")
+DEC_OPTIONAL = {"return_en": 0, "row_short": 0, "col_short": 0, "hint_en": 0, "row_only": 0, "tracks_minus_one": 0,
+                "depth_short": 0, "depth_code": 0}
+ENC_OPTIONAL = {"row_short": 0, "col_short": 0, "depth_short": 0, "depth_code": 0}
+
+
+def scale_word(table):
+    return sum(value << (4 * h) for h, value in enumerate(table))
+
+
 def row_map_word(desc):
     """DEC_ROW_MAP7 to DEC_ROW_MAP0 as one word, 0 for a block that is not row-only."""
     if not row_only(desc):
@@ -380,41 +455,31 @@ def row_map_word(desc):
     return sum(word << (32 * index) for index, word in enumerate(words))
 
 
-def shortening_bits(desc):
-    return desc.get("row_short", 0) << 20 | desc.get("col_short", 0) << 25
-
-
 def dec_registers(desc):
-    desc0 = (
-        desc["row_code"]
-        | desc["col_code"] << 2
-        | desc["max_half_iters"] << 4
-        | desc["p"] << 8
-        | desc["reduced_p"] << 12
-        | desc["early_term_en"] << 16
-        | desc["skip_en"] << 17
-        | desc["reduce_en"] << 18
-        | desc.get("return_en", 0) << 19
-        | shortening_bits(desc)
-        | desc.get("hint_en", 0) << 30
-        | desc.get("row_only", 0) << 31
-    )
-    desc1 = desc["stride"] | desc["offset"] << 8 | desc["tag"] << 16
-    desc2 = desc["reduce_threshold"] | desc["skip_threshold"] << 16 | desc.get("tracks_minus_one", 0) << 24
-    desc2 |= desc.get("depth_short", 0) << 10 | desc.get("depth_code", 0) << 30
-    desc3 = sum(value << (4 * h) for h, value in enumerate(desc["alpha_table"]))
-    desc4 = sum(value << (4 * h) for h, value in enumerate(desc["beta_table"]))
-    registers = [desc0, desc1, desc2, desc3, desc4]
+    values = {**DEC_OPTIONAL, **desc}
+    registers = [
+        pack(DEC_DESC0_FIELDS, values),
+        pack(DESC_INTERLEAVE_FIELDS, values),
+        pack(DEC_DESC2_FIELDS, values),
+        scale_word(desc["alpha_table"]),
+        scale_word(desc["beta_table"]),
+    ]
     if desc["row_code"] < 3 and desc["col_code"] < 3 and desc["max_half_iters"] <= 8:
         assert registers == model.dec_descriptor_registers(desc), desc
     return registers
 
 
 def enc_registers(desc):
-    desc0 = desc["row_code"] | desc["col_code"] << 2 | shortening_bits(desc)
-    desc0 |= desc.get("depth_short", 0) << 10 | desc.get("depth_code", 0) << 30
-    desc1 = desc["stride"] | desc["offset"] << 8 | desc["tag"] << 16
-    return [desc0, desc1]
+    values = {**ENC_OPTIONAL, **desc}
+    return [pack(ENC_DESC0_FIELDS, values), pack(DESC_INTERLEAVE_FIELDS, values)]
+
+
+def dec_desc_row(desc):
+    return pack(DEC_DESC_WORDS_FIELDS, dict(zip(("desc0", "desc1", "desc2", "desc3", "desc4"), dec_registers(desc))))
+
+
+def enc_desc_row(desc):
+    return pack(ENC_DESC_WORDS_FIELDS, dict(zip(("desc0", "desc1"), enc_registers(desc))))
 
 
 def sigma_for(row_code, col_code, ebn0_db, row_short=0, col_short=0):
@@ -512,12 +577,14 @@ def engine_words(result):
             extrinsics = np.concatenate([extrinsics, np.zeros((padded - lines, length), dtype=extrinsics.dtype)])
         present = present.reshape(groups, model.NUM_ENGINES)
         engine_masks = [sum(1 << int(engine) for engine in np.flatnonzero(row)) for row in present]
-        lane_masks = [sum(((1 << 56) - 1) << (56 * int(engine)) for engine in np.flatnonzero(row)) for row in present]
+        engine_mask = (1 << ENGINE_OUT_BITS) - 1
+        lane_masks = [sum(engine_mask << (ENGINE_OUT_BITS * int(engine)) for engine in np.flatnonzero(row)) for row in present]
         shape = (groups, model.NUM_ENGINES, length // model.LANES, model.LANES)
         ext = (extrinsics.astype(np.int64) & 0x3F).astype(np.uint64).reshape(shape)
         bits = decisions.astype(np.uint64).reshape(shape)
-        shifts = (6 * lanes).astype(np.uint64)
-        lane_bits = (ext << shifts).sum(axis=3) | (bits << (48 + lanes).astype(np.uint64)).sum(axis=3)
+        shifts = (ENGINE_EXT_BITS * lanes).astype(np.uint64)
+        decision_shifts = (ENGINE_DECISION_LOW + lanes).astype(np.uint64)
+        lane_bits = (ext << shifts).sum(axis=3) | (bits << decision_shifts).sum(axis=3)
 
         # 56 bits of each engine, engine 0 lowest, as seven bytes each
         ordered = np.ascontiguousarray(lane_bits.transpose(0, 2, 1)).astype("<u8")
@@ -529,7 +596,8 @@ def engine_words(result):
                 continue
             word = int.from_bytes(raw[size * index : size * (index + 1)], "little")
             word &= lane_masks[group]
-            words.append(word | engine_masks[group] << ENGINE_MASK_SHIFT | int(column) << ENGINE_COLUMN_SHIFT)
+            fields = {"depth": 0, "column": int(column), "valid": engine_masks[group], "engine": word}
+            words.append(pack(ENGINE_FIELDS, fields))
     return words
 
 
@@ -579,12 +647,14 @@ def engine_words_3d(result, desc):
         beats = decisions.shape[1] // model.LANES
         ext = (extrinsics.astype(np.int64) & 0x3F).astype(np.uint64).reshape(-1, beats, model.LANES)
         bits = decisions.astype(np.uint64).reshape(-1, beats, model.LANES)
-        values = (ext << (6 * lanes).astype(np.uint64)).sum(axis=2) | (bits << (48 + lanes).astype(np.uint64)).sum(axis=2)
+        values = (ext << (ENGINE_EXT_BITS * lanes).astype(np.uint64)).sum(axis=2) | (
+            bits << (ENGINE_DECISION_LOW + lanes).astype(np.uint64)
+        ).sum(axis=2)
         grid = np.zeros((slots, beats, model.NUM_ENGINES), dtype="<u8")
         grid[slot, :, engine] = values
         present = np.zeros((slots, model.NUM_ENGINES), dtype=bool)
         present[slot, engine] = True
-        flag = {"row": 0, "col": 1 << ENGINE_COLUMN_SHIFT, "depth": 1 << ENGINE_DEPTH_SHIFT}[dimension]
+        flags = {"column": int(dimension == "col"), "depth": int(dimension == "depth")}
         raw = grid.view(np.uint8).reshape(slots, beats, model.NUM_ENGINES, 8)[..., :7].tobytes()
         size = 7 * model.NUM_ENGINES
         for group in range(slots):
@@ -592,7 +662,7 @@ def engine_words_3d(result, desc):
             for beat in range(beats):
                 index = group * beats + beat
                 word = int.from_bytes(raw[size * index : size * (index + 1)], "little")
-                words.append(word | mask << ENGINE_MASK_SHIFT | flag)
+                words.append(pack(ENGINE_FIELDS, {**flags, "valid": mask, "engine": word}))
     return words
 
 
@@ -1052,7 +1122,7 @@ class Case:
             if index in self.hint_bound:
                 assert take is not None and take["beats_taken"], (self.name, index)
                 flags |= HINT_BOUND
-            rows.append(end | flags << 32 | start << 64)
+            rows.append(pack(HINT_BLOCK_FIELDS, {"take_end": end, "flags": flags, "start": start}))
         return rows
 
     def write(self, folder):
@@ -1070,8 +1140,10 @@ class Case:
                 words = engine_words_3d(result, desc)
             else:
                 words = engine_words(result)
-            table.append(len(out_words) | len(beats) << 32 | len(engine) << 64 | len(words) << 96)
-            out_words.extend(beat["tdata"] | (beat["tuser"] | beat["tlast"] << 2) << 64 for beat in beats)
+            table.append({"out_start": len(out_words), "out_count": len(beats), "engine_start": len(engine),
+                          "engine_count": len(words)})
+            out_words.extend(pack(DEC_OUT_FIELDS, {"data": beat["tdata"], "user": beat["tuser"], "last": beat["tlast"]})
+                             for beat in beats)
             engine.extend(words)
 
         # return frames, and for a loop the llr beats of the next round and of its channel block
@@ -1084,23 +1156,24 @@ class Case:
                 target, source = self.loop_links[index]
                 assert beats, (self.name, index)
                 derived, channel = self.block_llr_start[target], self.block_llr_start[source]
-            ret_table.append(len(ret_words) | len(beats) << 32 | derived << 64 | channel << 96)
-            ret_words.extend(beat["tdata"] | (beat["tuser"] | beat["tlast"] << 1) << 128 for beat in beats)
+            ret_table.append({"start": len(ret_words), "count": len(beats), "next_round": derived, "channel": channel})
+            ret_words.extend(pack(RET_OUT_FIELDS, {"data": beat["tdata"], "user": beat["tuser"], "last": beat["tlast"]})
+                             for beat in beats)
 
         # a hold outlasts the frame that the block would send, and ends in an error past its limit
         hold_rows = []
         for index, desc in enumerate(self.dec_descs):
-            row = int(index in self.dec_steady) << 64
+            row = {"steady": int(index in self.dec_steady), "limit": 0, "shortest": 0}
             if index in self.dec_holds:
                 beats = llr_block_beats(desc)
-                row |= (beats + 64) | (2 * beats + 3000) << 32
-            hold_rows.append(row)
+                row.update(shortest=beats + 64, limit=2 * beats + 3000)
+            hold_rows.append(pack(DEC_HOLD_FIELDS, row))
 
         enc_table = []
         out_start = 0
         for desc, (in_start, in_count) in zip(self.enc_descs, self.enc_in_blocks):
             out_count = enc_out_beat_count(desc)
-            enc_table.append(in_start | in_count << 32 | out_start << 64 | out_count << 96)
+            enc_table.append(dict(in_start=in_start, in_count=in_count, out_start=out_start, out_count=out_count))
             out_start += out_count
         assert out_start == len(self.enc_out)
         assert sum(count for _, count in self.enc_in_blocks) <= len(self.enc_in)
@@ -1117,17 +1190,17 @@ class Case:
                 beat = self.block_llr_start[block] + offset
                 assert beat < reset["marker"], (self.name, reset)
             elif stream == STREAM_DEC_OUT:
-                beat = (table[block] & NONE) + offset
-                assert offset < table[block] >> 32 & NONE, (self.name, reset)
+                beat = table[block]["out_start"] + offset
+                assert offset < table[block]["out_count"], (self.name, reset)
             elif stream == STREAM_RET:
-                beat = (ret_table[block] & NONE) + offset
-                assert offset < ret_table[block] >> 32 & NONE, (self.name, reset)
+                beat = ret_table[block]["start"] + offset
+                assert offset < ret_table[block]["count"], (self.name, reset)
             elif stream == STREAM_ENC_IN:
-                beat = (enc_table[block] & NONE) + offset
-                assert offset < enc_table[block] >> 32 & NONE, (self.name, reset)
+                beat = enc_table[block]["in_start"] + offset
+                assert offset < enc_table[block]["in_count"], (self.name, reset)
             else:
-                beat = (enc_table[block] >> 64 & NONE) + offset
-                assert offset < enc_table[block] >> 96, (self.name, reset)
+                beat = enc_table[block]["out_start"] + offset
+                assert offset < enc_table[block]["out_count"], (self.name, reset)
             if stream == STREAM_HINT:
                 pass
             elif stream in (STREAM_LLR, STREAM_DEC_OUT, STREAM_RET):
@@ -1135,10 +1208,10 @@ class Case:
             else:
                 assert enc_first <= block < reset["enc_first"], (self.name, reset)
             dec_first, enc_first = reset["dec_first"], reset["enc_first"]
-            reset_rows.append(
-                beat | stream << 32 | reset["tail"] << 40 | reset["apb"] << 41 | reset["drain"] << 42
-                | dec_first << 64 | enc_first << 96 | hint_limit << 128
-            )
+            reset_rows.append(pack(RESET_FIELDS, {
+                "beat": beat, "stream": stream, "tail": reset["tail"], "apb": reset["apb"], "drain": reset["drain"],
+                "dec_first": dec_first, "enc_first": enc_first, "hint_limit": hint_limit,
+            }))
 
         flags = []
         previous = None
@@ -1219,70 +1292,77 @@ class Case:
         assert self.hint_bound_min <= len(self.hint_bound), self.name
         model.write_memh(os.path.join(folder, "plan.hex"), [plan[name] for name in PLAN_WORDS], 32, header)
         model.write_memh(
-            os.path.join(folder, "llr_in.hex"), [kind << 128 | data for kind, data in self.llr] or [0], 136, header
+            os.path.join(folder, "llr_in.hex"),
+            [pack(LLR_FIELDS, {"kind": kind, "data": data}) for kind, data in self.llr] or [0],
+            record_bits(LLR_FIELDS),
+            header,
         )
-        dec_descs = []
-        for desc in self.dec_descs:
-            registers = dec_registers(desc)
-            dec_descs.append(sum(value << (32 * i) for i, value in enumerate(registers)))
-        model.write_memh(os.path.join(folder, "dec_desc.hex"), dec_descs, 160, header)
+        dec_descs = [dec_desc_row(desc) for desc in self.dec_descs]
+        model.write_memh(os.path.join(folder, "dec_desc.hex"), dec_descs, record_bits(DEC_DESC_WORDS_FIELDS), header)
         model.write_memh(os.path.join(folder, "dec_row_map.hex"), [row_map_word(desc) for desc in self.dec_descs],
                          model.MAX_ROWS, header)
-        model.write_memh(os.path.join(folder, "reset.hex"), reset_rows or [0], 160, header)
-        model.write_memh(os.path.join(folder, "dec_block.hex"), table, 128, header)
+        model.write_memh(os.path.join(folder, "reset.hex"), reset_rows or [0], record_bits(RESET_FIELDS), header)
+        model.write_memh(os.path.join(folder, "dec_block.hex"), [pack(DEC_BLOCK_FIELDS, row) for row in table],
+                         record_bits(DEC_BLOCK_FIELDS), header)
         model.write_memh(os.path.join(folder, "dec_flags.hex"), flags, 32, header)
-        model.write_memh(os.path.join(folder, "ret_block.hex"), ret_table or [0], 128, header)
-        model.write_memh(os.path.join(folder, "ret_out.hex"), ret_words or [0], 130, header)
-        model.write_memh(os.path.join(folder, "dec_hold.hex"), hold_rows or [0], 65, header)
-        model.write_memh(os.path.join(folder, "enc_block.hex"), enc_table or [0], 128, header)
-        model.write_memh(os.path.join(folder, "dec_out.hex"), out_words, 68, header)
-        model.write_memh(os.path.join(folder, "engine.hex"), engine or [0], ENGINE_ROW_BITS, header)
-        enc_descs = [registers[0] | registers[1] << 32 for registers in map(enc_registers, self.enc_descs)]
-        model.write_memh(os.path.join(folder, "enc_desc.hex"), enc_descs or [0], 64, header)
+        ret_rows = [pack(RET_BLOCK_FIELDS, row) for row in ret_table]
+        model.write_memh(os.path.join(folder, "ret_block.hex"), ret_rows or [0], record_bits(RET_BLOCK_FIELDS), header)
+        model.write_memh(os.path.join(folder, "ret_out.hex"), ret_words or [0], record_bits(RET_OUT_FIELDS), header)
+        model.write_memh(os.path.join(folder, "dec_hold.hex"), hold_rows or [0], record_bits(DEC_HOLD_FIELDS), header)
+        enc_rows = [pack(ENC_BLOCK_FIELDS, row) for row in enc_table]
+        model.write_memh(os.path.join(folder, "enc_block.hex"), enc_rows or [0], record_bits(ENC_BLOCK_FIELDS), header)
+        model.write_memh(os.path.join(folder, "dec_out.hex"), out_words, record_bits(DEC_OUT_FIELDS), header)
+        model.write_memh(os.path.join(folder, "engine.hex"), engine or [0], record_bits(ENGINE_FIELDS), header)
+        enc_descs = [enc_desc_row(desc) for desc in self.enc_descs]
+        model.write_memh(os.path.join(folder, "enc_desc.hex"), enc_descs or [0], record_bits(ENC_DESC_WORDS_FIELDS),
+                         header)
         model.write_memh(
             os.path.join(folder, "enc_in.hex"),
             [
-                beat["tdata"] | (beat["tuser"] | beat["tlast"] << 1 | beat.get("event", 0) << 2) << 64
-                | beat.get("event_tag", 0) << 68
+                pack(ENC_IN_FIELDS, {"data": beat["tdata"], "user": beat["tuser"], "last": beat["tlast"],
+                                     "event_beat": beat.get("event", 0), "event_tag": beat.get("event_tag", 0)})
                 for beat in self.enc_in
             ]
             or [0],
-            84,
+            record_bits(ENC_IN_FIELDS),
             header,
         )
         model.write_memh(
             os.path.join(folder, "enc_out.hex"),
-            [beat["tdata"] | (beat["tuser"] | beat["tlast"] << 1) << 64 for beat in self.enc_out] or [0],
-            68,
+            [pack(ENC_OUT_FIELDS, {"data": beat["tdata"], "user": beat["tuser"], "last": beat["tlast"]})
+             for beat in self.enc_out] or [0],
+            record_bits(ENC_OUT_FIELDS),
             header,
         )
         model.write_memh(os.path.join(folder, "noise.hex"), [value & 0xFF for value in self.noise] or [0], 8, header)
         refused_rows = []
         for kind, desc, reasons in self.refused:
+            row = {"kind": kind, "reasons": reasons, "dec": 0, "enc": 0}
             if kind == REFUSED_DECODER:
-                registers = dec_registers(desc)
-                words, bits = sum(value << (32 * i) for i, value in enumerate(registers)), ERROR_DEC_INVALID
+                row.update(dec=dec_desc_row(desc), error=ERROR_DEC_INVALID)
             else:
-                registers = enc_registers(desc)
-                words, bits = (registers[0] | registers[1] << 32) << 160, ERROR_ENC_INVALID
-            refused_rows.append(words | kind << 224 | reasons << 228 | bits << 232)
-        model.write_memh(os.path.join(folder, "refused.hex"), refused_rows or [0], 240, header)
+                row.update(enc=enc_desc_row(desc), error=ERROR_ENC_INVALID)
+            refused_rows.append(pack(REFUSED_FIELDS, row))
+        model.write_memh(os.path.join(folder, "refused.hex"), refused_rows or [0], record_bits(REFUSED_FIELDS), header)
         refused_maps = [row_map_word(desc) if kind == REFUSED_DECODER else 0 for kind, desc, _ in self.refused]
         model.write_memh(os.path.join(folder, "refused_map.hex"), refused_maps or [0], model.MAX_ROWS, header)
         model.write_memh(
             os.path.join(folder, "hint_in.hex"),
-            [beat["tdata"] | (beat["tuser"] | beat["tlast"] << 1 | beat["marks"] << 2) << 64
-             | beat["delay"] << 72 for beat in self.hint] or [0],
-            96,
+            [pack(HINT_IN_FIELDS, {"data": beat["tdata"], "user": beat["tuser"], "last": beat["tlast"],
+                                   "marks": beat["marks"], "delay": beat["delay"]}) for beat in self.hint] or [0],
+            record_bits(HINT_IN_FIELDS),
             header,
         )
-        model.write_memh(os.path.join(folder, "hint_block.hex"), self.hint_rows() or [0], 96, header)
-        model.write_memh(os.path.join(folder, "hint_pair.hex"),
-                         [first | second << 32 for first, second in self.hint_pairs] or [0], 64, header)
+        model.write_memh(os.path.join(folder, "hint_block.hex"), self.hint_rows() or [0],
+                         record_bits(HINT_BLOCK_FIELDS), header)
+        pair_rows = [pack(HINT_PAIR_FIELDS, {"hinted": hinted, "plain": plain}) for hinted, plain in self.hint_pairs]
+        model.write_memh(os.path.join(folder, "hint_pair.hex"), pair_rows or [0], record_bits(HINT_PAIR_FIELDS), header)
+        # a rate group's figure holds the user bits in its low word and the schedule estimate above
         rate_rows = []
         for first, count, figure in self.rate_groups:
-            rate_rows.append(first | count << 16 | figure << 32)
-        model.write_memh(os.path.join(folder, "rate.hex"), rate_rows or [0], 96, header)
+            rate_rows.append(pack(RATE_FIELDS, {"first": first, "count": count, "user_bits": figure & NONE,
+                                                "estimate": figure >> 32}))
+        model.write_memh(os.path.join(folder, "rate.hex"), rate_rows or [0], record_bits(RATE_FIELDS), header)
         summary = ", ".join(f"{result.tag:04x}:{result.half_iters}{outcome(result)}" for result in self.dec_results[:40])
         if len(self.dec_results) > 40:
             failed = sum(1 for result in self.dec_results if model.counts_failed(result))
@@ -4255,6 +4335,169 @@ def case_3d_rate():
     return case
 
 
+def missing_positions(beats, desc):
+    """Positions of a block that its beats up to an early end do not bring,
+    counted from the line layout alone."""
+    n_r = array_shape(desc)[-1]
+    per_line = line_in_beats(desc)
+    lines, partial = divmod(len(beats), per_line)
+    brought = lines * n_r + min(partial * model.IN_LANES, n_r)
+    return int(np.prod(array_shape(desc))) - brought
+
+
+def case_3d_framing():
+    """Short, cut, long and unended 3D blocks, each followed by a block without a framing case."""
+    rng = np.random.default_rng(3114)
+    case = Case("top_3d_framing")
+    tag = 0x4000
+
+    def block_beats(desc):
+        _, codeword = desc_codeword(desc, rng)
+        soft = noisy_soft(codeword, desc_sigma(desc, 4.0), rng)
+        case.block_llr_start.append(len(case.llr))
+        case.dec_descs.append(desc)
+        return llr_beats(soft, np.zeros(soft.shape, dtype=bool), desc, case.garbage)
+
+    def stray(count):
+        return [{"tdata": int(rng.integers(0, 1 << 62)) << 64, "tuser": 0, "tlast": 0} for _ in range(count)]
+
+    # early tlast in the middle of a line, twenty lines before the end
+    desc = descriptor_3d("40x40x40", tag, rng)
+    beats = block_beats(desc)
+    short = beats[: len(beats) - 20 * line_in_beats(desc) - 2]
+    short[-1]["tlast"] = 1
+    case.add_llr_beats(short)
+    missing = [missing_positions(short, desc)]
+    add_noisy(case, dec_descriptor(0, 0, tag + 1, stride=5, offset=7), 4.5, rng)
+
+    # start marker in the middle of a line, half way through the block
+    desc = descriptor_3d("48x40x32", tag + 2, rng)
+    beats = block_beats(desc)
+    cut = beats[: len(beats) // 2 + 1]
+    case.add_llr_beats(cut)
+    missing.append(missing_positions(cut, desc))
+    add_3d(case, descriptor_3d("64x32x32", tag + 3, rng), 4.0, rng, success=True)
+
+    # long block, surplus beats end with tlast, then stray beats
+    desc = descriptor_3d("32x32x64", tag + 4, rng)
+    beats = block_beats(desc)
+    beats[-1]["tlast"] = 0
+    surplus = stray(12)
+    surplus[-1]["tlast"] = 1
+    case.add_llr_beats(beats + surplus + stray(3))
+    add_noisy(case, short_descriptor(rng, 1, 2, 3, 5, tag + 5, p=4), 4.5, rng)
+
+    # missing tlast, right before the next start marker
+    desc = descriptor_3d("40x40x40", tag + 6, rng)
+    beats = block_beats(desc)
+    beats[-1]["tlast"] = 0
+    case.add_llr_beats(beats)
+    add_3d(case, descriptor_3d("48x40x32", tag + 7, rng), 4.0, rng, success=True)
+
+    # early tlast after one line and one beat, an erasure overload
+    desc = descriptor_3d("64x32x32", tag + 8, rng)
+    short = block_beats(desc)[: line_in_beats(desc) + 1]
+    short[-1]["tlast"] = 1
+    case.add_llr_beats(short)
+    missing.append(missing_positions(short, desc))
+    add_noisy(case, dec_descriptor(1, 1, tag + 9, stride=3, offset=11), 4.5, rng)
+    case.decode_stream()
+
+    results = case.dec_results
+    assert [result.framing_error for result in results] == [True, False] * 5
+    framed = [case.block_framing[index] for index in range(0, 10, 2)]
+    assert framed == [FLAG_EARLY_TLAST, FLAG_CUT_BY_TUSER, FLAG_LONG, FLAG_MISSING_TLAST, FLAG_EARLY_TLAST], framed
+
+    # the positions that a short block lacks enter as erasures, and the surplus of a long one as nothing
+    assert [results[index].erasure_count for index in (0, 2, 8)] == missing, missing
+    assert results[4].erasure_count == 0 and results[6].erasure_count == 0
+    assert results[8].erasure_overload and not results[0].erasure_overload
+    case.irq_enable = 0x7
+    case.watchdog = 1200000
+    return case
+
+
+def case_3d_return_depth():
+    """Return frames of failing 3D blocks whose last two half-iterations are
+    a depth and a row half-iteration, at limits of 4 and 7."""
+    rng = np.random.default_rng(3115)
+    case = Case("top_3d_return_depth")
+    tag = 0x4040
+    limits = [("40x40x40", 4), ("64x32x32", 4), ("48x40x32", 7), ("32x32x64", 7)]
+    for shape, limit in limits:
+        desc = descriptor_3d(shape, tag, rng, return_en=1, max_half_iters=limit)
+        add_3d(case, desc, 1.5, rng, success=False)
+        tag += 1
+    case.decode_stream()
+    if half_iteration_limit is None:
+        for (_, limit), result, desc in zip(limits, case.dec_results, case.dec_descs):
+            assert result.return_frame and result.half_iters == limit, (desc["tag"], result.half_iters)
+            halves = result.halves
+            assert [half.dimension for half in halves[-2:]] == ["depth", "row"], desc["tag"]
+
+            # the frame holds the depth and the row extrinsics, and no other pair gives the same values
+            expected = np.clip(halves[-1].extrinsics + halves[-2].extrinsics, -model.LLR_MAX, model.LLR_MAX)
+            assert np.array_equal(result.return_values, expected), desc["tag"]
+            assert model.return_beats(result, desc) == llr_beats(expected, np.zeros(expected.shape, dtype=bool), desc)
+            for first, second in ((-1, -3), (-2, -3)):
+                other = np.clip(halves[first].extrinsics + halves[second].extrinsics, -model.LLR_MAX, model.LLR_MAX)
+                assert not np.array_equal(other, expected), desc["tag"]
+    case.ret_ready = 60
+    case.irq_enable = 0x7
+    case.watchdog = 1000000
+    return case
+
+
+ENC_FLAGS_FIELDS = (("reserved_31", 31), ("no_drain", 1))
+
+
+class EncoderOrderCase(Case):
+    """A case whose enc_flags.hex marks the encoder blocks that must take
+    their first input beat before the last output beat of the block ahead."""
+
+    def __init__(self, name):
+        super().__init__(name)
+        self.enc_no_drain = set()
+
+    def write(self, folder):
+        super().write(folder)
+        rows = [pack(ENC_FLAGS_FIELDS, {"no_drain": index in self.enc_no_drain}) for index in range(len(self.enc_descs))]
+        model.write_memh(os.path.join(folder, "enc_flags.hex"), rows or [0], record_bits(ENC_FLAGS_FIELDS),
+                         f"generated by dv/tb/write_vectors.py for {self.name}")
+
+
+def case_3d_encoder_mixed():
+    """2D and 3D encoder blocks back to back, each change of kind starting
+    before the block ahead has left, under backpressure."""
+    rng = np.random.default_rng(3116)
+    case = EncoderOrderCase("top_3d_encoder_mixed")
+    tag = 0x4080
+    order = ["40x40x40", (2, 2), "64x32x32", "32x32x64", (1, 1), "48x40x32", (2, 1, 5, 3), "40x40x40", (1, 2)]
+    for index, kind in enumerate(order):
+        if isinstance(kind, str):
+            enc_desc = encoder_3d(descriptor_3d(kind, 0, rng), tag + index)
+        elif len(kind) == 4:
+            enc_desc = short_encoder(rng, *kind, tag + index)
+        else:
+            enc_desc = enc_descriptor(*kind, tag + index, 2 * int(rng.integers(0, 128)) + 1, int(rng.integers(0, 256)))
+        if index == 4:
+            enc_desc["depth_short"] = 31
+        add_encoder(case, enc_desc, rng)
+    kinds = [is_3d(desc) for desc in case.enc_descs]
+    case.enc_no_drain = {index for index in range(1, len(kinds)) if kinds[index] != kinds[index - 1]}
+    assert len(case.enc_no_drain) == 7
+
+    # one decoder block keeps the decoded side busy meanwhile
+    desc = dec_descriptor(0, 0, tag + 0x20, stride=7, offset=2)
+    _, codeword = random_codeword(0, 0, rng)
+    case.add_block(clean_soft(codeword, rng), np.zeros(codeword.shape, dtype=bool), desc)
+    case.decode_stream()
+    case.percents = (80, 70, 80, 60)
+    case.irq_enable = 0x4
+    case.watchdog = 600000
+    return case
+
+
 CASES = {
     "top_smoke": case_smoke,
     "top_modes": case_modes,
@@ -4337,6 +4580,9 @@ CASES = {
     "top_3d_reset": case_3d_reset,
     "top_3d_refused": case_3d_refused,
     "top_3d_rate": case_3d_rate,
+    "top_3d_framing": case_3d_framing,
+    "top_3d_return_depth": case_3d_return_depth,
+    "top_3d_encoder_mixed": case_3d_encoder_mixed,
 }
 
 
