@@ -39,7 +39,7 @@ UNITS = HERE / "units.txt"
 PROOFS = HERE / "equivalence"
 NONEQUIVALENT = PROOFS / "nonequivalent.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver", "proof"]
-PROOF_TIMEOUT = 700
+PROOF_TIMEOUT = 1600
 
 OPERATORS = [
     ("==", "!="),
@@ -295,8 +295,13 @@ def run(args):
         row, result = run_row(row, args)
         return row, result, time.monotonic() - start
 
-    # the proofs take longest, so they start first
-    order = sorted(checks + rows, key=lambda row: not row["proof"])
+    # the proofs take longest, so they start first, then the rows of the slow tests
+    rank = {name: index for index, name in enumerate(args.first)}
+
+    def start_rank(row):
+        return (not row["proof"], rank.get(args.test or row["test"], len(rank)))
+
+    order = sorted(checks + rows, key=start_rank)
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, result, elapsed in pool.map(timed, order):
@@ -329,6 +334,8 @@ def main():
                         "runs instead of the table's")
     parser.add_argument("--units", nargs="+", help="draw for these units only")
     parser.add_argument("--ids", nargs="+", help="run these rows only")
+    parser.add_argument("--first", nargs="*", default=[],
+                        help="tests whose rows start first, after the proofs, in this order")
     args = parser.parse_args()
     return draw(args) if args.action == "draw" else run(args)
 

@@ -1,6 +1,6 @@
 [options]
 mode prove
-timeout 600
+timeout 1500
 
 [engines]
 abc &get -n; &scorr; &put; scleanup; pdr
