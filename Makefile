@@ -23,12 +23,13 @@ KNOWN_FAILURES ?= dv/known_failures.txt
 RUN_TESTS = $(PYTHON) tools/run_tests.py --tests $(TESTS) --known $(KNOWN_FAILURES) \
 	--out $(BUILD)/$(TEST_FOLDER) --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --seed $(SEED)
 TEST_FOLDER = $@
-# the longest tests in the simulator and in the coverage build start first
-SLOW_TESTS = top_power top_short_rate top_3d_rate top_3d_shapes top_3d_maps top_3d_loop top_random_8 top_3d_return \
-	top_3d_mixed top_random_1 top_random_5 top_random_2 top_random_4 top_random_7 \
-	top_random_3 top_power_reduction top_return_throughput top_throughput top_throughput_heavy \
-	top_short_encoder top_return_backpressure top_return_dec_held top_short_r10 top_short_codes \
-	top_short_mixed top_row_maps top_row_rewrite top_row_mixed top_row_parity top_row_short
+# the longest tests start first, top_power by its time in the simulator and the
+# others by their processor time in the coverage build
+SLOW_TESTS = top_power top_3d_rate top_random_8 top_random_9 top_short_rate top_3d_shapes top_random_1 top_random_4 \
+	top_random_5 top_random_2 top_random_7 top_power_reduction top_3d_maps top_3d_loop top_random_3 \
+	top_3d_mixed top_3d_framing top_3d_return_depth top_3d_erasures top_throughput_heavy top_throughput top_3d_return top_return_throughput \
+	top_3d_reset top_hint_throughput top_3d_hint top_short_encoder top_3d_refused top_short_r10 \
+	top_return_backpressure top_short_codes top_row_mixed top_row_maps top_3d_corners top_3d_encoder_mixed
 
 # one coverage build per testbench, shared by its tests
 # The builds run before the tests, so that the time limit of a test counts
@@ -37,16 +38,23 @@ SLOW_TESTS = top_power top_short_rate top_3d_rate top_3d_shapes top_3d_maps top_
 # up its build for minutes. The model's hot code is compiled at -O1 instead
 # of the default -Os, which takes a third less compile time and simulates
 # at the same speed.
+# The testbenches whose tests run for a few seconds are compiled without
+# optimization, runtime library included. That takes half the processor
+# time of their builds at -O1, and every test gives the same coverage
+# counts.
 VERILATOR_OBJ = $(abspath $(BUILD))/coverage-build/obj_{top}
 VERILATOR_BUILD = verilator --binary --timing --assert -Wno-fatal \
 	--coverage-line --coverage-user --x-assign unique --x-initial unique \
-	-j $(JOBS) --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
+	-j $(JOBS) --output-groups 0
+VERILATOR_OPTIMIZE = -MAKEFLAGS OPT_FAST=-O1
+VERILATOR_NO_OPTIMIZE = -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+COVERAGE_UNOPTIMIZED = tb_engine tb_scheduler tb_apb_regs tb_control_cube tb_control_formal
 VERILATOR_TEST_COMMAND = test -x $(VERILATOR_OBJ)/V{top} \
 	&& $(VERILATOR_OBJ)/V{top} +verilator+rand+reset+2 +verilator+seed+{seed} \
 	+verilator+coverage+file+{work}/coverage.dat {plusargs}
 
 .PHONY: model-test model-gap model-power model-figures
-.PHONY: ci lint test test-one elab coverage coverage-build coverage-tests synth formal mutants pnr versions
+.PHONY: ci lint test test-one elab coverage coverage-build coverage-tests synth formal formal-tasks mutants pnr versions
 .PHONY: clean vectors regression
 .PHONY: netlist-test netlist-x netlist-files
 
@@ -95,14 +103,16 @@ regression:
 # CI starts the checks that need no test inputs at once, and the tests,
 # the coverage tests and the mutants once the vectors are written. Each step
 # runs with its own share of JOBS, in eighths, and its output is printed
-# whole when it ends. The shares add up to more than JOBS, so that the
-# cores of a step that has ended go to the steps still running. The coverage
-# tests may take every core, because they take the most time and end last,
-# and each of their simulations is small.
-# The mutants get three eighths, so that their equivalence proofs and the
-# refuted checks start early and the rows follow on the first free core. The
-# proofs get six eighths, because the 3D array proofs made them the longest
-# step.
+# whole when it ends. The shares add up to more than JOBS, so that no core
+# stands idle while a step still has work queued.
+# The coverage builds and their tests, and the proofs, are the longest
+# steps, so the tests and the quick checks run at a lower priority
+# (CI_NICE) and take the cores that those leave idle. A step at low priority
+# loses no work, it only waits. The mutants keep the normal priority,
+# because their equivalence proofs have a limit in wall-clock time. The
+# tests and the mutants get three eighths each, since larger shares of
+# both were seen to slow the proofs and the coverage builds more than they
+# sped up their own steps.
 CI_STEPS = model-test lint elab vectors coverage-build formal test coverage-tests mutants
 CI_DIR = $(BUILD)/ci
 CI_EIGHTHS_vectors = 4
@@ -111,12 +121,19 @@ CI_EIGHTHS_coverage-tests = 8
 CI_EIGHTHS_formal = 6
 CI_EIGHTHS_test = 3
 CI_EIGHTHS_mutants = 3
+CI_NICE = 10
+CI_NICE_model-test = $(CI_NICE)
+CI_NICE_lint = $(CI_NICE)
+CI_NICE_elab = $(CI_NICE)
+CI_NICE_test = $(CI_NICE)
 ci_jobs = $(shell echo $$(( $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 > 0 ? $(JOBS) * $(or $(CI_EIGHTHS_$(1)),1) / 8 : 1 )))
 
+# Every step gets a job slot of its own. With fewer slots than steps, steps
+# at low priority that are slow to end would hold the coverage tests back.
 ci:
 	@rm -rf $(CI_DIR)
 	@mkdir -p $(CI_DIR)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(addprefix ci-,$(CI_STEPS)) || true
+	@$(MAKE) --no-print-directory -k -j$(words $(CI_STEPS)) --output-sync=target $(addprefix ci-,$(CI_STEPS)) || true
 	@passed=0; failed=0; \
 	for step in $(CI_STEPS); do \
 	  if [[ -f $(CI_DIR)/$$step ]]; then cat $(CI_DIR)/$$step; else echo "ci: $$step not run"; fi; \
@@ -128,11 +145,17 @@ ci:
 ci-test ci-coverage-tests ci-mutants: ci-vectors
 ci-coverage-tests: ci-coverage-build
 
+# The second line of the times builtin holds the processor time of the step's
+# processes. It is written to a file, because in a pipe it would run in a
+# subshell of its own and count nothing.
 ci-%:
-	@echo "ci: $* started on $(call ci_jobs,$*) of $(JOBS) jobs"
-	@start=$$(date +%s); status=passed; \
-	$(MAKE) --no-print-directory $* JOBS=$(call ci_jobs,$*) || status=FAILED; \
-	echo "ci: $* $$status in $$(( $$(date +%s) - start )) s" | tee $(CI_DIR)/$*; \
+	@echo "ci: $* started on $(call ci_jobs,$*) of $(JOBS) jobs$(if $(CI_NICE_$*), at niceness $(CI_NICE_$*))"
+	@mkdir -p $(CI_DIR); start=$$(date +%s); status=passed; \
+	nice -n $(or $(CI_NICE_$*),0) $(MAKE) --no-print-directory $* JOBS=$(call ci_jobs,$*) || status=FAILED; \
+	times >$(CI_DIR)/$*.times; \
+	cpu=$$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, part, /[ms]/); total += part[1] * 60 + part[2] } \
+	  printf "%.0f", total }' $(CI_DIR)/$*.times); \
+	echo "ci: $* $$status in $$(( $$(date +%s) - start )) s, $$cpu s of processor time" | tee $(CI_DIR)/$*; \
 	[[ $$status == passed ]]
 
 # model self-test and the model's figures, which run outside CI
@@ -181,7 +204,9 @@ coverage-build:
 	awk 'NR == FNR { if ($$1 !~ /^#/ && NF > 1) skip[$$1] = 1; next } \
 	  $$1 !~ /^#/ && NF >= 3 && !($$1 in skip) { print ($$3 == "tb_tpc" ? 0 : 1), $$2, $$3 }' \
 	  $(COVERAGE_SKIPPED) dv/tests.txt | sort -u | cut -d' ' -f2- | xargs -P 2 -L 1 bash -c 'obj=$(abspath $(BUILD))/coverage-build/obj_$$1; \
-	    $(VERILATOR_BUILD) --Mdir $$obj -f $$0 --top-module $$1 >$$obj.log 2>&1 \
+	    options="$(VERILATOR_OPTIMIZE)"; \
+	    [[ " $(COVERAGE_UNOPTIMIZED) " != *" $$1 "* ]] || options="$(VERILATOR_NO_OPTIMIZE)"; \
+	    $(VERILATOR_BUILD) $$options --Mdir $$obj -f $$0 --top-module $$1 >$$obj.log 2>&1 \
 	    || { echo "coverage: build of $$1 failed, see $$obj.log" >&2; exit 255; }'
 
 coverage-tests: TESTS = $(BUILD)/coverage/tests.txt
@@ -344,8 +369,9 @@ pnr-%:
 	fi; \
 	finish $$status
 
-# proofs: each line is <folder under dv/formal> <sby file> <task>, longest first
-FORMAL_TASKS = $(foreach task,cube_columns_40_48_32 completion_run ring success completion cube_depth_40_48_32 \
+# proofs: each line is <folder under dv/formal> <sby file> <task>, by the
+# process time of the task in its folder's README, longest first
+FORMAL_TASKS = $(foreach task,cube_columns_40_48_32 cube_columns_48_32_40 ring completion cube_depth_40_48_32 success completion_run \
 	cube_columns_32_32_32 cube_rows_40_48_32 cube_depth_32_32_32 cube_rows_32_32_32 success_3d,\
 	control control.sby $(task))
 FORMAL_TASKS += $(foreach task,map_depth map map_column count_256_256 count_32_64_32 once_depth count_40_40_32 \
@@ -354,7 +380,20 @@ FORMAL_TASKS += $(foreach task,map_depth map map_column count_256_256 count_32_6
 	array array.sby $(task))
 FORMAL_TASKS += control control.sby enable
 
-formal:
+# every task of the sby files below dv/formal is listed above, and no other
+formal-tasks:
+	@listed=$$(printf '%s\n' $(FORMAL_TASKS) | paste -d' ' - - - | awk '{ print $$1 "/" $$2, $$3 }' | sort); \
+	declared=$$(for sby in $(patsubst dv/formal/%,%,$(wildcard dv/formal/*/*.sby)); do \
+	  awk -v sby=$$sby '/^\[/ { tasks = ($$0 == "[tasks]"); next } tasks && NF && $$1 !~ /^#/ { print sby, $$1 }' \
+	    dv/formal/$$sby; \
+	done | sort); \
+	missing=$$(comm -13 <(echo "$$listed") <(echo "$$declared")); \
+	unknown=$$(comm -23 <(echo "$$listed") <(echo "$$declared")); \
+	[[ -z "$$missing" ]] || echo "$$missing" | sed 's/^/formal: not in FORMAL_TASKS: /' >&2; \
+	[[ -z "$$unknown" ]] || echo "$$unknown" | sed 's/^/formal: no such task: /' >&2; \
+	[[ -n "$$declared" && -z "$$missing$$unknown" ]]
+
+formal: formal-tasks
 	rm -rf $(BUILD)/formal
 	mkdir -p $(BUILD)/formal
 	@printf '%s\n' $(FORMAL_TASKS) | paste -d' ' - - - | \
@@ -368,7 +407,7 @@ formal:
 	[[ $$total -gt 0 && $$passed -eq $$total ]]
 
 mutants: vectors
-	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS)
+	$(PYTHON) dv/mutants/mutants.py run --jobs $(JOBS) --first $(SLOW_TESTS)
 
 versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; yosys -V; sby --version
