@@ -362,16 +362,24 @@ keeps the data of an earlier block. The register block refuses an empty map
 and a map bit at or above n_c', which assertions check when the descriptor
 is taken, in place of the checks of the stride and the offset.
 
-vx_formatter_row_pick keeps the map in a register, which follows
-desc.row_map between blocks and holds the popped map during a block. The
-rows still to come are the listed rows above row_q, the row of the current
-line. The next of them is found in two stages of sixteen bits. The group
-stage finds the lowest of the sixteen groups of sixteen rows that holds such
-a row and registers the group number, its sixteen bits and whether any row
-is left. The row stage takes the lowest of the registered bits, and the row
-is written to row_q at the end of the line in place of the stepped row. No
-register of the pick is enabled by the stream, so the pick adds no load to
-s_llr_tvalid and s_llr_tuser.
+vx_formatter_row_pick works on the row map of the unit's descriptor
+register, which is the only copy of the map in the unit. Unlike the other
+fields, which are taken at the start beat, the map follows desc.row_map in
+every cycle between blocks, from the cycle of load_done on, and holds the
+popped map from the start beat until load_done. The checks and load_info
+therefore see the map of the block until load_done, and the map register is
+enabled by the intake state and load_done, not by the stream. From load_done
+to the next start beat, load_info.desc.row_map shows the head's map, which
+no unit reads, because a buffer records load_info only while it loads.
+
+The rows still to come are the listed rows above row_q, the row of the
+current line. The next of them is found in two stages of sixteen bits. The
+group stage finds the lowest of the sixteen groups of sixteen rows that
+holds such a row and registers the group number, its sixteen bits and
+whether any row is left. The row stage takes the lowest of the registered
+bits, and the row is written to row_q at the end of the line in place of the
+stepped row. No register of the pick is enabled by the stream, so the pick
+adds no load to s_llr_tvalid and s_llr_tuser.
 
 For the start beat both stages work on the map register within one cycle,
 because a block can start one edge after its descriptor reaches the head.
@@ -391,10 +399,20 @@ beats after the last line are dropped up to the next s_llr_tuser. Hints
 count i over the lines of the frame, which is what the mask counters do in
 every block.
 
-The checks run as in other blocks, with write_row_q naming the listed row.
-The column accumulators and h(c) also run, but their results are not used,
-and the dead row pass never starts. The load results of a row-only block
-are the following.
+The row checks run as in other blocks, with write_row_q naming the listed
+row. The column side of the checks is off while the block loads and while
+its checks run. The column syndrome accumulators, the erasure bitmap of the
+line, h(c), the stuck columns and their group counts keep their values.
+Heavy lines write no erasure mask into the mask RAM, and the dead row pass,
+its only reader, never starts. The enables take row_only from the descriptor
+register of the block, not from the stream, so no path from s_llr_tvalid or
+s_llr_tuser grows. A row-only block has no depth code, and the 3D syndromes
+and the 3D pass are idle as well. Assertions at the end of
+vx_formatter_syndromes, vx_formatter_erasures and vx_formatter_checks check
+that none of these is enabled or changes in a row-only block, and a cover
+point records a row-only block that reaches load_done with all of them idle.
+The load results are formed as before, with col_valid, dead_cols and
+erasure_overload forced for the block, and are the following.
 
 .. list-table::
    :header-rows: 1
@@ -994,8 +1012,19 @@ groups. report_group starts at the lowest group of row_groups and moves to
 the next one after each report, found by a priority encoder like the
 scheduler's, so a report updates the row validity of the group that sent
 it. The rows of a visited group that are not listed give no report and are
-left out by row_mask. The column accumulators still take the region writes,
-and their result is masked out.
+left out by row_mask.
+
+The column accumulators are off in a row-only block, because no column is
+judged. The controller drives accumulate of vx_convergence_syndrome from the
+registered row_only, so the region writes of the half-iteration neither load
+the accumulator input registers nor update an accumulator, and half_start
+does not clear them. At the settle step col_valid keeps its load value instead of
+taking the accumulator result. The write valids of the accumulator pipeline
+still run, so busy, the settle step and the stop decision keep the cycles
+they have with the accumulators on, and every output of the controller is
+the same. The
+accumulators keep the sums of the last block that used them until the next
+half_start of a block without row_only clears them.
 
 .. list-table::
    :header-rows: 1
@@ -1028,7 +1057,13 @@ row_only. Assertions at the end of vx_convergence_ctrl check that a
 row-only block never reports success, that rows_valid matches its listed
 rows and dead rows, that its column fields and overload flag are zero, that
 its failing map holds all of its dead listed rows, and that it starts no
-half-iteration other than half-iteration 0.
+half-iteration other than half-iteration 0. Further assertions check that
+col_valid changes only at the block start of a row-only block, that the
+crossing-line stores stay idle, and, in vx_convergence_syndrome, that no
+accumulator or accumulator input register changes while accumulate is low.
+Cover points record a row-only block that ran its half-iteration and
+finished with col_valid at its load value, and a half-iteration whose last
+write drained with accumulate low and the accumulators unchanged.
 
 Three-dimensional blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1038,12 +1073,49 @@ dimensions that a half-iteration crosses in three banked stores
 (vx_convergence_cube). Each store has sixteen 1R1W register-file banks behind
 vx_regfile_1r1w. Row lines (z, r) lie in bank (R + psi(z)) mod 16 at address
 R div 16, one 8-bit entry per line. Column lines (z, c) are kept in words of
-eight columns in bank (z + 8j) mod 16 at address (z div 16, j), and depth
-lines (r, c) in bank (r + 8j) mod 16 at address (r div 16, j). A row
-half-iteration then updates one column word and sixteen depth words per
-cycle, a column half-iteration eight row lines and sixteen depth words, and a
-depth half-iteration sixteen row lines and eight column words, each bank at
-most once, which an assertion checks.
+eight columns in bank (z + 8j) mod 16 at address (z div 16) n_r'/8 + j, and
+depth lines (r, c) in bank (r + 8j) mod 16 at address (r div 16) n_r'/8 + j,
+the address form of the soft array. A row half-iteration then updates one
+column word and sixteen depth words per cycle, a column half-iteration eight
+row lines and sixteen depth words, and a depth half-iteration sixteen row
+lines and eight column words, each bank at most once, which an assertion
+checks.
+
+Each store is as deep as the largest legal shape needs. Every line of a 3D
+block is 32 to 64 positions long and the block holds at most 65,536
+positions, so a block has at most 2,048 lines of each kind. The row store
+uses all 128 words of a bank at n_d' n_c' = 2,048. A word store bank holds
+ceil(n/16) n_r'/8 words, where n is n_d' for the column store and n_c' for
+the depth store, and 18 words are reached by 48 x 32 x 40 (column store)
+and 48 x 40 x 32 (depth store). Assertions in vx_convergence_cube_store
+check that no update or pass read addresses a word past the depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - lines per word
+     - word (bits)
+     - words per bank
+     - bits
+   * - row
+     - 1
+     - 8
+     - 128
+     - 16,384
+   * - column
+     - 8
+     - 64
+     - 18
+     - 18,432
+   * - depth
+     - 8
+     - 64
+     - 18
+     - 18,432
+
+Every bank lies below the size at which vx_regfile_1r1w takes a macro, so
+the stores are built from flip-flops.
 
 Each position is weighted by alpha^-pos, which differs from the weighting of
 the code only by a constant factor, and the extension position enters the
@@ -1052,9 +1124,9 @@ so the stores are never cleared. Each bank registers the valid, address,
 data and fresh flag of its update for one cycle before it reads the word, to
 keep the bank decode out of the read path, and an update one cycle after
 another to the same word is forwarded. After the last write a pipelined pass reads the
-crossed stores (vx_convergence_cube_pass). It takes the longer of
-ceil(n_d' n_c'/16) cycles for the row store and the word count of the word
-stores, plus five cycles, and yields the failing counts, the row and column
+crossed stores (vx_convergence_cube_pass), the word stores at consecutive
+addresses from 0. It takes the longer of ceil(n_d' n_c'/16) cycles for the
+row store and the word count of the word stores, plus five cycles, and yields the failing counts, the row and column
 maps and the planes holding a failing line. The engine reports give the same
 figures for the dimension just decoded (vx_convergence_reports). A 3D block
 has converged when the failing rows, columns and depth lines add up to zero,
@@ -2040,7 +2112,11 @@ valid flag and a token beside the read for the array's latency, and takes
 the read data with the token into a capture register at the end of the
 cycle in which the data leave the array. The other fields of the request come from registers of the unit that
 hold through the block. The output unit clears valid for its flush and
-status tokens, which pass the pipeline without a read.
+status tokens, which pass the pipeline without a read. At most LATENCY + 2
+reads are in flight, counted from the cycle after the issue through the
+cycle of the capture, and the inflight output gives that count. Every
+capture comes LATENCY + 2 cycles after its issue, in issue order with its
+own token, which the pipeline's assertions check against a shadow queue.
 
 The engine interface is given with the engine below. The top level vx_tpc
 holds the reset synchronizer, which releases every unit together, and

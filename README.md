@@ -56,7 +56,9 @@ runs on one clock of 425 MHz in ASAP7.
   block runs at most one row half-iteration, sends the data bits of its
   listed data rows and never reports success. A rows-valid bit in its
   status gives the result, and the failing row map of a block can be
-  pushed unchanged as the map of its rewrite.
+  pushed unchanged as the map of its rewrite. The column syndromes and
+  erasure counts of the input formatter and the column accumulators of the
+  convergence controller stay idle in such a block.
 - Third code dimension: a block of n_d' planes, each n_c' rows by n_r'
   columns, whose depth lines (one position from every plane) are codewords
   of a third code, up to 65,536 positions (for example 40 by 40 by 40).
@@ -126,22 +128,22 @@ requirements are given beside the result and are never adjusted to it.
 | load cycles of blocks with hints against the same blocks without them and against the same blocks with the hinted positions flagged | equal, with the released hold after the last beat | equal (262 cycles from first beat to the next block's first beat in each pair) | `make test` (top_hint_r17) |
 | cycles per block of shortened modes, each parent code at p = 3 and p = 5, 8 half-iterations, early termination off | none, the rate target applies to the unshortened (256,239)-squared mode | from 920 cycles ((40,33)-squared, p = 3) to 5,416 cycles ((248,231)-squared, p = 5), table in `doc/interface.rst` (Decoding rate) | `make test` (top_short_rate) |
 | cycles per block of 3D shapes (n_r' x n_c' x n_d' of 40 x 40 x 40, 48 x 40 x 32, 32 x 32 x 64 and 64 x 32 x 32) at p = 3 and p = 5, 8 half-iterations, early termination off | none, the requirements set no rate for 3D blocks | from 7,738 cycles (48 x 40 x 32, p = 3, 232 MB/s) to 31,124 cycles (40 x 40 x 40, p = 5, 61 MB/s), table in `doc/interface.rst` (Cycles per block of 3D shapes) | `make test` (top_3d_rate) |
-| 3D blocks bit-exact against the model: the four shapes at p = 3 and 5, the encoder-to-decoder loop, a clean block, an erased plane, R19's scattered erasures and erased box, erased rows, a depth line on which every pattern fails, saturated inputs of the wrong sign, return frames, hints, R20's maps, 2D, shortened and 3D blocks back to back with backpressure, a reset in mid 3D block, every refused 3D push | pass | the 13 top_3d tests pass | `make test` (top_3d_*) |
+| 3D blocks bit-exact against the model: the four shapes at p = 3 and 5, the encoder-to-decoder loop, a clean block, an erased plane, R19's scattered erasures and erased box, erased rows, a depth line on which every pattern fails, saturated inputs of the wrong sign, return frames, hints, R20's maps, 2D, shortened and 3D blocks back to back with backpressure, a reset in mid 3D block, every refused 3D push, short, long and cut 3D frames each followed by a block that must come out unharmed, return frames whose last two half-iterations are a depth and a row half-iteration, 2D and 3D encoder blocks that follow each other without a drain | pass | the 16 top_3d tests pass | `make test` (top_3d_*) |
 | encoder user data, (256,239)-squared, 30% valid and 25% ready | at most 7,587 cycles per block | 5,366 cycles per block | `make test` (encoder_backpressure) |
 | engine enable count against the baseline, 200 (256,239)-squared blocks at 4.9 dB, 2.995 half-iterations on average (model) | at most 35% | 33.1% | `make model-power` |
 | engine enable count against the baseline, the same 200 blocks in RTL with the return off, every block equal to the model | at most 35% | 33.1% (16,789,925 against 50,662,400 cycles), unchanged by the return path | `make test` (top_power) |
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
-| random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks, the return on about a third of blocks with random ready on the return output, hints on about a third of blocks with random valid on the hint input, hint framing errors, missing lists and resets on the hint input, from seed 5 on row-only blocks on about 15% of blocks, and from seed 8 on 3D blocks on about a tenth of blocks (each CI seed has at least one reset and one framing error, and seeds 5 and 7 a row-only block that is sure to be sent) | pass | the 7 seeds of CI pass, seeds 5 and 7 with 6 and 12 row-only blocks and seed 8 with 6 3D blocks of 60 | `make test` (top_random_1 to 5, 7 and 8) |
+| random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks, the return on about a third of blocks with random ready on the return output, hints on about a third of blocks with random valid on the hint input, hint framing errors, missing lists and resets on the hint input, from seed 5 on row-only blocks on about 15% of blocks, from seed 8 on 3D blocks on about a tenth of blocks, and from seed 9 on 3D encoder blocks on about 40% of the encoder blocks after the first (each CI seed has at least one reset and one framing error, and seeds 5 and 7 a row-only block that is sure to be sent) | pass | the 8 seeds of CI pass, seeds 5 and 7 with 6 and 12 row-only blocks, seed 8 with 6 3D blocks of 60 and seed 9 with 8 3D decoder blocks of 60 and 2 3D encoder blocks of 7 | `make test` (top_random_1 to 5 and 7 to 9) |
 | line and branch coverage of the RTL, Verilator | 90% | 98.2% of lines (987 of 1,005), 98.8% of branches (1,433 of 1,450), in a clean-clone CI run on the final RTL | `make coverage` |
 | cover points of the test plan, shortened modes, the return path, the hint input, row-only and 3D blocks included | all | 102 of 102 hit | `make coverage` |
-| proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight and at four 3D shapes (row, column and depth regions and line requests of any legal 3D shape, and full 3D half-iterations at 32 x 40 x 32, 40 x 32 x 32, 40 x 40 x 32 and 32 x 64 x 32), block order on the decoded and the return output, and the success decision of 2D and 3D blocks | pass | 36 of 36 pass, methods and depths in `dv/formal/*/README.rst`. The 3D success proof is unbounded, in two parts that meet at the failing counts of the crossing-line stores, at 32 x 32 x 32 and 40 x 48 x 32 with (64,57) codes. The ring and completion proofs cover 2D blocks only (see Known issues) | `make formal` |
-| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 on the return path and the shortened encoder and formatter paths, 12 on the hint input, 14 on row-only blocks and the request structs, and 16 on the lines changed for 3D blocks. Rows 11, 23, 24, 26, 39, 43, 44, 53, 74, 76, 78 and 80 left the table with their lines. Row 83 followed its line into the package, where the scheduler and the controller now share the group search | at most two waived survivors | 88 of 91 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of a cut miter of the unit), 1 waived (row 77, see Known issues). A change that reaches an output is refuted by the same proof in every run | `make mutants` |
+| proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight and at four 3D shapes (row, column and depth regions and line requests of any legal 3D shape, and full 3D half-iterations at 32 x 40 x 32, 40 x 32 x 32, 40 x 40 x 32 and 32 x 64 x 32), block order on the decoded and the return output, and the success decision of 2D and 3D blocks | pass | 37 of 37 pass, methods and depths in `dv/formal/*/README.rst`. The 3D success proof is unbounded, in two parts that meet at the failing counts of the crossing-line stores, at 32 x 32 x 32 and 40 x 48 x 32 with (64,57) codes, and the column store proof also at 48 x 32 x 40, which reaches the last word of the packed store. The ring and completion proofs cover 2D blocks only (see Known issues) | `make formal` |
+| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 on the return path and the shortened encoder and formatter paths, 12 on the hint input, 14 on row-only blocks and the request structs, 16 on the lines changed for 3D blocks, and 8 on the lines changed to stop the column work of row-only blocks and to pack the crossing-line stores. Rows 11, 23, 24, 26, 39, 43, 44, 53, 74, 76, 78 and 80 left the table with their lines. Row 83 followed its line into the package, where the scheduler and the controller now share the group search | at most two waived survivors | 96 of 99 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of a cut miter of the unit), 1 waived (row 77, see Known issues). A change that reaches an output is refuted by the same proof in every run | `make mutants` |
 | vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met with ideal clocks, worst +81.5 ps (`s_llr_tvalid` to the input formatter's flat row register), no failing path. The layout estimate keeps +63.3 ps on whole paths and shows the engine's report port piece at -1.8 ps, as in earlier runs (`syn/README.rst`). 1,878,430 cells, 403,263 flops, 353 macros | `make synth` |
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +459.3 ps (decoder queue's read pointer to the input formatter's row register) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short, top_encoder_framing and top_3d_clean (a 3D block at gate level) pass with the same checks as on the RTL, and every control output is known through and after reset, on the netlist of the final RTL | `make netlist-test`, `make netlist-x` |
-| layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met. The eight units that the third dimension changed pass: worst setup +64.2 ps (input formatter, WC, whose 33 macros now stand in columns placed by the project's script), worst hold +10.0 ps (output unit, BC), every routed netlist proved equal. The engine and the job queues keep their layouts, because their synthesized RTL has not changed | `make pnr` |
-| clean-clone CI run, eight cores | at most 30 minutes | met, 29.6 minutes (1,773 s), every step passed, on the final RTL before the array proofs were shortened. The proofs were the longest step (1,750 s on six eighths of the cores), then the coverage build (1,074 s) and its tests (208 s), the tests (732 s) and the mutants (658 s). For its first few minutes, proofs on two cores ran beside it. After the array proofs were shortened, `make formal` took 663 s on all eight cores for its 36 tasks, beside one coverage simulation, so the coverage build and its tests are now the longest path. No whole CI run was timed after that change | `.ci/run` |
+| layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | missed for the convergence controller. Every unit meets both corners with every net routed and no router violation: worst setup +93.4 ps (product encoder, WC), worst hold +10.0 ps (output unit, BC). The input formatter was laid out again after its row-only changes (+119.2 ps, +16.8 ps, proved equal). The convergence controller, laid out again after its row-only changes and the packed stores, meets +418.8 ps and +16.6 ps, but its equivalence check ended without a verdict after 6,000 s (see Known issues). Every other routed netlist is proved equal | `make pnr` |
+| clean-clone CI run, eight cores | at most 30 minutes, 25 minutes aimed at for headroom | not shown on the final tree. A clean-clone run of the tree before its last fixes took 2,218 s (37 minutes) beside a layout's equivalence check on two cores, with the coverage tests and the mutants failing (both fixed since, see Known issues). Its steps took: vectors 296 s, coverage build 1,599 s, coverage tests 55 s (stopped early), proofs 2,187 s (5,482 s of processor time), tests 950 s, mutants 1,148 s. Those shares (tests on all eight cores at low priority, mutants on four) were taken back to three eighths each afterwards. No whole run was timed after that | `.ci/run` |
 
 `syn/README.rst` has the synthesis and layout tables and
 `dv/model/results.rst` the model figures with the settings behind them.
@@ -182,11 +184,13 @@ short of what they could show.
 | mutant equivalence proofs | rows 72 and 73 are proved equivalent by a SymbiYosys miter of the convergence controller (`dv/mutants/equivalence/README.rst`), not by eqy or mcy. The miter cuts out the controller's six submodules, shares their outputs between the two copies and compares their inputs, which is sound because the submodules start from reset in both copies. Each proof takes about a minute, where the miter of the whole unit did not finish in ten minutes once the 3D stores were added. The registers of the unit without a reset start at zero in both copies, so the proof covers that power-up value only |
 | statistics address branches | the coverage build reports the branches for STAT_RETURNED and STAT_HINTED in the register block's address function `stat_address` as never taken, although both registers are read and counted in `apb_regs` and the top-level tests. The function is called with the index of a constant loop. No exclusion was added, and the two branches count against the branch figure |
 | hint bound in top_hint_back_to_back | the bound from the last beat of a list to the first LLR beat of its block is checked only when a block buffer is surely free. The test keeps a buffer free by running its first eight blocks without half-iterations, with 8 to 17 cycles in hand on four of its blocks, so an output path a few cycles slower would fail the test on its count of checked blocks rather than on a late beat |
-| column work in row-only blocks | the load-time column syndromes and column erasure counts of the input formatter, and the convergence controller's column accumulators, keep running in a row-only block and their results are ignored. They take no engine clock enable, so the engine enable count is not affected, but they draw power that gating could save. The formatter also keeps its own copy of the row map (256 flops) beside the descriptor of the block it loads, because the pick follows the next descriptor before the current block's load has ended |
 | 3D success proof | proved at 32 x 32 x 32 and 40 x 48 x 32 with (64,57) codes only. The store proofs take n_c' as a multiple of 16, so shapes whose groups of sixteen flat rows span two planes (n_c'/8 odd), other shapes and other codes are checked by `control_cube` and the top_3d tests in simulation. The order and completeness of the scheduler's writes and reports, on which the two parts rely, are checked by the `scheduler` testbench, not proved |
 | 3D completion and ring proofs | the ring and completion proofs keep (64,57)-squared 2D blocks, because a 3D half-iteration (500 to 4,000 cycles) lies far past their depths. The 3D schedule is checked cycle by cycle by the `scheduler` testbench |
 | forwarding in the 3D stores | the controller forwards a store word updated in two consecutive cycles. No schedule of the design updates one word in consecutive cycles, so only `control_cube`, which drives one store alone with back-to-back updates, exercises that path |
-| flops of the 3D stores | the controller's three crossing-line stores are built from flops behind `vx_regfile_1r1w` (banks of 2,048 bits or fewer, below the size at which the wrapper takes a macro), so the controller holds about 100,000 flops and is the largest unit by cells |
-| 3D framing | no directed test sends a short, long or cut 3D frame. top_random_8 draws framing errors at random over its 60 blocks, six of them 3D, and it was not checked whether one falls on a 3D block. Stream gaps and backpressure on 3D blocks are covered by top_3d_mixed |
+| flops of the 3D stores | the controller's three crossing-line stores are built from flops behind `vx_regfile_1r1w` (banks of 2,048 bits or fewer, below the size at which the wrapper takes a macro). The column and depth stores now hold 18 words a bank, the most that a legal shape addresses, in place of 32, which took the controller's layout from 412,746 cells, 103,306 flops and 60,597 um^2 of placed cells to 301,662 cells, 74,655 flops and 44,854 um^2 (`make pnr`). The controller is still the largest unit by cells. Moving the stores into the platform's register-file macros was not tried |
+| 3D framing | top_3d_framing sends short, long and cut 3D frames. No test sends stray beats ahead of a 3D block, a held start beat that also carries `tlast`, or times the input hold after a short 3D block is completed. No test resets the block in the middle of a 3D encoder block. The no-drain checks of top_3d_mixed and top_3d_encoder_mixed count a block whose first beat transfers on the same edge as the last beat of the block ahead as following it without a drain |
 | 3D rate | a 3D block decodes at 61 to 239 MB/s of user data by shape and p (top_3d_rate), below the 400 MB/s of the (256,239)-squared mode, because each half-iteration of a 3D block takes 100 to 144 slots of lines of at most 64 positions, where S never drops below 2^p. The requirements set no rate for 3D blocks |
+| convergence controller equivalence | `make pnr` of the controller with its packed 18-word stores meets timing at both corners, but the equivalence check of the routed netlist ended without a verdict in two runs (3,000 s and 6,000 s), with 1,367 registers left without a partner. The layout before the stores were packed was proved equal. Bank depths that are not a power of two leave read addresses past the last word undefined in the netlist, which may be what keeps the check from pairing the registers; this was not shown |
+| CI time | the last clean-clone run on this tree was not timed after its final fixes, and the run before them took 37 minutes under extra load. The aim of 25 minutes is not shown to be met. The processor time of all CI steps is about 11,000 to 15,000 s, so eight cores need at least about 23 minutes |
+| register file range checks | `vx_regfile_1r1w` checks read and write addresses against its depth only from the second clock edge, because the wrapper has no reset and a random start state holds enables that the first edge resets |
 | macro placement | the flow's own macro placer left the register-file macros of the engine (562 router violations) and of the input formatter (743 at best in four attempts) with unreachable pins, so these two units take the project's placement script (`syn/README.rst`, Macro placement), which stands the formatter's 33 macros in five columns with routing channels. Every other unit uses the flow's placer |
