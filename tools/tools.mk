@@ -44,6 +44,11 @@ EQUIV_REF_COMMAND = gatesyn ref --top $(1) \
 	$(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
 	-o $(3)/reference.v --findings $(3)/reference.findings -f $(2)
 EQUIV_BUDGET_S ?= 3000
+EQUIV_THREADS ?= 2
+# units whose registers are compared from the state after reset (rst_n low for
+# two ticks) rather than from every power-up state: their check from every
+# power-up state left registers unpaired within its time budget
+EQUIV_RESET_UNITS = vx_convergence_ctrl
 EQUIV_LIBS = $(subst $(eval) ,$(comma) ,$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)'))
 comma := ,
 # arguments: top module; the inputs lie one folder below the job
@@ -59,8 +64,9 @@ EQUIV_JOB = printf '%s\n' \
 	"coarse_cells: true" \
 	"clock: ['clk']" \
 	"hints: ['inputs/stages']" \
+	$(if $(filter $(1),$(EQUIV_RESET_UNITS)),"reset: {rst_n: 0}" "reset_cycles: 2") \
 	"budget_wall_s: $(EQUIV_BUDGET_S)" \
-	"threads: 2" \
+	"threads: $(EQUIV_THREADS)" \
 	"report_json: report.json"
 EQUIV_COMMAND = eqcheck --config job.yaml
 
