@@ -45,9 +45,9 @@ EQUIV_REF_COMMAND = gatesyn ref --top $(1) \
 	-o $(3)/reference.v --findings $(3)/reference.findings -f $(2)
 EQUIV_BUDGET_S ?= 3000
 EQUIV_THREADS ?= 2
-# units whose registers are compared from the state after reset (rst_n low for
-# two ticks) rather than from every power-up state: their check from every
-# power-up state left registers unpaired within its time budget
+# units compared from the state after reset (rst_n low for two ticks), because
+# their check from every power-up state left registers unpaired within its
+# time budget
 EQUIV_RESET_UNITS = vx_convergence_ctrl
 EQUIV_LIBS = $(subst $(eval) ,$(comma) ,$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)'))
 comma := ,
