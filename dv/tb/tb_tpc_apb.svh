@@ -93,6 +93,8 @@
   // leaves the staging map as the last row-only push wrote it, which the
   // design must ignore.
   task automatic push_decoder_words(input dec_desc_words_t words, input logic [ROW_MAP_W-1:0] map);
+    logic [4:0][APB_DATA_W-1:0] registers;
+    registers = {words.desc4, words.desc3, words.desc2, words.desc1, words.desc0};
     if (words.desc0.row_only) begin
       for (int unsigned w = 0; w < ROW_MAP_WORDS; w++) begin
         apb_write(ADDR_DEC_ROW_MAP + 12'(4 * w), map[32*w+:32]);
@@ -102,7 +104,7 @@
       if (apb_aborted) return;
     end
     for (int unsigned w = 0; w < 5; w++) begin
-      apb_write(ADDR_DEC_DESC0 + 12'(4 * w), words[APB_DATA_W*w+:APB_DATA_W]);
+      apb_write(ADDR_DEC_DESC0 + 12'(4 * w), registers[w]);
       if (apb_aborted) return;
     end
     apb_write(ADDR_DEC_PUSH, '0);

@@ -90,16 +90,6 @@
   } status_beat0_t;
 
   typedef struct packed {
-    logic [3:0] reserved_63;
-    line_count_t fail_col_count;
-    logic [3:0] reserved_47;
-    line_count_t fail_row_count;
-    line_count_t fail_depth_count;
-    logic [2:0] reserved_19;
-    logic [BLOCK_COUNT_W-1:0] erasure_count;
-  } status_beat1_t;
-
-  typedef struct packed {
     logic [14:0] reserved_63;
     logic [BLOCK_COUNT_W-1:0] hinted_count;
     logic [BLOCK_ENABLE_W-1:0] enable_cycles;

@@ -17,7 +17,7 @@
     end
     return enc_in_pointer == enc_in_start(
         block
-    ) && s_enc_tvalid && !s_enc_tready && enc_stall_cycles >= enc_push_delay[block];
+    ) && s_enc_tvalid && !s_enc_tready && enc_stall_cycles >= 32'(delay.beat);
   endfunction
 
   // encoder blocks whose start lies past an unchecked framing case wait
