@@ -41,16 +41,19 @@
     return count;
   endfunction
 
-  // a marked encoder block starts while the block ahead of it is still on its way
+  // A marked encoder block starts while the block ahead of it is still on its
+  // way. A first beat taken at the edge of the last output beat ahead counts
+  // as a drain, because a unit that waits for the block ahead to empty can
+  // still take it at that edge.
   always @(posedge clk) begin
     int unsigned block;
     if (tb_rst_n && enc_first_taken) begin
       block = enc_block_at(enc_in_pointer);
       if (block < num_enc_blocks && enc_flags[block].no_drain) begin
         enc_no_drain_checks <= enc_no_drain_checks + 1;
-        if (enc_out_index() >= block) begin
-          $display("error: cycle %0d encoder tag %h started after the block ahead of it had left", cycle,
-                   enc_desc[block].desc1.tag);
+        if (enc_out_index() + 32'(m_enc_tvalid && m_enc_tready && m_enc_tlast) >= block) begin
+          $display("error: cycle %0d encoder tag %h started at or after the last beat of the block ahead of it",
+                   cycle, enc_desc[block].desc1.tag);
           enc_no_drain_errors <= enc_no_drain_errors + 1;
         end
       end
@@ -62,7 +65,7 @@
     int unsigned marked;
     marked = enc_no_drain_blocks();
     if (marked == 0) return;
-    $display("%s: %0d of %0d marked encoder blocks seen starting, %0d after the block ahead had left",
+    $display("%s: %0d of %0d marked encoder blocks seen starting, %0d at or after the last beat ahead",
              test_name, enc_no_drain_checks, marked, enc_no_drain_errors);
     checks += enc_no_drain_checks;
     errors += enc_no_drain_errors;

@@ -91,13 +91,16 @@
     end
     if (tb_rst_n && dec_late_take) check_hint_pairing(llr_head_block - 1, "took its held start marker");
 
-    // a marked block starts while the block ahead of it is still on its way
+    // A marked block starts while the block ahead of it is still on its way.
+    // A first beat taken at the edge of the last status beat ahead counts as
+    // a drain, because a unit that waits for the block ahead to empty can
+    // still take it at that edge.
     if (tb_rst_n && llr_first_taken && !llr_marker_cuts && llr_head_block < num_dec_blocks &&
         dec_flags[llr_head_block][FLAG_NO_DRAIN]) begin
       no_drain_checks <= no_drain_checks + 1;
-      if (out_block >= llr_head_block) begin
-        $display("error: cycle %0d tag %h started after the block ahead of it had left", cycle,
-                 dec_desc[llr_head_block].desc1.tag);
+      if (out_block + 32'(m_dec_tvalid && m_dec_tready && m_dec_tlast) >= llr_head_block) begin
+        $display("error: cycle %0d tag %h started at or after the last beat of the block ahead of it",
+                 cycle, dec_desc[llr_head_block].desc1.tag);
         queue_errors <= queue_errors + 1;
       end
     end

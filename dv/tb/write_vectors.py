@@ -804,7 +804,7 @@ class Case:
         # blocks whose decoded output is held until their frame is sent, and blocks taken at full ready
         self.dec_holds = set()
         self.dec_steady = set()
-        # blocks whose first llr beat must come before the block ahead of them has left
+        # blocks whose first llr beat must come at an edge before the last status beat of the block ahead
         self.no_drain = set()
         # a block whose frame forms the next round of the read channel: block -> (next block, channel block)
         self.loop_links = {}
@@ -4453,7 +4453,8 @@ ENC_FLAGS_FIELDS = (("reserved_31", 31), ("no_drain", 1))
 
 class EncoderOrderCase(Case):
     """A case whose enc_flags.hex marks the encoder blocks that must take
-    their first input beat before the last output beat of the block ahead."""
+    their first input beat before the edge of the last output beat of the
+    block ahead."""
 
     def __init__(self, name):
         super().__init__(name)
