@@ -94,6 +94,7 @@
           (dec_out_in_block && row_only_block(out_block));
       reset_third_mid = (llr_in_block && third_block(section_start() + llr_blocks_started - 1)) ||
           (dec_out_in_block && third_block(out_block));
+      enc_note_reset_cut();
       $display("%s: reset %0d of %0d at cycle %0d, %s beat %0d, %0d hint beats taken%s", test_name,
                reset_index + 1, num_resets, cycle, stream_name(reset_stream), reset_beat, hint_pointer,
                psel ? ", apb access cut" : "");
