@@ -29,7 +29,7 @@ SLOW_TESTS = top_power top_3d_rate top_random_8 top_random_9 top_short_rate top_
 	top_random_5 top_random_2 top_random_7 top_power_reduction top_3d_maps top_3d_loop top_random_3 \
 	top_3d_mixed top_3d_framing top_3d_return_depth top_3d_erasures top_throughput_heavy top_throughput top_3d_return top_return_throughput \
 	top_3d_reset top_hint_throughput top_3d_hint top_short_encoder top_3d_refused top_short_r10 \
-	top_return_backpressure top_short_codes top_row_mixed top_row_maps top_3d_corners top_3d_encoder_mixed
+	top_return_backpressure top_short_codes top_row_mixed top_row_maps top_3d_framing_edges top_3d_corners top_3d_encoder_mixed
 
 # one coverage build per testbench, shared by its tests
 # The builds run before the tests, so that the time limit of a test counts
