@@ -1114,8 +1114,34 @@ check that no update or pass read addresses a word past the depth.
      - 18
      - 18,432
 
-Every bank lies below the size at which vx_regfile_1r1w takes a macro, so
-the stores are built from flip-flops.
+Every bank lies below the size at which vx_regfile_1r1w takes a macro by
+itself, but the store sets the wrapper's USE_MACRO parameter, so each bank is
+one 1R1W register file macro of the shape that the wrapper picks. The 48
+macros take less area than the 53,248 bits in flip-flops would. The macro
+reads one word and writes another in the same cycle with the read latency of
+the flip-flop array, and a read of the word being written returns the old
+word, so the schedule and the forwarding of the banks are those of the
+flip-flop version.
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - macro
+     - macros
+     - words and bits used of each
+   * - row
+     - ``fakeregfile_128x64``
+     - 16
+     - 128 of 128, 8 of 64
+   * - column
+     - ``fakeregfile_64x64``
+     - 16
+     - 18 of 64, 64 of 64
+   * - depth
+     - ``fakeregfile_64x64``
+     - 16
+     - 18 of 64, 64 of 64
 
 Each position is weighted by alpha^-pos, which differs from the weighting of
 the code only by a constant factor, and the extension position enters the

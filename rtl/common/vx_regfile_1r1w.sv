@@ -1,7 +1,8 @@
 module vx_regfile_1r1w #(
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH     = 64,
+    parameter  int unsigned WIDTH     = 64,
+    parameter  bit          USE_MACRO = vx_macro_pkg::use_macro(DEPTH, WIDTH),
+    localparam int unsigned ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              write_enable,
@@ -13,8 +14,6 @@ module vx_regfile_1r1w #(
 );
 
   import vx_macro_pkg::*;
-
-  localparam bit USE_MACRO = use_macro(DEPTH, WIDTH);
 
   // a read of the word being written returns the old word
   if (USE_MACRO) begin : g_macro

@@ -101,10 +101,14 @@ module vx_convergence_cube_store
     end
   end
 
+  // Every bank takes a register file macro, although it lies below the size
+  // at which the wrapper would choose one, because the macros of the three
+  // stores take less area than their flip-flops.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     vx_regfile_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH    (DEPTH),
+        .WIDTH    (WIDTH),
+        .USE_MACRO(1'b1)
     ) u_bank (
         .clk         (clk),
         .write_enable(stage_valid[b]),

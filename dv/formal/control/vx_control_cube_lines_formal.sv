@@ -466,7 +466,8 @@ module vx_control_cube_lines_formal #(
     assign read_data    = u_cube.u_row_store.read_data;
     assign read_strobe  = u_cube.u_pass.row_read;
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-      assign bank_word[b] = u_cube.u_row_store.g_bank[b].u_bank.g_flops.memory[word_addr];
+      assign bank_word[b] = u_cube.u_row_store.g_bank[b].u_bank.g_macro.g_row[0].g_col[0]
+          .g_128x64.macro.model.memory[word_addr][STORE_W-1:0];
     end
   end else if (LINE_DIM == DIM_COLUMN) begin : g_col_store
     assign update_valid = u_cube.col_valid;
@@ -490,7 +491,8 @@ module vx_control_cube_lines_formal #(
     assign read_data    = u_cube.u_col_store.read_data;
     assign read_strobe  = u_cube.u_pass.col_read;
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-      assign bank_word[b] = u_cube.u_col_store.g_bank[b].u_bank.g_flops.memory[word_addr];
+      assign bank_word[b] = u_cube.u_col_store.g_bank[b].u_bank.g_macro.g_row[0].g_col[0]
+          .g_64x64.macro.model.memory[word_addr][STORE_W-1:0];
     end
   end else begin : g_depth_store
     assign update_valid = u_cube.depth_valid;
@@ -514,7 +516,8 @@ module vx_control_cube_lines_formal #(
     assign read_data    = u_cube.u_depth_store.read_data;
     assign read_strobe  = u_cube.u_pass.depth_read;
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-      assign bank_word[b] = u_cube.u_depth_store.g_bank[b].u_bank.g_flops.memory[word_addr];
+      assign bank_word[b] = u_cube.u_depth_store.g_bank[b].u_bank.g_macro.g_row[0].g_col[0]
+          .g_64x64.macro.model.memory[word_addr][STORE_W-1:0];
     end
   end
 
