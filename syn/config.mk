@@ -15,11 +15,11 @@ export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# The flow's macro placer places the macros of every unit but the engine and
-# the input formatter, whose register files it left with pins that the router
-# could not reach cleanly (see README.rst). These two take the placement
-# script of the project and a 6 um halo.
-ifneq ($(filter $(DESIGN_NAME),vx_engine vx_input_formatter),)
+# The flow's macro placer places the macros of every unit but the engine, the
+# input formatter and the convergence controller, whose register files it left
+# with pins that the router could not reach cleanly (see README.rst). These
+# three take the placement script of the project and a 6 um halo.
+ifneq ($(filter $(DESIGN_NAME),vx_engine vx_input_formatter vx_convergence_ctrl),)
 export MACRO_PLACE_HALO = 6 6
 export MACRO_PLACEMENT_TCL = $(REPO_DIR)/syn/macro_place.tcl
 else
@@ -42,6 +42,11 @@ ifeq ($(DESIGN_NAME),vx_product_encoder)
 export CORE_UTILIZATION ?= 30
 else ifeq ($(DESIGN_NAME),vx_input_formatter)
 export CORE_UTILIZATION ?= 25
+# At 26% the core is about 310 um high, so a column takes nine 64x64 files and
+# the 48 store banks fill three columns a side. Above 27% a column takes eight,
+# and the left side needs a fourth column.
+else ifeq ($(DESIGN_NAME),vx_convergence_ctrl)
+export CORE_UTILIZATION ?= 26
 else ifeq ($(DESIGN_NAME),vx_soft_array)
 export CORE_UTILIZATION ?= 40
 else
@@ -56,9 +61,10 @@ export PLACE_DENSITY ?= 0.55
 # logic offers at every second track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# The input formatter's macro columns cover its left and right core edges, so
-# its pins go to the top and bottom edges.
-ifeq ($(DESIGN_NAME),vx_input_formatter)
+# The macro columns of the input formatter and the convergence controller
+# cover their left and right core edges, so their pins go to the top and
+# bottom edges.
+ifneq ($(filter $(DESIGN_NAME),vx_input_formatter vx_convergence_ctrl),)
 export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
 endif
 
