@@ -128,7 +128,7 @@ requirements are given beside the result and are never adjusted to it.
 | load cycles of blocks with hints against the same blocks without them and against the same blocks with the hinted positions flagged | equal, with the released hold after the last beat | equal (262 cycles from first beat to the next block's first beat in each pair) | `make test` (top_hint_r17) |
 | cycles per block of shortened modes, each parent code at p = 3 and p = 5, 8 half-iterations, early termination off | none, the rate target applies to the unshortened (256,239)-squared mode | from 920 cycles ((40,33)-squared, p = 3) to 5,416 cycles ((248,231)-squared, p = 5), table in `doc/interface.rst` (Decoding rate) | `make test` (top_short_rate) |
 | cycles per block of 3D shapes (n_r' x n_c' x n_d' of 40 x 40 x 40, 48 x 40 x 32, 32 x 32 x 64 and 64 x 32 x 32) at p = 3 and p = 5, 8 half-iterations, early termination off | none, the requirements set no rate for 3D blocks | from 7,738 cycles (48 x 40 x 32, p = 3, 232 MB/s) to 31,124 cycles (40 x 40 x 40, p = 5, 61 MB/s), table in `doc/interface.rst` (Cycles per block of 3D shapes) | `make test` (top_3d_rate) |
-| 3D blocks bit-exact against the model: the four shapes at p = 3 and 5, the encoder-to-decoder loop, a clean block, an erased plane, R19's scattered erasures and erased box, erased rows, a depth line on which every pattern fails, saturated inputs of the wrong sign, return frames, hints, R20's maps, 2D, shortened and 3D blocks back to back with backpressure, a reset in mid 3D block, every refused 3D push, short, long and cut 3D frames each followed by a block that must come out unharmed, return frames whose last two half-iterations are a depth and a row half-iteration, 2D and 3D encoder blocks that follow each other without a drain | pass | the 16 top_3d tests pass | `make test` (top_3d_*) |
+| 3D blocks bit-exact against the model: the four shapes at p = 3 and 5, the encoder-to-decoder loop, a clean block, an erased plane, R19's scattered erasures and erased box, erased rows, a depth line on which every pattern fails, saturated inputs of the wrong sign, return frames, hints, R20's maps, 2D, shortened and 3D blocks back to back with backpressure, a reset in mid 3D block, every refused 3D push, short, long and cut 3D frames each followed by a block that must come out unharmed, return frames whose last two half-iterations are a depth and a row half-iteration, 2D and 3D encoder blocks that follow each other without a drain (the next block's first beat at an earlier edge than the last beat ahead), stray beats ahead of 3D blocks, a 3D block cut by a start marker that also carries `tlast`, the input hold after short and cut blocks timed to the cycle, and resets inside the input and the output of 3D encoder blocks | pass | the 18 top_3d tests pass | `make test` (top_3d_*) |
 | encoder user data, (256,239)-squared, 30% valid and 25% ready | at most 7,587 cycles per block | 5,366 cycles per block | `make test` (encoder_backpressure) |
 | engine enable count against the baseline, 200 (256,239)-squared blocks at 4.9 dB, 2.995 half-iterations on average (model) | at most 35% | 33.1% | `make model-power` |
 | engine enable count against the baseline, the same 200 blocks in RTL with the return off, every block equal to the model | at most 35% | 33.1% (16,789,925 against 50,662,400 cycles), unchanged by the return path | `make test` (top_power) |
@@ -188,7 +188,7 @@ short of what they could show.
 | 3D completion and ring proofs | the ring and completion proofs keep (64,57)-squared 2D blocks, because a 3D half-iteration (500 to 4,000 cycles) lies far past their depths. The 3D schedule is checked cycle by cycle by the `scheduler` testbench |
 | forwarding in the 3D stores | the controller forwards a store word updated in two consecutive cycles. No schedule of the design updates one word in consecutive cycles, so only `control_cube`, which drives one store alone with back-to-back updates, exercises that path |
 | flops of the 3D stores | the controller's three crossing-line stores are built from flops behind `vx_regfile_1r1w` (banks of 2,048 bits or fewer, below the size at which the wrapper takes a macro). The column and depth stores now hold 18 words a bank, the most that a legal shape addresses, in place of 32, which took the controller's layout from 412,746 cells, 103,306 flops and 60,597 um^2 of placed cells to 301,662 cells, 74,655 flops and 44,854 um^2 (`make pnr`). The controller is still the largest unit by cells. Moving the stores into the platform's register-file macros was not tried |
-| 3D framing | top_3d_framing sends short, long and cut 3D frames. No test sends stray beats ahead of a 3D block, a held start beat that also carries `tlast`, or times the input hold after a short 3D block is completed. No test resets the block in the middle of a 3D encoder block. The no-drain checks of top_3d_mixed and top_3d_encoder_mixed count a block whose first beat transfers on the same edge as the last beat of the block ahead as following it without a drain |
+| 3D framing | top_3d_framing_edges times the input hold after a short or cut block exactly only where the next descriptor is queued and a buffer is free. Where either is missing within four cycles of the expected rise, because the testbench's view of the queue and of the buffers lags the design's by a few edges, a later rise is accepted and the hold is not counted as timed. The random tests do not draw a start marker that also carries `tlast`, because their queue checks take one for an error. top_3d_encoder_reset cuts the block behind a 3D encoder block in its input only because that block's row pass takes about 2,500 cycles, so a faster encoder would make it report two of three cut blocks and fail until its reset is moved earlier |
 | 3D rate | a 3D block decodes at 61 to 239 MB/s of user data by shape and p (top_3d_rate), below the 400 MB/s of the (256,239)-squared mode, because each half-iteration of a 3D block takes 100 to 144 slots of lines of at most 64 positions, where S never drops below 2^p. The requirements set no rate for 3D blocks |
 | convergence controller equivalence | `make pnr` of the controller with its packed 18-word stores meets timing at both corners, but the equivalence check of the routed netlist ended without a verdict in two runs (3,000 s and 6,000 s), with 1,367 registers left without a partner. The layout before the stores were packed was proved equal. Bank depths that are not a power of two leave read addresses past the last word undefined in the netlist, which may be what keeps the check from pairing the registers; this was not shown |
 | CI time | the last clean-clone run on this tree was not timed after its final fixes, and the run before them took 37 minutes under extra load. The aim of 25 minutes is not shown to be met. The processor time of all CI steps is about 11,000 to 15,000 s, so eight cores need at least about 23 minutes |
