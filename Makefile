@@ -372,8 +372,8 @@ pnr-%:
 
 # proofs: each line is <folder under dv/formal> <sby file> <task>, by the
 # process time of the task in its folder's README, longest first
-FORMAL_TASKS = $(foreach task,cube_columns_40_48_32 cube_columns_32_32_32 ring completion success completion_run \
-	cube_columns_48_32_40 cube_rows_40_48_32 cube_depth_40_48_32 cube_depth_32_32_32 cube_rows_32_32_32 success_3d,\
+FORMAL_TASKS = $(foreach task,completion completion_run success cube_columns_40_48_32 cube_columns_32_32_32 \
+	cube_columns_48_32_40 ring cube_rows_40_48_32 cube_depth_40_48_32 cube_rows_32_32_32 cube_depth_32_32_32 success_3d,\
 	control control.sby $(task))
 FORMAL_TASKS += $(foreach task,map_depth map map_column count_256_256 count_32_64_32 once_depth count_40_40_32 \
 	count_40_32_32 count_128_256 count_32_40_32 count_256_128 count_136_248 once count_248_88 count_128_128 \
