@@ -142,7 +142,7 @@ requirements are given beside the result and are never adjusted to it.
 | vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met with ideal clocks, worst +81.5 ps (`s_llr_tvalid` to the input formatter's flat row register), no failing path. The layout estimate keeps +63.3 ps on whole paths and shows the engine's report port piece at -1.8 ps, as in earlier runs (`syn/README.rst`). 1,878,430 cells, 403,263 flops, 353 macros | `make synth` |
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +459.3 ps (decoder queue's read pointer to the input formatter's row register) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short, top_encoder_framing and top_3d_clean (a 3D block at gate level) pass with the same checks as on the RTL, and every control output is known through and after reset, on the netlist of the final RTL | `make netlist-test`, `make netlist-x` |
-| layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | missed for the convergence controller. Every unit meets both corners with every net routed and no router violation: worst setup +93.4 ps (product encoder, WC), worst hold +10.0 ps (output unit, BC). The input formatter was laid out again after its row-only changes (+119.2 ps, +16.8 ps, proved equal). The convergence controller, laid out again after its row-only changes and the packed stores, meets +418.8 ps and +16.6 ps, but its equivalence check ended without a verdict after 6,000 s (see Known issues). Every other routed netlist is proved equal | `make pnr` |
+| layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met. Every unit meets both corners with every net routed and no router violation, and every routed netlist is proved equal: worst setup +93.4 ps (product encoder, WC), worst hold +10.0 ps (output unit, BC). The input formatter was laid out again after its row-only changes (+119.2 ps, +16.8 ps). The convergence controller, laid out again after its row-only changes, with its column and depth stores packed to 18 words a bank and every store bank in a register file macro, meets +396.9 ps and +12.1 ps with 97,040 cells, 19,288 flip-flops (48 macros among them) and 26,971 um^2 of cells and macros, against 412,746 cells, 103,306 flip-flops and 60,597 um^2 before. Its routed netlist is proved equal from the state after reset | `make pnr` |
 | clean-clone CI run, eight cores | at most 30 minutes, 25 minutes aimed at for headroom | not shown on the final tree. A clean-clone run of the tree before its last fixes took 2,218 s (37 minutes) beside a layout's equivalence check on two cores, with the coverage tests and the mutants failing (both fixed since, see Known issues). Its steps took: vectors 296 s, coverage build 1,599 s, coverage tests 55 s (stopped early), proofs 2,187 s (5,482 s of processor time), tests 950 s, mutants 1,148 s. Those shares (tests on all eight cores at low priority, mutants on four) were taken back to three eighths each afterwards. No whole run was timed after that | `.ci/run` |
 
 `syn/README.rst` has the synthesis and layout tables and
@@ -170,7 +170,7 @@ short of what they could show.
 | completion proof | bounded. The completion proofs run to 90 cycles with early termination free and 140 with it off, which takes a block of limit 0 to its end and checks the first half-iteration of every limit. Two unbounded attempts (PDR on the whole harness and on the per-phase bounds) did not close. Blocks of limits 1 to 8 run to their end only in simulation |
 | `top_power` under coverage | left out of the coverage run, because its 400 blocks take about 23 minutes in the coverage build (`dv/coverage_skipped_tests.txt`). It runs in `make test` |
 | unknown values in Verilator | the testbench's checks that no vector word is unknown cannot fire in Verilator, which simulates in two states. They run in the simulator of `make test` |
-| engine storage | about 33 kbit of RAM and 15,000 flops per engine, about three times the architecture's estimate, so the design holds about 300,000 flops |
+| engine storage | about 33 kbit of RAM and 15,000 flops per engine, about three times the architecture's estimate, so the engines hold about 240,000 of the design's flip-flops |
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
 | layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
@@ -187,10 +187,7 @@ short of what they could show.
 | 3D success proof | proved at 32 x 32 x 32 and 40 x 48 x 32 with (64,57) codes, and the column store also at 48 x 32 x 40. The store proofs take n_c' as a multiple of 16, so shapes whose groups of sixteen flat rows span two planes (n_c'/8 odd), other shapes and other codes are checked by `control_cube` and the top_3d tests in simulation. The order and completeness of the scheduler's writes and reports, on which the two parts rely, are checked by the `scheduler` testbench, not proved |
 | 3D completion and ring proofs | the ring and completion proofs keep (64,57)-squared 2D blocks, because a 3D half-iteration (500 to 4,000 cycles) lies far past their depths. The 3D schedule is checked cycle by cycle by the `scheduler` testbench |
 | forwarding in the 3D stores | the controller forwards a store word updated in two consecutive cycles. No schedule of the design updates one word in consecutive cycles, so only `control_cube`, which drives one store alone with back-to-back updates, exercises that path |
-| flops of the 3D stores | the controller's three crossing-line stores are built from flops behind `vx_regfile_1r1w` (banks of 2,048 bits or fewer, below the size at which the wrapper takes a macro). The column and depth stores now hold 18 words a bank, the most that a legal shape addresses, in place of 32, which took the controller's layout from 412,746 cells, 103,306 flops and 60,597 um^2 of placed cells to 301,662 cells, 74,655 flops and 44,854 um^2 (`make pnr`). The controller is still the largest unit by cells. Moving the stores into the platform's register-file macros was not tried |
 | 3D framing | top_3d_framing_edges times the input hold after a short or cut block exactly only where the next descriptor is queued and a buffer is free. Where either is missing within four cycles of the expected rise, because the testbench's view of the queue and of the buffers lags the design's by a few edges, a later rise is accepted and the hold is not counted as timed. The random tests do not draw a start marker that also carries `tlast`, because their queue checks take one for an error. top_3d_encoder_reset cuts the block behind a 3D encoder block in its input only because that block's row pass takes about 2,500 cycles, so a faster encoder would make it report two of three cut blocks and fail until its reset is moved earlier |
 | 3D rate | a 3D block decodes at 61 to 239 MB/s of user data by shape and p (top_3d_rate), below the 400 MB/s of the (256,239)-squared mode, because each half-iteration of a 3D block takes 100 to 144 slots of lines of at most 64 positions, where S never drops below 2^p. The requirements set no rate for 3D blocks |
-| convergence controller equivalence | `make pnr` of the controller with its packed 18-word stores meets timing at both corners, but the equivalence check of the routed netlist ended without a verdict in two runs (3,000 s and 6,000 s), with 1,367 registers left without a partner. The layout before the stores were packed was proved equal. Bank depths that are not a power of two leave read addresses past the last word undefined in the netlist, which may be what keeps the check from pairing the registers; this was not shown |
-| CI time | the last clean-clone run on this tree was not timed after its final fixes, and the run before them took 37 minutes under extra load. The aim of 25 minutes is not shown to be met. The processor time of all CI steps is about 11,000 to 15,000 s, so eight cores need at least about 23 minutes |
 | register file range checks | `vx_regfile_1r1w` checks read and write addresses against its depth only from the second clock edge, because the wrapper has no reset and a random start state holds enables that the first edge resets |
-| macro placement | the flow's own macro placer left the register-file macros of the engine (562 router violations) and of the input formatter (743 at best in four attempts) with unreachable pins, so these two units take the project's placement script (`syn/README.rst`, Macro placement), which stands the formatter's 33 macros in five columns with routing channels. Every other unit uses the flow's placer |
+| macro placement | the flow's own macro placer left the register-file macros of the engine (562 router violations), of the input formatter (743 at best in four attempts) and of the convergence controller (693) with unreachable pins, so these three units take the project's placement script (`syn/README.rst`, Macro placement), which stands the formatter's 33 macros in five columns and the controller's 48 in six, with routing channels. The controller's core is sized at 26% utilization for its columns, so its die stays at 313.8 um on a side although its placed area fell by 40%. Every other unit uses the flow's placer |
