@@ -40,6 +40,10 @@ cut.f
 ../../../rtl/vx_pkg.sv
 ../../../rtl/common/vx_macro_pkg.sv
 ../../../rtl/common/vx_regfile_1r1w.sv
+../../../rtl/common/macros/vx_fakeregfile_model.sv
+../../../rtl/common/macros/fakeregfile_32x46.sv
+../../../rtl/common/macros/fakeregfile_64x64.sv
+../../../rtl/common/macros/fakeregfile_128x64.sv
 ../../../rtl/decoder/vx_convergence_popcount.sv
 ../../../rtl/decoder/vx_convergence_syndrome.sv
 ../../../rtl/decoder/vx_convergence_enable_counter.sv

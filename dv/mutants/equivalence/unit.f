@@ -1,6 +1,10 @@
 vx_pkg.sv
 vx_macro_pkg.sv
 vx_regfile_1r1w.sv
+vx_fakeregfile_model.sv
+fakeregfile_32x46.sv
+fakeregfile_64x64.sv
+fakeregfile_128x64.sv
 vx_convergence_popcount.sv
 vx_convergence_syndrome.sv
 vx_convergence_enable_counter.sv
