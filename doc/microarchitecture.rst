@@ -1059,8 +1059,10 @@ rows and dead rows, that its column fields and overload flag are zero, that
 its failing map holds all of its dead listed rows, and that it starts no
 half-iteration other than half-iteration 0. Further assertions check that
 col_valid changes only at the block start of a row-only block, that the
-crossing-line stores stay idle, and, in vx_convergence_syndrome, that no
-accumulator or accumulator input register changes while accumulate is low.
+failing and invalid column maps of vx_convergence_maps are clear from the
+cycle after the load, that the crossing-line stores stay idle, and, in
+vx_convergence_syndrome, that no accumulator or accumulator input register
+changes while accumulate is low.
 Cover points record a row-only block that ran its half-iteration and
 finished with col_valid at its load value, and a half-iteration whose last
 write drained with accumulate low and the accumulators unchanged.

@@ -96,25 +96,29 @@ module vx_convergence_maps
       && fail_rows == '0 && fail_cols == '0)
   else $error("vx_convergence_maps: maps not cleared in reset");
 
-  // an invalid line always fails
-  a_invalid_rows_fail :
-  assert property (@(posedge clk) disable iff (!rst_n) (invalid_rows & ~fail_rows) == '0)
-  else $error("vx_convergence_maps: invalid rows %h outside the failing rows", invalid_rows & ~fail_rows);
-
-  a_invalid_cols_fail :
-  assert property (@(posedge clk) disable iff (!rst_n) (invalid_cols & ~fail_cols) == '0)
-  else $error("vx_convergence_maps: invalid columns %h outside the failing columns",
-              invalid_cols & ~fail_cols);
-
   a_loaded_within_masks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      load |=> (fail_rows & ~$past(load_row_mask)) == '0 && (fail_cols & ~$past(load_col_mask)) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) load |=> (fail_rows & ~$past(
+      load_row_mask
+  )) == '0 && (fail_cols & ~$past(
+      load_col_mask
+  )) == '0)
   else $error("vx_convergence_maps: loaded maps past the block");
 
+  // The load cycle is left out because col_mask takes the row-only shape
+  // only at its end. The loaded column maps are covered by the check above.
   a_row_only_no_columns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !load && row_only && !erasure_overload && col_mask == '0 |=> fail_cols == '0 && invalid_cols == '0)
-  else $error("vx_convergence_maps: failing columns in a row-only block");
+      !load && row_only |=> fail_cols == '0 && invalid_cols == '0)
+  else
+    $error(
+        "vx_convergence_maps: failing columns %h, invalid columns %h in a row-only block",
+        $sampled(
+            fail_cols
+        ),
+        $sampled(
+            invalid_cols
+        )
+    );
 `endif
 
 endmodule

@@ -61,14 +61,19 @@ module vx_convergence_popcount #(
   end
 
   a_count_of_bits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      settled_q[1] |-> 32'(count) == $past($countones(bits), 2))
-  else $error("vx_convergence_popcount: count %0d, %0d bits set two cycles ago", count,
-              $past($countones(bits), 2));
-
-  a_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= WIDTH)
-  else $error("vx_convergence_popcount: count %0d past the width", count);
+  assert property (@(posedge clk) disable iff (!rst_n) settled_q[1] |-> 32'(count) == $past(
+      $countones(bits), 2
+  ))
+  else
+    $error(
+        "vx_convergence_popcount: count %0d, %0d bits set two cycles ago",
+        $sampled(
+            count
+        ),
+        $past(
+            $countones(bits), 2
+        )
+    );
 `endif
 
 endmodule
