@@ -2150,6 +2150,8 @@ reads are in flight, counted from the cycle after the issue through the
 cycle of the capture, and the inflight output gives that count. Every
 capture comes LATENCY + 2 cycles after its issue, in issue order with its
 own token, which the pipeline's assertions check against a shadow queue.
+The output unit and the return unit assert that their FIFO level plus
+inflight never exceeds the FIFO depth.
 
 The engine interface is given with the engine below. The top level vx_tpc
 holds the reset synchronizer, which releases every unit together, and

@@ -482,6 +482,13 @@ module vx_output_unit #(
   assert property (@(posedge clk) disable iff (!rst_n) push |-> fifo_in_ready)
   else $error("vx_output_unit: beat pushed without credit");
 
+  a_credit_within_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(fifo_level) + 32'(inflight) <= DEPTH)
+  else
+    $error("vx_output_unit: fifo level %0d and %0d tokens in flight, depth %0d",
+           $sampled(fifo_level), $sampled(inflight), DEPTH);
+
   a_ready_held_while_unloading :
   assert property (@(posedge clk) disable iff (!rst_n)
       busy |-> unload_ready && unload_buffer == buffer_q);

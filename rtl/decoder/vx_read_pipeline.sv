@@ -77,20 +77,18 @@ module vx_read_pipeline #(
 
 `ifndef SYNTHESIS
   // A read is in flight from the cycle after its issue through the cycle of
-  // its capture. The shadow queue holds one read more than the pipeline, so
-  // an excess read trips the bound check instead of overwriting a token.
+  // its capture. The users check their fifo credit against inflight.
   localparam int unsigned CAPACITY = STAGES + 1;
-  localparam int unsigned SHADOW_DEPTH = CAPACITY + 1;
-  localparam int unsigned SHADOW_W = $clog2(SHADOW_DEPTH + 1);
+  localparam int unsigned SHADOW_W = $clog2(CAPACITY + 1);
 
-  token_t [SHADOW_DEPTH-1:0] shadow_token;
+  token_t [CAPACITY-1:0] shadow_token;
   logic [SHADOW_W-1:0] shadow_count;
   logic [SHADOW_W-1:0] shadow_kept;
   logic shadow_pop;
   logic shadow_push;
 
   assign shadow_pop  = capture_valid_q && shadow_count != '0;
-  assign shadow_push = issue_req.valid && shadow_kept < SHADOW_W'(SHADOW_DEPTH);
+  assign shadow_push = issue_req.valid && shadow_kept < SHADOW_W'(CAPACITY);
   assign shadow_kept = shadow_count - SHADOW_W'(shadow_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -103,7 +101,7 @@ module vx_read_pipeline #(
 
   always_ff @(posedge clk) begin
     if (shadow_pop) begin
-      for (int i = 0; i < SHADOW_DEPTH - 1; i++) begin
+      for (int i = 0; i < CAPACITY - 1; i++) begin
         shadow_token[i] <= shadow_token[i+1];
       end
     end
@@ -112,12 +110,7 @@ module vx_read_pipeline #(
     end
   end
 
-  // in-flight bound
-  a_inflight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) shadow_count <= SHADOW_W'(CAPACITY))
-  else
-    $error("vx_read_pipeline: %0d reads in flight, capacity %0d", $sampled(shadow_count), CAPACITY);
-
+  // in-flight count
   a_inflight_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(inflight) == 32'(shadow_count))
   else

@@ -413,6 +413,13 @@ module vx_return_unit #(
   assert property (@(posedge clk) disable iff (!rst_n) capture_valid_q |-> fifo_in_ready)
   else $error("vx_return_unit: beat pushed without credit");
 
+  a_credit_within_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(fifo_level) + 32'(inflight) <= DEPTH)
+  else
+    $error("vx_return_unit: fifo level %0d and %0d reads in flight, depth %0d",
+           $sampled(fifo_level), $sampled(inflight), DEPTH);
+
   a_start_with_empty_pipeline :
   assert property (@(posedge clk) disable iff (!rst_n)
       start |-> pipe_valid_q == '0 && !capture_valid_q && !m_ret_tvalid)
