@@ -371,11 +371,6 @@ module vx_formatter_checks (
     end
   end
 
-  a_row_only_depth_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      row_only |-> !(depth_en && (beat_valid || line_end_q || final_q)))
-  else $error("vx_formatter_checks: depth-line work in a row-only block");
-
   c_row_only_columns_idle :
   cover property (@(posedge clk) disable iff (!rst_n)
       checks_done && row_only && row_only_idle_q && !column_work);

@@ -678,7 +678,8 @@ module vx_input_formatter #(
   end
 
   a_map_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_pop |-> block_desc_q.row_map == desc.row_map)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_pop |-> block_desc_q.row_map == desc.row_map)
   else $error("vx_input_formatter: row map not taken from the head before the start");
 
   a_map_held_in_block :
