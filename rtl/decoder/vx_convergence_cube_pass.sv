@@ -335,17 +335,17 @@ module vx_convergence_cube_pass
   a_row_group_in_store :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_run |-> 32'(row_group) < MAX_FLAT_ROWS / NUM_BANKS)
-  else $error("vx_convergence_cube_pass: row group %0d past the store", row_group);
+  else $error("vx_convergence_cube_pass: row group %0d past the store", $sampled(row_group));
 
   a_col_addr_packed :
   assert property (@(posedge clk) disable iff (!rst_n)
       col_run |-> 32'(col_addr) == 32'(col_quarter) * 32'(row_words) + 32'(col_word))
-  else $error("vx_convergence_cube_pass: column word address %0d", col_addr);
+  else $error("vx_convergence_cube_pass: column word address %0d", $sampled(col_addr));
 
   a_depth_addr_packed :
   assert property (@(posedge clk) disable iff (!rst_n)
       depth_run |-> 32'(depth_addr) == 32'(depth_quarter) * 32'(row_words) + 32'(depth_word))
-  else $error("vx_convergence_cube_pass: depth word address %0d", depth_addr);
+  else $error("vx_convergence_cube_pass: depth word address %0d", $sampled(depth_addr));
 `endif
 
 endmodule

@@ -137,12 +137,14 @@ module vx_convergence_cube_store
     assert property (@(posedge clk) disable iff (!rst_n)
         update_valid[i] |-> 32'(update_addr[i]) < DEPTH)
     else
-      $error("vx_convergence_cube_store: update %0d at word %0d of %0d", i, update_addr[i], DEPTH);
+      $error("vx_convergence_cube_store: update %0d at word %0d of %0d", i,
+             $sampled(update_addr[i]), DEPTH);
   end
 
   a_pass_in_store :
   assert property (@(posedge clk) disable iff (!rst_n) pass_read |-> 32'(pass_addr) < DEPTH)
-  else $error("vx_convergence_cube_store: pass read at word %0d of %0d", pass_addr, DEPTH);
+  else
+    $error("vx_convergence_cube_store: pass read at word %0d of %0d", $sampled(pass_addr), DEPTH);
 
   a_pass_after_updates :
   assert property (@(posedge clk) disable iff (!rst_n)
