@@ -733,6 +733,11 @@ takes the row regions of every plane, carries the plane to its write and
 maps both with the registered row bases, so the block shape must hold while
 a pass is in flight, which an assertion checks.
 
+Assertions check the registered start of every region against a reference
+that places each of its lines by the flat row formula above. The reference
+gives the row block, the bank of the first word, the word order of the banks
+and, in a depth region, the plane of every bank.
+
 Decoding schedule
 -----------------
 
@@ -1059,8 +1064,10 @@ rows and dead rows, that its column fields and overload flag are zero, that
 its failing map holds all of its dead listed rows, and that it starts no
 half-iteration other than half-iteration 0. Further assertions check that
 col_valid changes only at the block start of a row-only block, that the
-crossing-line stores stay idle, and, in vx_convergence_syndrome, that no
-accumulator or accumulator input register changes while accumulate is low.
+failing and invalid column maps of vx_convergence_maps are clear from the
+cycle after the load, that the crossing-line stores stay idle, and, in
+vx_convergence_syndrome, that no accumulator or accumulator input register
+changes while accumulate is low.
 Cover points record a row-only block that ran its half-iteration and
 finished with col_valid at its load value, and a half-iteration whose last
 write drained with accumulate low and the accumulators unchanged.
@@ -2143,6 +2150,8 @@ reads are in flight, counted from the cycle after the issue through the
 cycle of the capture, and the inflight output gives that count. Every
 capture comes LATENCY + 2 cycles after its issue, in issue order with its
 own token, which the pipeline's assertions check against a shadow queue.
+The output unit and the return unit assert that their FIFO level plus
+inflight never exceeds the FIFO depth.
 
 The engine interface is given with the engine below. The top level vx_tpc
 holds the reset synchronizer, which releases every unit together, and
