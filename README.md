@@ -139,9 +139,9 @@ requirements are given beside the result and are never adjusted to it.
 | cover points of the test plan, shortened modes, the return path, the hint input, row-only and 3D blocks included | all | 102 of 102 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight and at four 3D shapes (row, column and depth regions and line requests of any legal 3D shape, and full 3D half-iterations at 32 x 40 x 32, 40 x 32 x 32, 40 x 40 x 32 and 32 x 64 x 32), block order on the decoded and the return output, and the success decision of 2D and 3D blocks | pass | 37 of 37 pass, methods and depths in `dv/formal/*/README.rst`. The 3D success proof is unbounded, in two parts that meet at the failing counts of the crossing-line stores, at 32 x 32 x 32 and 40 x 48 x 32 with (64,57) codes, and the column store proof also at 48 x 32 x 40, which reaches the last word of the packed store. The ring and completion proofs cover 2D blocks only (see Known issues) | `make formal` |
 | mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 on the return path and the shortened encoder and formatter paths, 12 on the hint input, 14 on row-only blocks and the request structs, 16 on the lines changed for 3D blocks, and 8 on the lines changed to stop the column work of row-only blocks and to pack the crossing-line stores, four for each of the two units. Rows 11, 23, 24, 26, 39, 43, 44, 53, 74, 76, 78 and 80 left the table with their lines. Row 83 followed its line into the package, where the scheduler and the controller now share the group search | at most two waived survivors | 96 of 99 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of a cut miter of the unit), 1 waived (row 77, see Known issues). A change that reaches an output is refuted by the same proof in every run | `make mutants` |
-| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met with ideal clocks, worst +81.5 ps (`s_llr_tvalid` to the input formatter's flat row register), no failing path. The layout estimate keeps +63.3 ps on whole paths and shows the engine's report port piece at -1.8 ps, as in earlier runs (`syn/README.rst`). 1,878,430 cells, 403,263 flops, 353 macros | `make synth` |
-| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +459.3 ps (decoder queue's read pointer to the input formatter's row register) | `make synth` |
-| synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short, top_encoder_framing and top_3d_clean (a 3D block at gate level) pass with the same checks as on the RTL, and every control output is known through and after reset, on the netlist of the final RTL | `make netlist-test`, `make netlist-x` |
+| vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met with ideal clocks, worst +112.9 ps (the input formatter's hint masks), no failing path. The layout estimate keeps +63.3 ps on whole paths and shows the engine's report port piece at -1.8 ps, as in earlier runs (`syn/README.rst`). 1,577,109 cells, 318,926 flops, 401 macros | `make synth` |
+| paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +481.0 ps (decoder queue's read pointer to the input formatter's row register) | `make synth` |
+| synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short, top_encoder_framing and top_3d_clean (a 3D block at gate level) pass with the same checks as on the RTL, and every control output is known through and after reset, on the netlist of the final RTL with the controller's stores in macros | `make netlist-test`, `make netlist-x` |
 | layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met. Every unit meets both corners with every net routed and no router violation, and every routed netlist is proved equal: worst setup +93.4 ps (product encoder, WC), worst hold +10.0 ps (output unit, BC). The input formatter was laid out again after its row-only changes (+119.2 ps, +16.8 ps). The convergence controller, laid out again after its row-only changes, with its column and depth stores packed to 18 words a bank and every store bank in a register file macro, meets +396.9 ps and +12.1 ps with 97,040 cells, 19,288 flip-flops (48 macros among them) and 26,971 um^2 of cells and macros, against 412,746 cells, 103,306 flip-flops and 60,597 um^2 before. Its routed netlist is proved equal from the state after reset | `make pnr` |
 | clean-clone CI run, eight cores | at most 30 minutes, 25 minutes aimed at for headroom | not shown on the final tree. A clean-clone run of the tree before its last fixes took 2,218 s (37 minutes) beside a layout's equivalence check on two cores, with the coverage tests and the mutants failing (both fixed since, see Known issues). Its steps took: vectors 296 s, coverage build 1,599 s, coverage tests 55 s (stopped early), proofs 2,187 s (5,482 s of processor time), tests 950 s, mutants 1,148 s. Those shares (tests on all eight cores at low priority, mutants on four) were taken back to three eighths each afterwards. No whole run was timed after that | `.ci/run` |
 
@@ -170,7 +170,7 @@ short of what they could show.
 | completion proof | bounded. The completion proofs run to 90 cycles with early termination free and 140 with it off, which takes a block of limit 0 to its end and checks the first half-iteration of every limit. Two unbounded attempts (PDR on the whole harness and on the per-phase bounds) did not close. Blocks of limits 1 to 8 run to their end only in simulation |
 | `top_power` under coverage | left out of the coverage run, because its 400 blocks take about 23 minutes in the coverage build (`dv/coverage_skipped_tests.txt`). It runs in `make test` |
 | unknown values in Verilator | the testbench's checks that no vector word is unknown cannot fire in Verilator, which simulates in two states. They run in the simulator of `make test` |
-| engine storage | about 33 kbit of RAM and 15,000 flops per engine, about three times the architecture's estimate, so the engines hold about 240,000 of the design's flip-flops |
+| engine storage | about 33 kbit of RAM and 15,000 flops per engine, about three times the architecture's estimate, so the engines hold about 240,000 of the design's 318,926 flip-flops (`make synth`) |
 | coding gain below 1e-5 | the gap to floating point widens to about 0.2 dB near 2e-6 |
 | structural warnings | the elaboration check reports two same-edge warnings: the reset synchronizer, whose output resets flops, and the engine's stage enable register, which drives the clock-gate enables. They were read and judged harmless, because the gate latches its enable |
 | layout of the whole design | not run. Every unit is laid out alone with port budgets that leave 400 ps of each path between units to the route (`syn/vx_tpc.sdc`), and the paths between units are timed whole only by synthesis, with ideal clocks. No floorplan shows that every route between units fits its allowance |
