@@ -128,7 +128,7 @@ module vx_convergence_cube_store
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
     a_one_update_per_bank :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit[b]))
-    else $error("vx_convergence_cube_store: bank %0d takes updates %b", b, hit[b]);
+    else $error("vx_convergence_cube_store: bank %0d takes updates %b", b, $sampled(hit[b]));
   end
 
   // every address formed lies below the depth, which the legal shapes fill
