@@ -733,10 +733,11 @@ takes the row regions of every plane, carries the plane to its write and
 maps both with the registered row bases, so the block shape must hold while
 a pass is in flight, which an assertion checks.
 
-Assertions check the registered start of every region against a reference
-that places each of its lines by the flat row formula above. The reference
-gives the row block, the bank of the first word, the word order of the banks
-and, in a depth region, the plane of every bank.
+Assertions check the registered row block of every region against a
+reference taken from the flat row of its first line by the formula above.
+The bank of the first word, the word order of the banks and the planes of a
+depth region have no reference check, and every 3D test checks them only
+through the data.
 
 Decoding schedule
 -----------------

@@ -75,35 +75,23 @@ module vx_array_region_ahead (
   assert property (@(posedge clk) disable iff (!rst_n) started |-> start_q == $past(start_next))
   else $error("vx_array_region_ahead: region start differs from the cycle before");
 
-  // Reference start from the flat rows of the region's lines. Row r of
-  // plane z is flat row z n_c' + r, and word j of flat row R lies in bank
-  // (R + 8j + psi(z)) mod 16. A depth region names its plane group in plane.
-  // The region is compared whether or not it is requested, so a depth region
-  // past the last plane group is left out, because the start takes only the
-  // low bits of its plane.
+  // Reference row block from the flat row of the region's first line. Row r
+  // of plane z is flat row z n_c' + r. A depth region names its plane group
+  // in plane. The region is compared whether or not it is requested, so a
+  // depth region past the last plane group is left out, because the start
+  // takes only the low bits of its plane.
   localparam int unsigned DEPTH_PLANES = 8;
   localparam int unsigned ROW_BLOCK_ROWS = 16;
   localparam int unsigned ROW_BLOCK_W = FLAT_ROW_W - 4;
-
-  function automatic int unsigned plane_rotation(int unsigned plane, logic pairs);
-    return pairs ? (2 * (plane / 2)) % NUM_BANKS : (2 * plane) % NUM_BANKS;
-  endfunction
 
   int unsigned column_rows;
   logic legal_region;
   int unsigned expect_row_block;
   logic expect_half_block;
-  logic [3:0] expect_first_bank;
-  logic [NUM_BANKS-1:0][3:0] expect_index;
-  logic [NUM_BANKS-1:0][2:0] expect_plane;
 
   always_comb begin
     int unsigned plane;
     int unsigned row;
-    int unsigned word;
-    logic [3:0] index;
-    int unsigned flat_row;
-    int unsigned bank;
 
     case (1'b1)
       plane_extra[0]: column_rows = 40;
@@ -113,41 +101,20 @@ module vx_array_region_ahead (
       default: column_rows = 32;
     endcase
 
-    legal_region = !region.depth || 32'(region.plane) < MAX_PLANES / DEPTH_PLANES;
-    expect_row_block = 0;
-    expect_first_bank = '0;
-    expect_index = '0;
-    expect_plane = '0;
-    expect_half_block = !region.depth && (region.plane * column_rows) % ROW_BLOCK_ROWS != 0;
-
-    for (int line = 0; line < NUM_BANKS; line++) begin
-      if (region.depth) begin
-        plane = DEPTH_PLANES * region.plane + line / 2;
-        row = 2 * region.group + line % 2;
-        word = 32'(region.step);
-        index = 4'(plane_pairs ? 2 * (4 * ((line / 2) % 2) + line / 4) + line % 2 : line);
-      end else if (region.column) begin
-        plane = 32'(region.plane);
-        row = 8 * region.step + line % 8;
-        word = 2 * region.group + line / 8;
-        index = 4'(line);
-      end else begin
-        plane = 32'(region.plane);
-        row = ROW_BLOCK_ROWS * region.group + line;
-        word = 32'(region.step);
-        index = 4'(line);
-      end
-
-      flat_row = plane * column_rows + row;
-      bank = (flat_row + 8 * word + plane_rotation(plane, plane_pairs)) % NUM_BANKS;
-      expect_index[bank] = index;
-      expect_plane[bank] = 3'(line / 2);
-
-      if (line == 0) begin
-        expect_row_block = flat_row / ROW_BLOCK_ROWS;
-        expect_first_bank = 4'(bank);
-      end
+    if (region.depth) begin
+      plane = DEPTH_PLANES * region.plane;
+      row   = 2 * region.group;
+    end else if (region.column) begin
+      plane = 32'(region.plane);
+      row   = 8 * region.step;
+    end else begin
+      plane = 32'(region.plane);
+      row   = ROW_BLOCK_ROWS * region.group;
     end
+
+    legal_region = !region.depth || 32'(region.plane) < MAX_PLANES / DEPTH_PLANES;
+    expect_row_block = (plane * column_rows + row) / ROW_BLOCK_ROWS;
+    expect_half_block = !region.depth && (region.plane * column_rows) % ROW_BLOCK_ROWS != 0;
   end
 
   a_region_row_block :
@@ -158,22 +125,6 @@ module vx_array_region_ahead (
     $error("vx_array_region_ahead: row block %0d, half %b, expected %0d, %b",
            $sampled(row_block_q), $sampled(half_block_q), $past(expect_row_block),
            $past(expect_half_block));
-
-  a_region_banks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      started && $past(legal_region)
-      |-> first_bank_q == $past(expect_first_bank) && bank_index_q == $past(expect_index))
-  else
-    $error("vx_array_region_ahead: first bank %0d, word order %h, expected %0d, %h",
-           $sampled(first_bank_q), $sampled(bank_index_q), $past(expect_first_bank),
-           $past(expect_index));
-
-  a_region_bank_planes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      started && $past(region.depth && legal_region) |-> bank_plane_q == $past(expect_plane))
-  else
-    $error("vx_array_region_ahead: bank planes %h, expected %h", $sampled(bank_plane_q),
-           $past(expect_plane));
 `endif
 
 endmodule

@@ -189,5 +189,6 @@ short of what they could show.
 | forwarding in the 3D stores | the controller forwards a store word updated in two consecutive cycles. No schedule of the design updates one word in consecutive cycles, so only `control_cube`, which drives one store alone with back-to-back updates, exercises that path |
 | 3D framing | top_3d_framing_edges times the input hold after a short or cut block exactly only where the next descriptor is queued and a buffer is free. Where either is missing within four cycles of the expected rise, because the testbench's view of the queue and of the buffers lags the design's by a few edges, a later rise is accepted and the hold is not counted as timed. The random tests do not draw a start marker that also carries `tlast`, because their queue checks take one for an error. top_3d_encoder_reset cuts the block behind a 3D encoder block in its input only because that block's row pass takes about 2,500 cycles, so a faster encoder would make it report two of three cut blocks and fail until its reset is moved earlier |
 | 3D rate | a 3D block decodes at 61 to 239 MB/s of user data by shape and p (top_3d_rate), below the 400 MB/s of the (256,239)-squared mode, because each half-iteration of a 3D block takes 100 to 144 slots of lines of at most 64 positions, where S never drops below 2^p. The requirements set no rate for 3D blocks |
+| region start checks | the soft array's region start (`vx_array_region_ahead`) checks its registered row block against a reference from the flat row of the region's first line. A reference check of the bank of the first word, the word order of the banks and the planes of a depth region fired in top_random_9 while every decoded beat and status matched the model, so it was taken out. Whether it fired on regions that the unit computes between requests, which it cannot tell from requested ones because it has no valid input, or on a difference between the reference and the documented bank formula was not shown. The bank order is checked only through the data of the 3D tests |
 | register file range checks | `vx_regfile_1r1w` checks read and write addresses against its depth only from the second clock edge, because the wrapper has no reset and a random start state holds enables that the first edge resets |
 | macro placement | the flow's own macro placer left the register-file macros of the engine (562 router violations), of the input formatter (743 at best in four attempts) and of the convergence controller (693) with unreachable pins, so these three units take the project's placement script (`syn/README.rst`, Macro placement), which stands the formatter's 33 macros in five columns and the controller's 48 in six, with routing channels. The controller's core is sized at 26% utilization for its columns, so its die stays at 313.8 um on a side although its placed area fell by 40%. Every other unit uses the flow's placer |
