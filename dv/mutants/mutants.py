@@ -228,7 +228,7 @@ def run_proof(copy, proof):
 
 
 def run_row(row, args):
-    copy = Path(args.work) / f"m{row['id']}"
+    copy = Path(args.work).resolve() / f"m{row['id']}"
     make_copy(copy)
     (copy / "build").mkdir(parents=True, exist_ok=True)
     if not apply_change(copy, row):
