@@ -138,7 +138,7 @@ requirements are given beside the result and are never adjusted to it.
 | line and branch coverage of the RTL, Verilator | 90% | 98.2% of lines (987 of 1,005), 98.8% of branches (1,433 of 1,450), in a clean-clone CI run on the final RTL | `make coverage` |
 | cover points of the test plan, shortened modes, the return path, the hint input, row-only and 3D blocks included | all | 102 of 102 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight and at four 3D shapes (row, column and depth regions and line requests of any legal 3D shape, and full 3D half-iterations at 32 x 40 x 32, 40 x 32 x 32, 40 x 40 x 32 and 32 x 64 x 32), block order on the decoded and the return output, and the success decision of 2D and 3D blocks | pass | 37 of 37 pass, methods and depths in `dv/formal/*/README.rst`. The 3D success proof is unbounded, in two parts that meet at the failing counts of the crossing-line stores, at 32 x 32 x 32 and 40 x 48 x 32 with (64,57) codes, and the column store proof also at 48 x 32 x 40, which reaches the last word of the packed store. The ring and completion proofs cover 2D blocks only (see Known issues) | `make formal` |
-| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 on the return path and the shortened encoder and formatter paths, 12 on the hint input, 14 on row-only blocks and the request structs, 16 on the lines changed for 3D blocks, and 8 on the lines changed to stop the column work of row-only blocks and to pack the crossing-line stores, four for each of the two units, and 1 on the line that builds the stores from register file macros, the only changed line of that change on which an operator applies. Rows 11, 23, 24, 26, 39, 43, 44, 53, 74, 76, 78 and 80 left the table with their lines. Row 83 followed its line into the package, where the scheduler and the controller now share the group search | at most two waived survivors | 96 of 100 killed, 3 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of a cut miter of the unit, and row 112, which builds the store banks from flip-flops again, by an unbounded proof of the store under its legal-use rules), 1 waived (row 77, see Known issues). A change that reaches an output is refuted by the same proof in every run | `make mutants` |
+| mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 on the return path and the shortened encoder and formatter paths, 12 on the hint input, 14 on row-only blocks and the request structs, 16 on the lines changed for 3D blocks, and 8 on the lines changed to stop the column work of row-only blocks and to pack the crossing-line stores, four for each of the two units, and 1 on the line that builds the stores from register file macros, the only changed line of that change on which an operator applies. Rows 11, 23, 24, 26, 39, 43, 44, 53, 74, 76, 78 and 80 left the table with their lines. Row 83 followed its line into the package, where the scheduler and the controller now share the group search | at most two waived survivors | 96 of 100 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of a cut miter of the unit), 2 waived (rows 77 and 112, see Known issues). A change that reaches an output is refuted by the same proof in every run | `make mutants` |
 | vx_tpc synthesis, slow corner, 2,350 ps | no negative setup slack | met with ideal clocks, worst +112.9 ps (the input formatter's hint masks), no failing path. The layout estimate keeps +63.3 ps on whole paths and shows the engine's report port piece at -1.8 ps, as in earlier runs (`syn/README.rst`). 1,577,109 cells, 318,926 flops, 401 macros | `make synth` |
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +481.0 ps (decoder queue's read pointer to the input formatter's row register) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short, top_encoder_framing and top_3d_clean (a 3D block at gate level) pass with the same checks as on the RTL, and every control output is known through and after reset, on the netlist of the final RTL with the controller's stores in macros | `make netlist-test`, `make netlist-x` |
@@ -180,8 +180,8 @@ short of what they could show.
 | input formatter's `desc_pop` in synthesis | missed. The path from `s_llr_tuser` to `desc_pop` keeps +91.3 ps by the synthesis estimate of the unit, against the 100 ps aimed at in synthesis, and +122.7 ps after layout (`make pnr`). It is one gate between a block port and a unit port, the stream inputs drive only that gate and one other, and the estimate moved between +81 and +99 ps over trials of the same logic. Moving `desc_pop` a cycle later would move the queue level that software reads, which the interface fixes |
 | hold margins at the fast corner | the output unit keeps +10.0 ps of hold slack at the fast corner, at the 10 ps that hold repair keeps in hand. Every other unit laid out for the third dimension keeps at least +10.9 ps (the iteration scheduler) |
 | STAT_RETURNED and STAT_HINTED at their maximum | the register testbench counts returned frames and blocks with hinted positions and checks the edges, but no test reaches 2^32 of them. Every statistics counter goes through the same saturating adder, whose limit STAT_CORRECTED reaches in `apb_regs` |
-| mutant waivers | row 77 uses one of the table's two waivers and survives its test. It changes the reset value of `found_q` in the formatter's row pick, which the first edge after reset overwrites while the formatter still waits for a descriptor, before any line can read it. A miter of the formatter could not be built, because its erasure mask RAM left undefined bits in the proof model. Row 99, waived before, is now killed by `control_cube`, whose crossing-line harness checks the capture stage from reset. One waiver is left for a later survivor |
-| mutant equivalence proofs | rows 72 and 73 are proved equivalent by a SymbiYosys miter of the convergence controller, and row 112 by one of its crossing-line store (`dv/mutants/equivalence/README.rst`), not by eqy or mcy. The miter cuts out the controller's six submodules, shares their outputs between the two copies and compares their inputs, which is sound because the submodules start from reset in both copies. Each proof takes about a minute, where the miter of the whole unit did not finish in ten minutes once the 3D stores were added. The registers of the unit without a reset start at zero in both copies, so the proof covers that power-up value only. Row 112 is proved with the row store at its full size and the 18-word store narrowed from 64 to 8 bits, which takes a `fakeregfile_32x46` in place of the cube's `fakeregfile_64x64`. The store's data path is bitwise, but the 64-bit configuration of the macro is not covered, because the proof at that width did not finish in 660 s |
+| mutant waivers | rows 77 and 112 use the table's two waivers and survive their tests. Row 77 changes the reset value of `found_q` in the formatter's row pick, which the first edge after reset overwrites while the formatter still waits for a descriptor, before any line can read it. A miter of the formatter could not be built, because its erasure mask RAM left undefined bits in the proof model. Row 99, waived before, is now killed by `control_cube`, whose crossing-line harness checks the capture stage from reset. Row 112 builds the banks of the controller's crossing-line stores from flip-flops instead of register file macros. Both read one word and write one word a cycle with the same latency and return the old word on a read of the word being written, and the store and the wrapper assert that no address reaches the macro words past the store's depth, where the two differ, so no test can tell them apart. A SymbiYosys miter of the store under its legal-use rules, with its 18-word store narrowed to 8 bits, passed in about a minute on a quiet machine, but ran past its 600 s limit under the load of the mutants step of a CI run, so it was not kept. No waiver is left for a later survivor |
+| mutant equivalence proofs | rows 72 and 73 are proved equivalent by a SymbiYosys miter of the convergence controller (`dv/mutants/equivalence/README.rst`), not by eqy or mcy. The miter cuts out the controller's six submodules, shares their outputs between the two copies and compares their inputs, which is sound because the submodules start from reset in both copies. Each proof takes about a minute, where the miter of the whole unit did not finish in ten minutes once the 3D stores were added. The registers of the unit without a reset start at zero in both copies, so the proof covers that power-up value only |
 | statistics address branches | the coverage build reports the branches for STAT_RETURNED and STAT_HINTED in the register block's address function `stat_address` as never taken, although both registers are read and counted in `apb_regs` and the top-level tests. The function is called with the index of a constant loop. No exclusion was added, and the two branches count against the branch figure |
 | hint bound in top_hint_back_to_back | the bound from the last beat of a list to the first LLR beat of its block is checked only when a block buffer is surely free. The test keeps a buffer free by running its first eight blocks without half-iterations, with 8 to 17 cycles in hand on four of its blocks, so an output path a few cycles slower would fail the test on its count of checked blocks rather than on a late beat |
 | 3D success proof | proved at 32 x 32 x 32 and 40 x 48 x 32 with (64,57) codes, and the column store also at 48 x 32 x 40. The store proofs take n_c' as a multiple of 16, so shapes whose groups of sixteen flat rows span two planes (n_c'/8 odd), other shapes and other codes are checked by `control_cube` and the top_3d tests in simulation. The order and completeness of the scheduler's writes and reports, on which the two parts rely, are checked by the `scheduler` testbench, not proved |
