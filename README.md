@@ -143,7 +143,7 @@ requirements are given beside the result and are never adjusted to it.
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +481.0 ps (decoder queue's read pointer to the input formatter's row register) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short, top_encoder_framing and top_3d_clean (a 3D block at gate level) pass with the same checks as on the RTL, and every control output is known through and after reset, on the netlist of the final RTL with the controller's stores in macros | `make netlist-test`, `make netlist-x` |
 | layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met. Every unit meets both corners with every net routed and no router violation, and every routed netlist is proved equal: worst setup +93.4 ps (product encoder, WC), worst hold +10.0 ps (output unit, BC). The input formatter was laid out again after its row-only changes (+119.2 ps, +16.8 ps). The convergence controller, laid out again after its row-only changes, with its column and depth stores packed to 18 words a bank and every store bank in a register file macro, meets +396.9 ps and +12.1 ps with 97,040 cells, 19,288 flip-flops (48 macros among them) and 26,971 um^2 of cells and macros, against 412,746 cells, 103,306 flip-flops and 60,597 um^2 before. Its routed netlist is proved equal from the state after reset | `make pnr` |
-| clean-clone CI run, eight cores | at most 30 minutes, 25 minutes aimed at for headroom | met, 1,451 s (24.2 minutes) on the final tree with an empty HOME, every step passed. The steps ran side by side and took: vectors 144 s, elab 26 s, lint 815 s, model self-test 944 s, coverage build 960 s and its tests 214 s (1,391 s of processor time), proofs 1,434 s (3,436 s of processor time), tests 796 s (3,517 s of processor time) and mutants 531 s (973 s of processor time). The run is bound by processor time, about 10,500 s on eight cores, and the proofs end last. A run of the tree before its last three tests and the macro stores took 905 s, with 2,050 s and 2,049 s of processor time in the proofs and the tests. top_3d_mixed takes the same time alone on both trees, and the rest of the difference was not traced | `.ci/run` |
+| clean-clone CI run, eight cores | at most 30 minutes, 25 minutes aimed at for headroom | met, 1,451 s (24.2 minutes) on the final tree with an empty HOME, every step passed. The steps ran side by side and took: vectors 144 s, elab 26 s, lint 815 s, model self-test 944 s, coverage build 960 s and its tests 214 s (1,391 s of processor time), proofs 1,434 s (3,436 s of processor time), tests 796 s (3,517 s of processor time) and mutants 531 s (973 s of processor time). The run is bound by processor time, about 10,500 s on eight cores, and the proofs end last. A run of the tree before its last two tests and the macro stores took 905 s, with 2,050 s and 2,049 s of processor time in the proofs and the tests. top_3d_mixed takes the same time alone on both trees, and the rest of the difference was not traced | `.ci/run` |
 
 `syn/README.rst` has the synthesis and layout tables and
 `dv/model/results.rst` the model figures with the settings behind them.
