@@ -3241,6 +3241,15 @@ def add_frame(case, desc, ebn0_db, rng, erased=None):
     return codeword, soft
 
 
+def framed_beats(case, ebn0_db, rng, desc):
+    """The beats of a noisy block without erasures, taken as the next block, for a test to cut or extend."""
+    _, codeword = desc_codeword(desc, rng)
+    soft = noisy_soft(codeword, desc_sigma(desc, ebn0_db), rng)
+    case.block_llr_start.append(len(case.llr))
+    case.dec_descs.append(desc)
+    return llr_beats(soft, np.zeros(soft.shape, dtype=bool), desc, case.garbage)
+
+
 def add_frame_where(case, desc, ebn0_db, rng, rows_valid, tries=200):
     """A noisy frame whose listed rows end valid or not, as asked."""
     for _ in range(tries):
@@ -3732,28 +3741,21 @@ def case_row_framing():
     case = Case("top_row_framing")
     tag = 0x3600
 
-    def frame_beats(desc):
-        _, codeword = desc_codeword(desc, rng)
-        soft = noisy_soft(codeword, desc_sigma(desc, 4.5), rng)
-        case.block_llr_start.append(len(case.llr))
-        case.dec_descs.append(desc)
-        return llr_beats(soft, np.zeros(soft.shape, dtype=bool), desc, case.garbage)
-
     # early tlast in the third of five lines
-    beats = frame_beats(row_descriptor(0, 0, tag, [1, 2, 30, 31, 60]))[: 2 * 4 + 2]
+    beats = framed_beats(case, 4.5, rng, row_descriptor(0, 0, tag, [1, 2, 30, 31, 60]))[: 2 * 4 + 2]
     beats[-1]["tlast"] = 1
     case.add_llr_beats(beats)
 
     # a start marker after two of six lines of a shortened frame with odd word counts
-    case.add_llr_beats(frame_beats(short_rows(rng, 2, 1, 1, 1, tag + 1, [0, 8, 16, 24, 100, 119]))[: 2 * 16])
+    case.add_llr_beats(framed_beats(case, 4.5, rng, short_rows(rng, 2, 1, 1, 1, tag + 1, [0, 8, 16, 24, 100, 119]))[: 2 * 16])
 
     # a frame as long as its whole block, then one without tlast
-    beats = frame_beats(row_descriptor(1, 1, tag + 2, list(range(16))))
+    beats = framed_beats(case, 4.5, rng, row_descriptor(1, 1, tag + 2, list(range(16))))
     beats[-1]["tlast"] = 0
     surplus = [{"tdata": int(rng.integers(0, 1 << 62)), "tuser": 0, "tlast": 0} for _ in range(128 * 8 - len(beats))]
     surplus[-1]["tlast"] = 1
     case.add_llr_beats(beats + surplus)
-    beats = frame_beats(row_descriptor(2, 2, tag + 3, [7, 77, 177]))
+    beats = framed_beats(case, 4.5, rng, row_descriptor(2, 2, tag + 3, [7, 77, 177]))
     beats[-1]["tlast"] = 0
     case.add_llr_beats(beats)
 
@@ -4351,19 +4353,12 @@ def case_3d_framing():
     case = Case("top_3d_framing")
     tag = 0x4000
 
-    def block_beats(desc):
-        _, codeword = desc_codeword(desc, rng)
-        soft = noisy_soft(codeword, desc_sigma(desc, 4.0), rng)
-        case.block_llr_start.append(len(case.llr))
-        case.dec_descs.append(desc)
-        return llr_beats(soft, np.zeros(soft.shape, dtype=bool), desc, case.garbage)
-
     def stray(count):
         return [{"tdata": int(rng.integers(0, 1 << 62)) << 64, "tuser": 0, "tlast": 0} for _ in range(count)]
 
     # early tlast in the middle of a line, twenty lines before the end
     desc = descriptor_3d("40x40x40", tag, rng)
-    beats = block_beats(desc)
+    beats = framed_beats(case, 4.0, rng, desc)
     short = beats[: len(beats) - 20 * line_in_beats(desc) - 2]
     short[-1]["tlast"] = 1
     case.add_llr_beats(short)
@@ -4372,7 +4367,7 @@ def case_3d_framing():
 
     # start marker in the middle of a line, half way through the block
     desc = descriptor_3d("48x40x32", tag + 2, rng)
-    beats = block_beats(desc)
+    beats = framed_beats(case, 4.0, rng, desc)
     cut = beats[: len(beats) // 2 + 1]
     case.add_llr_beats(cut)
     missing.append(missing_positions(cut, desc))
@@ -4380,7 +4375,7 @@ def case_3d_framing():
 
     # long block, surplus beats end with tlast, then stray beats
     desc = descriptor_3d("32x32x64", tag + 4, rng)
-    beats = block_beats(desc)
+    beats = framed_beats(case, 4.0, rng, desc)
     beats[-1]["tlast"] = 0
     surplus = stray(12)
     surplus[-1]["tlast"] = 1
@@ -4389,14 +4384,14 @@ def case_3d_framing():
 
     # missing tlast, right before the next start marker
     desc = descriptor_3d("40x40x40", tag + 6, rng)
-    beats = block_beats(desc)
+    beats = framed_beats(case, 4.0, rng, desc)
     beats[-1]["tlast"] = 0
     case.add_llr_beats(beats)
     add_3d(case, descriptor_3d("48x40x32", tag + 7, rng), 4.0, rng, success=True)
 
     # early tlast after one line and one beat, an erasure overload
     desc = descriptor_3d("64x32x32", tag + 8, rng)
-    short = block_beats(desc)[: line_in_beats(desc) + 1]
+    short = framed_beats(case, 4.0, rng, desc)[: line_in_beats(desc) + 1]
     short[-1]["tlast"] = 1
     case.add_llr_beats(short)
     missing.append(missing_positions(short, desc))
@@ -4496,13 +4491,6 @@ def case_3d_framing_edges():
     def quick_3d(shape, tag, max_half_iters=4):
         return descriptor_3d(shape, tag, rng, p=3, max_half_iters=max_half_iters)
 
-    def block_beats(desc):
-        _, codeword = desc_codeword(desc, rng)
-        soft = noisy_soft(codeword, desc_sigma(desc, 4.5), rng)
-        case.block_llr_start.append(len(case.llr))
-        case.dec_descs.append(desc)
-        return llr_beats(soft, np.zeros(soft.shape, dtype=bool), desc, case.garbage)
-
     def stray(count, ends=()):
         return [{"tdata": int(rng.integers(0, 1 << 63)) << 64 | int(rng.integers(0, 1 << 63)), "tuser": 0,
                  "tlast": int(index in ends)} for index in range(count)]
@@ -4518,24 +4506,24 @@ def case_3d_framing_edges():
 
     # early tlast three lines and one beat before the end, without the pass, then stray beats
     desc = quick_3d("48x40x32", tag + 3)
-    short = block_beats(desc)[: llr_block_beats(desc) - 3 * line_in_beats(desc) - 1]
+    short = framed_beats(case, 4.5, rng, desc)[: llr_block_beats(desc) - 3 * line_in_beats(desc) - 1]
     short[-1]["tlast"] = 1
     case.add_llr_beats(short + stray(4, ends=(1,)))
     add_3d(case, quick_3d("40x40x40", tag + 4), 6.0, rng, low=1, high=4, success=True)
 
     # early tlast at three fifths of the block, with the pass
     desc = quick_3d("32x32x64", tag + 5, max_half_iters=2)
-    short = block_beats(desc)[: llr_block_beats(desc) * 3 // 5]
+    short = framed_beats(case, 4.5, rng, desc)[: llr_block_beats(desc) * 3 // 5]
     short[-1]["tlast"] = 1
     case.add_llr_beats(short)
 
     # a 2D block cut by the held start marker of a 3D block
-    case.add_llr_beats(block_beats(dec_descriptor(0, 0, tag + 6, stride=3, offset=1, max_half_iters=2))[:100])
+    case.add_llr_beats(framed_beats(case, 4.5, rng, dec_descriptor(0, 0, tag + 6, stride=3, offset=1, max_half_iters=2))[:100])
     add_3d(case, quick_3d("64x32x32", tag + 7), 6.0, rng, low=1, high=4, success=True)
 
     # a 3D block cut by a held start marker that carries tlast, a block of one beat
-    case.add_llr_beats(block_beats(quick_3d("48x40x32", tag + 8, max_half_iters=2))[:1900])
-    beat = block_beats(quick_3d("40x40x40", tag + 9, max_half_iters=2))[0]
+    case.add_llr_beats(framed_beats(case, 4.5, rng, quick_3d("48x40x32", tag + 8, max_half_iters=2))[:1900])
+    beat = framed_beats(case, 4.5, rng, quick_3d("40x40x40", tag + 9, max_half_iters=2))[0]
     beat["tlast"] = 1
     case.add_llr_beats([beat])
     add_3d(case, quick_3d("32x32x64", tag + 10), 6.0, rng, low=1, high=4, success=True)
