@@ -50,9 +50,11 @@ cited by section and identifier (for example Row-only re-decode, R16).
      - The power target cannot be met with early exit alone, and a baseline
        with skipping on bounds the ratio near 55%.
      - high
-     - The baseline has early exit, the zero-iteration exit, skipping and
-       pattern reduction off. The model predicts the enable count exactly.
-     - top_power (enable count of every block against the model), ``make model-power`` (200 blocks)
+     - None in the design. The baseline is the same descriptor with early
+       termination off, as the requirement states it, so skipping and
+       pattern reduction stay on in it and the target is missed at 48.8%
+       (README, Known issues). The model predicts the enable count exactly.
+     - top_power (enable count of every block against the model, ratio against 35%), ``make model-power`` (200 blocks)
    * - R5
      - With R' up to 62 a five-position candidate saturates the metric and
        the extrinsic turns against the decision.

@@ -33,6 +33,9 @@ RECOMMENDED = {
 GAP_DESCRIPTOR = dict(RECOMMENDED, row_code=0, col_code=0)
 POWER_DESCRIPTOR = dict(RECOMMENDED, row_code=2, col_code=2)
 
+# highest enable ratio of the power target
+POWER_LIMIT = 0.35
+
 # real tables of the floating-point reference, beta in units of BPSK amplitude
 FLOAT_TABLES = {
     "matched": None,
@@ -191,11 +194,11 @@ def run_power(args):
         points.append(point)
         print(json.dumps(point), flush=True)
     chosen = next((point for point in points if point["mean_half_iters"] <= 3.0), None)
-    summary = {"figure": "power", "scale": args.scale, "descriptor": POWER_DESCRIPTOR, "points": points, "chosen": chosen}
+    summary = {"figure": "power", "scale": args.scale, "descriptor": POWER_DESCRIPTOR, "limit": POWER_LIMIT, "points": points, "chosen": chosen}
     if chosen is None:
         print("no point of the ladder averages at most three half-iterations")
     else:
-        print("Eb/N0 {} dB, mean half-iterations {:.3f}, enable ratio {:.4f}, skip rate {:.4f}, reduced half-iterations {:.4f}".format(chosen["ebn0"], chosen["mean_half_iters"], chosen["ratio"], chosen["skip_rate"], chosen["reduced_rate"]))
+        print("Eb/N0 {} dB, mean half-iterations {:.3f}, enable ratio {:.4f} ({} against {} cycles), skip rate {:.4f}, reduced half-iterations {:.4f}".format(chosen["ebn0"], chosen["mean_half_iters"], chosen["ratio"], chosen["totals"]["enable"], chosen["totals"]["baseline"], chosen["skip_rate"], chosen["reduced_rate"]))
     return summary
 
 
@@ -222,6 +225,10 @@ def main():
     if args.figure == "gap" and summary["gap_db"] is None:
         return 1
     if args.figure == "power" and summary["chosen"] is None:
+        return 1
+    if args.figure == "power" and summary["chosen"]["ratio"] > POWER_LIMIT:
+        ratio = summary["chosen"]["ratio"]
+        print("power target missed: enable ratio {:.2%} against at most {:.0%}, {:.2f} points above".format(ratio, POWER_LIMIT, 100 * (ratio - POWER_LIMIT)))
         return 1
     return 0
 

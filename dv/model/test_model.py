@@ -675,6 +675,19 @@ class BlockRules(unittest.TestCase):
         with self.assertRaises(KeyError):
             model.decode_block(np.zeros((64, 64), dtype=np.int64), np.zeros((64, 64), dtype=bool), desc)
 
+    def test_baseline_descriptor(self):
+        desc = block_desc(0)
+        baseline = model.baseline_descriptor(desc)
+        self.assertEqual(baseline, dict(desc, early_term_en=0))
+        self.assertEqual(desc["early_term_en"], 1)
+
+        # a clean block runs every half-iteration and still skips its lines
+        rng = np.random.default_rng(3)
+        _, word = random_codeword_block(0, rng)
+        result = model.decode_block(codeword_soft(word), np.zeros(word.shape, dtype=bool), baseline)
+        self.assertEqual(result.half_iters, 8)
+        self.assertTrue(all(half.skipped.all() for half in result.halves))
+
     def test_erased_block(self):
         for code, c in model.CODES.items():
             llr = np.zeros((c.n, c.n), dtype=np.int64)

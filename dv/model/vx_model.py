@@ -1438,8 +1438,9 @@ def return_values(halves, shape):
 
 
 def baseline_descriptor(desc):
-    """The same descriptor as a decoder without early termination would run it."""
-    return {**desc, "early_term_en": 0, "skip_en": 0, "reduce_en": 0}
+    """The power baseline, which is the given descriptor with early
+    termination off. Line skipping and pattern reduction stay as given."""
+    return {**desc, "early_term_en": 0}
 
 
 # encoding of blocks
