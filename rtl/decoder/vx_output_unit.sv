@@ -390,8 +390,17 @@ module vx_output_unit #(
   flat_row_t read_row_q;
   logic [BEAT_W-1:0] read_beat_q;
 
-  always_ff @(posedge clk) begin
-    if (start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_code_seen <= CODE_N64;
+      col_code_seen <= CODE_N64;
+      row_short_seen <= '0;
+      col_short_seen <= '0;
+      row_only_seen <= 1'b0;
+      depth_seen <= 1'b0;
+      row_map_seen <= '0;
+      data_planes <= 0;
+    end else if (start) begin
       row_code_seen <= unload_desc.row_code;
       col_code_seen <= unload_desc.col_code;
       row_short_seen <= unload_desc.row_short;
@@ -408,8 +417,10 @@ module vx_output_unit #(
   // a row-only block sends the listed rows below k_c', any other block rows 0 to k_c'-1
   always_comb begin
     data_rows = 0;
-    for (int unsigned r = 0; r < line_k(col_code_seen, col_short_seen); r++) begin
-      if (!row_only_seen || row_map_seen[r]) data_rows++;
+    for (int unsigned r = 0; r < MAX_N; r++) begin
+      if (r < line_k(col_code_seen, col_short_seen) && (!row_only_seen || row_map_seen[r])) begin
+        data_rows++;
+      end
     end
   end
 
@@ -453,8 +464,11 @@ module vx_output_unit #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (array_unload_req.valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_row_q  <= '0;
+      read_beat_q <= '0;
+    end else if (array_unload_req.valid) begin
       read_row_q  <= array_unload_req.row;
       read_beat_q <= array_unload_req.beat;
     end
