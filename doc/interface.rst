@@ -307,11 +307,20 @@ a 2D block, to which nothing in this subsection applies.
 Decoding rate
 -------------
 
-A half-iteration over g line groups takes about (g + 3) S cycles plus the
-engine latency, where S = max(n'/8, 2^p) (see the decoding rules, section
-Engine enable count). The pipeline fill does not shrink with n', and S
-never drops below 2^p, so a shortened block decodes in fewer cycles than its
-parent code but at a lower rate of user data. The rate target of 400 MB/s
+A half-iteration decodes its lines in g slots of S = max(n'/8, 2^p) cycles,
+where n' is the length of these lines and g is the number of slots given in
+the decoding rules, section Engine enable count (ceil(L/16) for the L lines
+of a 2D block). An engine gives the first output beat of a line 3S + 53
+cycles after the line starts, which is 77 cycles at S = 8 and 149 cycles at
+S = 32. A half-iteration of a 2D block, together with the convergence check
+that follows it, takes at most
+
+    T = (g + 2) S + n'/8 + 69
+
+cycles, which is 677 cycles for (256,239) lines at any p. The pipeline
+fill does not shrink with n', and S never drops below 2^p, so a shortened
+block decodes in fewer cycles than its parent code but at a lower rate of
+user data. The rate target of 400 MB/s
 applies to the unshortened (256,239)-squared mode. The following cycles per
 block were measured by `make test` (top_short_rate) at eight
 half-iterations with early termination off, with the streams not limiting.
@@ -372,12 +381,14 @@ MB/s are at 425 MHz.
 
 The unshortened (256,239)-squared mode takes 5,424 cycles per block at p = 4
 with 10% stalls on both streams (top_throughput). A row-only block runs at
-most one row half-iteration, over the groups of sixteen rows that hold a
-listed row.
+most one row half-iteration, whose g slots are the groups of sixteen rows
+that hold a listed row.
 
 A 3D block decodes rows, columns and depth lines in turn, and each
 half-iteration has the slot length and the number of slots of its own
 lines (see the decoding rules, section Engine enable count). The
+convergence check of a 3D block takes a pass over the crossing lines, so a
+3D half-iteration takes at most T + n_d' n_c'/16 + 3 cycles. The
 requirements set no rate for 3D blocks. The cycles per block of the shapes
 under Three-dimensional blocks are measured by `make test` (top_3d_rate) in
 the same way as for the shortened modes, at eight half-iterations with
@@ -410,10 +421,23 @@ early termination off and the streams not limiting.
 A failing block with the return enabled keeps the decoding buffer for its
 return pass, which takes one cycle for every 128 positions of the block
 (ceil(n_c'/16) n_r'/8 cycles for each plane, and a 2D block has one plane)
-plus a fixed latency, before the next block starts decoding. A
-(256,239)-squared block at eight half-iterations with the return enabled and
-failing takes 5,943 cycles per block with random backpressure on every
-stream (top_return_throughput).
+plus 7 cycles, before the next block starts decoding. A (256,239)-squared
+block at eight half-iterations with the return enabled and failing takes
+5,943 cycles per block with random backpressure on every stream
+(top_return_throughput).
+
+Once the blocks before it have been sent on the decoded output and the
+return output, the first decoded beat of a block is valid at most
+
+    t_hold + 23 + T_1 + ... + T_H
+
+cycles after its last LLR beat, where H is the half-iteration limit, T_h is
+the bound of half-iteration h (rows, columns and depth lines in turn) and
+t_hold is the hold of `s_llr_tready` after the last beat (see LLR input).
+A block cut short counts from its last completed beat (see Framing), and a
+failing block with the return enabled adds its return pass. A
+(256,239)-squared block at H = 8 gives its first decoded beat within 5,445
+cycles of its last LLR beat.
 
 LLR input
 ---------
@@ -435,7 +459,11 @@ The input unit starts a block only at a beat with `s_llr_tuser` set, and
 takes the next decoder descriptor from the queue at that beat. It holds
 `s_llr_tready` low while the decoder queue is empty or no block buffer is
 free, so a block can wait at its first beat for software to push its
-descriptor. Within a block `s_llr_tready` is high.
+descriptor. `s_llr_tready` is driven by a flop. Once the load checks of the
+previous block have finished, it rises at the clock edge after the one at
+which a descriptor enters the empty queue, when a block buffer is free, no
+marked beat is held and the block takes no hint list. Within a block
+`s_llr_tready` is high.
 
 A marked beat that cuts a block (see Framing) transfers at once and is held
 in the input unit. The block that it starts begins only once the cut block
@@ -470,7 +498,8 @@ Framing
    * - `tlast` before the expected last beat
      - the block ends with that beat and its missing positions are
        erasures; framing error
-   * - `tuser` before the expected last beat
+   * - `tuser` on any beat after the first, the expected last beat
+       included
      - the block ends before that beat, its missing positions are
        erasures, and the marked beat starts the next block; framing error
    * - no `tlast` on the expected last beat
@@ -482,9 +511,10 @@ Framing
      - dropped up to the first beat with `tuser`
 
 The framing error is reported in the block's status record and counted in
-STAT_DEC_FRAMING. A short block is completed at one position group per
-cycle with `s_llr_tready` low, and the hold after its last beat is counted
-from the last completed position group.
+STAT_DEC_FRAMING. A short block is completed at one beat of the line layout
+per cycle (sixteen positions, or eight in the last beat of a line when
+n_r'/8 is odd) with `s_llr_tready` low, and the hold after its last beat is
+counted from the last completed beat.
 
 Hint input
 ----------
@@ -589,10 +619,11 @@ and lists the rows in the row map (DEC_ROW_MAP0 to DEC_ROW_MAP7, see
 Decoder descriptor). The map numbers rows in the shortened block, as the
 failing row map of the status does, so the failing row map of a 2D block
 can be pushed as the row map of its rewrite (that of a 3D block cannot, see
-the decoding rules, section Status of a 3D block). The block is decoded by
-its row code alone, in at most one row half-iteration (see the decoding
-rules, section Row-only re-decode). No state is kept from the block whose
-rows were written again.
+the decoding rules, section Status of a 3D block). A failing block whose row
+map is empty cannot be rewritten as a row-only block. A row-only block is
+decoded by its row code alone, in at most one row half-iteration (see the
+decoding rules, section Row-only re-decode). No state is kept from the
+block whose rows were written again.
 
 A row-only block with m listed rows has m lines on the LLR input. Line i is
 the i-th listed row in increasing row order, and each line has
@@ -743,10 +774,13 @@ Encoder input
 User data is packed as on the decoded output, in ceil(k_r' k_c' / 64) beats,
 or ceil(k_d' k_c' k_r' / 64) for a 3D block, with `s_enc_tuser` on the first
 and `s_enc_tlast` on the last. The encoder starts a block only at a beat
-with `s_enc_tuser` set and takes the next encoder descriptor at that beat.
-It holds `s_enc_tready` low while the encoder queue is empty or no
-transposition buffer is free. `s_enc_tready` is driven by a flop and rises
-in the cycle after a descriptor is queued.
+with `s_enc_tuser` set. Between blocks it holds `s_enc_tready` low while
+the encoder queue is empty or no transposition buffer is free, also for
+beats that will be dropped, and a marked beat takes the next encoder
+descriptor at the edge at which it transfers. `s_enc_tready` is driven by a
+flop and rises at the clock edge after the one at which a descriptor enters
+the empty queue, when a transposition buffer is free and the input buffer
+has room.
 
 .. list-table:: Encoder framing
    :header-rows: 1
@@ -755,7 +789,8 @@ in the cycle after a descriptor is queued.
      - handling
    * - `tlast` before the expected last beat
      - the block ends with that beat and its missing user bits are zero
-   * - `tuser` before the expected last beat
+   * - `tuser` on any beat after the first, the expected last beat
+       included
      - the block ends before that beat, its missing user bits are zero, and
        the marked beat starts the next block
    * - no `tlast` on the expected last beat
@@ -764,11 +799,18 @@ in the cycle after a descriptor is queued.
    * - beats without `tuser` between blocks, or after reset
      - dropped, and no descriptor is taken for them
 
-The encoder takes a beat every cycle only while its input buffer has room,
-and it sends at most one output beat every four cycles, which is well above
-the rate of the decoder. Between blocks `s_enc_tready` stays low until a
-descriptor is queued and a transposition buffer is free, also for beats that
-will be dropped.
+A marked beat that cuts a block transfers at once and is held in the
+encoder. The block that it starts begins once the cut block has been
+completed with zeros, and while a descriptor and a free transposition buffer
+are available. Its descriptor leaves the queue at the edge at which the held
+beat is taken, and QUEUE_LEVEL counts it until that edge. `s_enc_tready` is
+low from the marked beat until after that edge, and then rises as it would
+after a first beat that had transferred at that edge.
+
+The encoder takes a beat every cycle only while its input buffer has room.
+It makes at most one output beat every four cycles, which is well above the
+rate of the decoder. Beats made while `m_enc_tready` is low wait in a FIFO
+of four beats and can then transfer in consecutive cycles.
 
 Each of the first three cases sets ERROR.ENC_FRAMING and stores the block's
 tag in ENC_FRAMING_TAG at the clock edge after the one at which the beat
@@ -815,8 +857,10 @@ APB
 
 The APB slave has no wait states once the block is ready. Reads of
 write-only registers return 0. Writes to read-only registers are ignored.
-An access to an address that is not in the map completes with `pslverr`
-and reads as 0.
+Bits that a register's table does not list read as 0 and are ignored on
+write, except in the staging registers, which read back as written. An
+access to an address that is not in the map completes with `pslverr` and
+reads as 0.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1032,7 +1076,7 @@ Decoder descriptor
      - 4h+3:4h
      - beta of half-iteration h
 
-Other bits are ignored on push and read back as written.
+Other bits are ignored on push.
 
 .. list-table:: Row map
    :header-rows: 1

@@ -839,9 +839,9 @@ group register takes the lowest group of the occupancy vector at the first
 slot and, at the end of each slot, the lowest group above the current one,
 which a priority encoder finds. Slot k of the half-iteration therefore
 reads and writes the k-th visited group with the timing of any row group,
-and a half-iteration over m visited groups takes about (m + 3) S cycles
-plus the engine latency. Without a row map all bits of the vector are
-set, and the group registers follow the slot counters.
+and a half-iteration over m visited groups is timed as one of m slots (see
+the interface chapter, section Decoding rate). Without a row map all bits
+of the vector are set, and the group registers follow the slot counters.
 
 The line mask of a visited group is its sixteen bits of the map. It is
 loaded into a register beside the group register at the start of the slot,
