@@ -7,7 +7,11 @@ import os
 import random
 import sys
 
-import numpy as np
+# numpy gets one OpenBLAS thread, because a thread per core, the default,
+# spins after import for up to a second of processor time in all
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 import vx_model as model  # noqa: E402
@@ -157,13 +161,15 @@ def check_3d_codeword(codeword, user_bits, desc):
     k_d, k_c, k_r = user_bits.shape
     if not np.array_equal(codeword[:k_d, :k_c, :k_r], user_bits):
         raise SystemExit("model codeword does not hold the user bits")
-    lines = [(codeword[z, r, :], desc["row"], desc["row_short"]) for z in range(n_d) for r in range(n_c)]
-    lines += [(codeword[z, :, c], desc["col"], desc["col_short"]) for z in range(n_d) for c in range(n_r)]
-    lines += [(codeword[:, r, c], model.DEPTH_CODES[desc["depth"]], desc["depth_short"])
-              for r in range(n_c) for c in range(n_r)]
+    rows = codeword.reshape(n_d * n_c, n_r).tolist()
+    columns = codeword.transpose(0, 2, 1).reshape(n_d * n_r, n_c).tolist()
+    depth_lines = codeword.transpose(1, 2, 0).reshape(n_c * n_r, n_d).tolist()
+    lines = [(line, desc["row"], desc["row_short"]) for line in rows]
+    lines += [(line, desc["col"], desc["col_short"]) for line in columns]
+    lines += [(line, model.DEPTH_CODES[desc["depth"]], desc["depth_short"]) for line in depth_lines]
     for line, code, shortening in lines:
         k = CODES[code]["k"] - 8 * shortening
-        if encode_short_line(line[:k], code, shortening) != [int(bit) for bit in line]:
+        if encode_short_line(line[:k], code, shortening) != line:
             raise SystemExit("model codeword has a line that is not a codeword")
 
 

@@ -1,10 +1,15 @@
 #!/usr/bin/env python3
 import argparse
+import os
 import sys
 import zlib
 from pathlib import Path
 
-import numpy as np
+# numpy gets one OpenBLAS thread, because a thread per core, the default,
+# spins after import for up to a second of processor time in all
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import vx_model as model  # noqa: E402

@@ -2,7 +2,16 @@ import os
 import sys
 import unittest
 
-import numpy as np
+# galois evaluates polynomials in parallel numba loops, and OpenBLAS starts a
+# thread per core. On the small arrays of these tests the idle threads spin
+# for several times the processor time of the work itself, so both run on one
+# thread. galois compiles its functions for each field on first use, which
+# takes longer than running them here, so they are compiled unoptimized.
+os.environ["NUMBA_NUM_THREADS"] = "1"
+os.environ["NUMBA_OPT"] = "0"
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import chase_float  # noqa: E402
@@ -57,12 +66,13 @@ def reference_line(R, E, code, p, skip_en, skip_threshold, alpha, beta, first_ha
                 z[order[k]] ^= 1
         patterns.append(z[: n - 1])
     decoded, errors = bch.decode(galois.GF2(patterns), output="codeword", errors=True)
+    decoded = np.asarray(decoded).tolist()
     candidates = []
     for i in range(1 << p):
         if errors[i] < 0:
             candidates.append(None)
             continue
-        x = [int(v) for v in decoded[i]]
+        x = decoded[i]
         x.append(sum(x) % 2)
         metric = sum(r[j] for j in range(n) if x[j] != y[j])
         candidates.append((x, metric))

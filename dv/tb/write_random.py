@@ -6,7 +6,11 @@ import concurrent.futures
 import os
 import sys
 
-import numpy as np
+# numpy gets one OpenBLAS thread, because a thread per core, the default,
+# spins after import for up to a second of processor time in all
+os.environ["OPENBLAS_NUM_THREADS"] = "1"
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import write_vectors as vectors  # noqa: E402
