@@ -128,15 +128,30 @@
         baseline_enable_rtl == longint'(plan[PLAN_BASELINE_ENABLE]);
   endfunction
 
+  // power target of the requirements, on the RTL's own counts
+  localparam real POWER_LIMIT = 0.35;
+
+  function automatic string power_target_missed();
+    real ratio;
+    ratio = real'(power_enable_rtl) / real'(baseline_enable_rtl);
+    if (ratio <= POWER_LIMIT) return "";
+    return $sformatf("enable ratio %0.2f%% against at most %0.0f%%", 100.0 * ratio,
+                     100.0 * POWER_LIMIT);
+  endfunction
+
   // end checks of the release cases
-  task automatic release_end_checks(inout int unsigned errors, inout int unsigned checks);
+  task automatic release_end_checks(inout int unsigned errors, inout int unsigned checks,
+                                    output string target_missed);
+    target_missed = "";
     if (power_blocks != 0) begin
-      checks++;
+      checks += 2;
       if (!power_matched()) begin
         $display("error: enable counts differ from the model's %0d and %0d",
                  plan[PLAN_POWER_ENABLE], plan[PLAN_BASELINE_ENABLE]);
         errors++;
       end
+      target_missed = power_target_missed();
+      if (target_missed != "") $display("power target missed: %s", target_missed);
     end
     if (races_done != shadow_races) begin
       $display("error: %0d of %0d last status races run", races_done, shadow_races);

@@ -7,6 +7,7 @@
   always @(posedge clk) begin
     int unsigned all_errors;
     int unsigned all_checks;
+    string target_missed;
     all_errors = apb_errors + out_errors + engine_errors + enc_errors + irq_errors +
         assert_errors + queue_errors + stream_errors[0] + stream_errors[1] + stream_errors[2] +
         stream_errors[3] + stream_errors[4] + stream_errors[5] + ret_errors + loop_errors +
@@ -40,7 +41,7 @@
     if (finished) begin
       random_end_checks(all_errors, all_checks);
       short_end_checks(all_errors, all_checks);
-      release_end_checks(all_errors, all_checks);
+      release_end_checks(all_errors, all_checks, target_missed);
       if (reset_index != num_resets) begin
         $display("error: %0d of %0d resets taken", reset_index, num_resets);
         all_errors++;
@@ -58,9 +59,11 @@
       $display("%s: %0d checks, %0d decoded beats, %0d engine beats, %0d encoder beats, %0d return beats, %0d hint beats, %0d cycles",
                test_name, all_checks, out_pointer, engine_pointer, enc_out_pointer, ret_pointer,
                hint_pointer, cycle);
-      if (all_errors == 0 && all_checks != 0) begin
+      if (all_errors == 0 && all_checks != 0 && target_missed == "") begin
         $display("TEST PASSED %s", test_name);
         $finish;
+      end else if (all_errors == 0 && all_checks != 0) begin
+        fail_now({"target missed: ", target_missed});
       end else begin
         fail_now($sformatf("%0d errors", all_errors));
       end

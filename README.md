@@ -130,8 +130,8 @@ requirements are given beside the result and are never adjusted to it.
 | cycles per block of 3D shapes (n_r' x n_c' x n_d' of 40 x 40 x 40, 48 x 40 x 32, 32 x 32 x 64 and 64 x 32 x 32) at p = 3 and p = 5, 8 half-iterations, early termination off | none, the requirements set no rate for 3D blocks | from 7,738 cycles (48 x 40 x 32, p = 3, 232 MB/s) to 31,124 cycles (40 x 40 x 40, p = 5, 61 MB/s), table in `doc/interface.rst` (Cycles per block of 3D shapes) | `make test` (top_3d_rate) |
 | 3D blocks bit-exact against the model: the four shapes at p = 3 and 5, the encoder-to-decoder loop, a clean block, an erased plane, R19's scattered erasures and erased box, erased rows, a depth line on which every pattern fails, saturated inputs of the wrong sign, return frames, hints, R20's maps, 2D, shortened and 3D blocks back to back with backpressure, a reset in mid 3D block, every refused 3D push, short, long and cut 3D frames each followed by a block that must come out unharmed, return frames whose last two half-iterations are a depth and a row half-iteration, 2D and 3D encoder blocks that follow each other without a drain (the next block's first beat at an earlier edge than the last beat ahead), stray beats ahead of 3D blocks, a 3D block cut by a start marker that also carries `tlast`, the input hold after short and cut blocks timed to the cycle, and resets inside the input and the output of 3D encoder blocks | pass | the 18 top_3d tests pass | `make test` (top_3d_*) |
 | encoder user data, (256,239)-squared, 30% valid and 25% ready | at most 7,587 cycles per block | 5,366 cycles per block | `make test` (encoder_backpressure) |
-| engine enable count against the baseline, 200 (256,239)-squared blocks at 4.9 dB, 2.995 half-iterations on average (model) | at most 35% | 33.1% | `make model-power` |
-| engine enable count against the baseline, the same 200 blocks in RTL with the return off, every block equal to the model | at most 35% | 33.1% (16,789,925 against 50,662,400 cycles), unchanged by the return path | `make test` (top_power) |
+| engine enable count against the same blocks decoded with early termination off, 200 (256,239)-squared blocks at 4.9 dB, 2.995 half-iterations on average (model) | at most 35% | 48.8%, missed (see Known issues) | `make model-power` |
+| engine enable count against the same blocks decoded with early termination off, the same 200 blocks in RTL with the return off, every block equal to the model | at most 35% | 48.8% (16,789,925 against 34,418,030 cycles), missed | `make test` (top_power) |
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
 | random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks, the return on about a third of blocks with random ready on the return output, hints on about a third of blocks with random valid on the hint input, hint framing errors, missing lists and resets on the hint input, from seed 5 on row-only blocks on about 15% of blocks, from seed 8 on 3D blocks on about a tenth of blocks, and from seed 9 on 3D encoder blocks on about 40% of the encoder blocks after the first (each CI seed has at least one reset and one framing error, and seeds 5 and 7 a row-only block that is sure to be sent) | pass | the 8 seeds of CI pass, seeds 5 and 7 with 6 and 12 row-only blocks, seed 8 with 6 3D blocks of 60 and seed 9 with 8 3D decoder blocks of 60 and 2 3D encoder blocks of 7 | `make test` (top_random_1 to 5 and 7 to 9) |
@@ -162,11 +162,13 @@ in release 1.0. No known data corruption or hang remains.
 
 ## Known issues
 
-No test of the suite fails. The following checks are incomplete, or fall
-short of what they could show.
+The power target is missed, so top_power fails on its target check. No
+other test of the suite fails. The following items are missed or
+incomplete, or fall short of what they could show.
 
 | item | reason |
 |---|---|
+| power target | missed. The 200 (256,239)-squared blocks at 4.9 dB enable 48.8% of the engine cycles of the same blocks decoded with early termination off (16,789,925 against 34,418,030 cycles), against at most 35%. The RTL's enable counts equal the model's on every block (top_power, `make model-power`). With a fixed cost per decoded line and a skipped line costing no more than a working one, the ratio cannot fall below the share of lines decoded, 2.995 of 8 half-iterations or 37.4%, so no change of the engine's enable gating that keeps every decoded bit can meet the target at this quality point |
 | completion proof | bounded. The completion proofs run to 90 cycles with early termination free and 140 with it off, which takes a block of limit 0 to its end and checks the first half-iteration of every limit. Two unbounded attempts (PDR on the whole harness and on the per-phase bounds) did not close. Blocks of limits 1 to 8 run to their end only in simulation |
 | `top_power` under coverage | left out of the coverage run, because its 400 blocks take about 23 minutes in the coverage build (`dv/coverage_skipped_tests.txt`). It runs in `make test` |
 | unknown values in Verilator | the testbench's checks that no vector word is unknown cannot fire in Verilator, which simulates in two states. They run in the simulator of `make test` |
