@@ -247,8 +247,9 @@ def run_row(row, args):
     file_list, top = test_line.split()[1:3]
     # The copy is elaborated by slang, which takes about a second, where
     # Verilator's lint of the top-level testbench takes most of a minute.
-    build = subprocess.run(["slang", "--quiet", "--top", top, "-f", file_list],
-                           cwd=copy, capture_output=True, text=True)
+    # The C++ of a testbench's list is left to the simulator.
+    build = subprocess.run(["slang", "--quiet", "--exclude-ext", "cpp", "--top", top,
+                            "-f", file_list], cwd=copy, capture_output=True, text=True)
     if build.returncode != 0:
         (copy / "build.log").write_text(build.stdout + build.stderr)
         return row, "does not build"

@@ -125,4 +125,7 @@ module tb_tpc;
   `include "tb_case_row.svh"
   `include "tb_case_cube.svh"
 
+  // processor time of every cycle
+  `include "tb_tpc_budget.svh"
+
 endmodule

@@ -4702,6 +4702,19 @@ def case_3d_encoder_reset():
     return case
 
 
+def case_start_state(index):
+    """One noisy (64,57)-squared block, run at a start seed of its own."""
+    rng = np.random.default_rng(3100 + index)
+    case = Case(f"top_start_state_{index}")
+    desc = dec_descriptor(0, 0, 0x3100 + index)
+    soft, erased = find_noisy(0, 0, desc, 3.0, rng, 2, 6)
+    case.add_block(soft, erased, desc)
+    case.decode_stream()
+    assert half_iteration_limit is not None or case.dec_results[0].success
+    case.watchdog = 20000
+    return case
+
+
 CASES = {
     "top_smoke": case_smoke,
     "top_modes": case_modes,
@@ -4789,6 +4802,14 @@ CASES = {
     "top_3d_return_depth": case_3d_return_depth,
     "top_3d_encoder_mixed": case_3d_encoder_mixed,
     "top_3d_encoder_reset": case_3d_encoder_reset,
+    "top_start_state_1": lambda: case_start_state(1),
+    "top_start_state_2": lambda: case_start_state(2),
+    "top_start_state_3": lambda: case_start_state(3),
+    "top_start_state_4": lambda: case_start_state(4),
+    "top_start_state_5": lambda: case_start_state(5),
+    "top_start_state_6": lambda: case_start_state(6),
+    "top_start_state_7": lambda: case_start_state(7),
+    "top_start_state_8": lambda: case_start_state(8),
 }
 
 
