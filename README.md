@@ -133,7 +133,7 @@ requirements are given beside the result and are never adjusted to it.
 | cycles per block of 3D shapes (n_r' x n_c' x n_d' of 40 x 40 x 40, 48 x 40 x 32, 32 x 32 x 64 and 64 x 32 x 32) at p = 3 and p = 5, 8 half-iterations, early termination off | none, the requirements set no rate for 3D blocks | from 7,738 cycles (48 x 40 x 32, p = 3, 232 MB/s) to 31,124 cycles (40 x 40 x 40, p = 5, 61 MB/s), table in `doc/interface.rst` (Cycles per block of 3D shapes) | `make test` (top_3d_rate) |
 | 3D blocks bit-exact against the model: the four shapes at p = 3 and 5, the encoder-to-decoder loop, a clean block, an erased plane, R19's scattered erasures and erased box, erased rows, a depth line on which every pattern fails, saturated inputs of the wrong sign, return frames, hints, R20's maps, 2D, shortened and 3D blocks back to back with backpressure, a reset in mid 3D block, every refused 3D push, short, long and cut 3D frames each followed by a block that must come out unharmed, return frames whose last two half-iterations are a depth and a row half-iteration, 2D and 3D encoder blocks that follow each other without a drain (the next block's first beat at an earlier edge than the last beat ahead), stray beats ahead of 3D blocks, a 3D block cut by a start marker that also carries `tlast`, the input hold after short and cut blocks timed to the cycle, and resets inside the input and the output of 3D encoder blocks | pass | the 18 top_3d tests pass | `make test` (top_3d_*) |
 | encoder user data, (256,239)-squared, 30% valid and 25% ready | at most 7,587 cycles per block | 5,366 cycles per block | `make test` (encoder_backpressure) |
-| processor time of every simulated cycle, one (64,57)-squared block from eight random start states with reset low from the start | at most 10 s up to the first edge and 2 s a cycle | met, the 8 top_start_state tests pass | `make test` (top_start_state_1 to 8) |
+| processor time of every simulated cycle, one (64,57)-squared block from eight random start states with reset low from the start | independent of the start state, within the testbench budget of 10 s up to the first edge and 2 s a cycle | met, the 8 top_start_state tests pass | `make test` (top_start_state_1 to 8) |
 | engine enable count against the same blocks decoded with early termination off, 200 (256,239)-squared blocks at 4.9 dB, 2.995 half-iterations on average (model) | at most 35% | 48.8%, missed (see Known issues) | `make model-power` |
 | engine enable count against the same blocks decoded with early termination off, the same 200 blocks in RTL with the return off, every block equal to the model | at most 35% | 48.8% (16,789,925 against 34,418,030 cycles), missed | `make test` (top_power) |
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
