@@ -128,15 +128,13 @@
         baseline_enable_rtl == longint'(plan[PLAN_BASELINE_ENABLE]);
   endfunction
 
-  // power target of the requirements, on the RTL's own counts
-  localparam real POWER_LIMIT = 0.35;
-
+  // power target in percent of the baseline, on the RTL's own counts
   function automatic string power_target_missed();
-    real ratio;
-    ratio = real'(power_enable_rtl) / real'(baseline_enable_rtl);
-    if (ratio <= POWER_LIMIT) return "";
-    return $sformatf("enable ratio %0.2f%% against at most %0.0f%%", 100.0 * ratio,
-                     100.0 * POWER_LIMIT);
+    longint unsigned limit;
+    limit = longint'(plan[PLAN_POWER_LIMIT]);
+    if (limit == 0 || 100 * power_enable_rtl <= limit * baseline_enable_rtl) return "";
+    return $sformatf("enable ratio %0.2f%% against at most %0d%%",
+                     100.0 * real'(power_enable_rtl) / real'(baseline_enable_rtl), limit);
   endfunction
 
   // end checks of the release cases
@@ -144,7 +142,7 @@
                                     output string target_missed);
     target_missed = "";
     if (power_blocks != 0) begin
-      checks += 2;
+      checks += plan[PLAN_POWER_LIMIT] != 0 ? 2 : 1;
       if (!power_matched()) begin
         $display("error: enable counts differ from the model's %0d and %0d",
                  plan[PLAN_POWER_ENABLE], plan[PLAN_BASELINE_ENABLE]);

@@ -6,7 +6,7 @@
   localparam int unsigned MAX_NOISE = 524288;
   localparam int unsigned MAX_RET = 262144;
   localparam int unsigned RET_W = 128;
-  localparam int unsigned PLAN_WORDS = 50;
+  localparam int unsigned PLAN_WORDS = 51;
   localparam int unsigned MAX_HINT = 65536;
   localparam int unsigned MAX_HINT_PAIRS = 16;
   localparam int unsigned MAX_REFUSED = 64;
@@ -59,6 +59,7 @@
   localparam int unsigned PLAN_HINT_PAIRS = 47;
   localparam int unsigned PLAN_HINT_FINAL = 48;
   localparam int unsigned PLAN_HINT_BOUND_MIN = 49;
+  localparam int unsigned PLAN_POWER_LIMIT = 50;
 
   // streams that can trigger a reset
   localparam int unsigned STREAM_LLR = 0;

@@ -171,6 +171,7 @@ PLAN_WORDS = (
     "hint_pairs",
     "hint_final",
     "hint_bound_min",
+    "power_limit",
 )
 
 
@@ -793,6 +794,7 @@ class Case:
         self.register_checks = 0
         self.shadow_races = 0
         self.power_blocks = 0
+        self.power_limit = 0
         self.engine_check = True
         self.measure = (NONE, 0)
         self.watchdog = 200000
@@ -1287,6 +1289,7 @@ class Case:
             "hint_pairs": len(self.hint_pairs),
             "hint_final": self.hint_final,
             "hint_bound_min": self.hint_bound_min,
+            "power_limit": self.power_limit,
             **stats,
         }
         assert self.hint_bound_min <= len(self.hint_bound), self.name
@@ -1925,6 +1928,7 @@ def case_power(blocks):
     case.engine_check = False
     case.decode_stream()
     case.power_blocks = blocks
+    case.power_limit = round(100 * figures.POWER_LIMIT)
     case.percents = (95, 95, 70, 70)
     case.watchdog = 120000 + 9000 * 2 * blocks
     return case
