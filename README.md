@@ -139,7 +139,7 @@ requirements are given beside the result and are never adjusted to it.
 | enable count with pattern reduction against the same six (256,239)-squared blocks without it, every block equal to the model | lower with reduction | 942,443 against 966,584 cycles | `make test` (top_power_reduction) |
 | Eb/N0 gap at output BER 1e-5, (64,57)-squared, fixed against floating point | at most 0.25 dB | 0.14 dB | `make model-gap` |
 | random regression, bit-exact against the model, drawing LLR framing errors of all four kinds, resets in mid-traffic, the shortening of both dimensions on about 30% of blocks, the return on about a third of blocks with random ready on the return output, hints on about a third of blocks with random valid on the hint input, hint framing errors, missing lists and resets on the hint input, from seed 5 on row-only blocks on about 15% of blocks, from seed 8 on 3D blocks on about a tenth of blocks, and from seed 9 on 3D encoder blocks on about 40% of the encoder blocks after the first (each CI seed has at least one reset and one framing error, and seeds 5 and 7 a row-only block that is sure to be sent) | pass | the 8 seeds of CI pass, seeds 5 and 7 with 6 and 12 row-only blocks, seed 8 with 6 3D blocks of 60 and seed 9 with 8 3D decoder blocks of 60 and 2 3D encoder blocks of 7 | `make test` (top_random_1 to 5 and 7 to 9) |
-| line and branch coverage of the RTL, Verilator | 90% | 98.0% of lines (1,007 of 1,028), 98.7% of branches (1,453 of 1,472), in a clean-clone CI run on the final RTL | `make coverage` |
+| line and branch coverage of the RTL, Verilator | 90% | 98.1% of lines (1,010 of 1,030), 98.7% of branches (1,453 of 1,472), in a clean-clone CI run on the final RTL | `make coverage` |
 | cover points of the test plan and of the RTL, shortened modes, the return path, the hint input, row-only and 3D blocks included | all | 105 of 105 hit | `make coverage` |
 | proofs (SymbiYosys), the address maps also at four shortened sizes with odd multiples of eight and at four 3D shapes (row, column and depth regions and line requests of any legal 3D shape, and full 3D half-iterations at 32 x 40 x 32, 40 x 32 x 32, 40 x 40 x 32 and 32 x 64 x 32), block order on the decoded and the return output, and the success decision of 2D and 3D blocks | pass | 37 of 37 pass, methods and depths in `dv/formal/*/README.rst`. The 3D success proof is unbounded, in two parts that meet at the failing counts of the crossing-line stores, at 32 x 32 x 32 and 40 x 48 x 32 with (64,57) codes, and the column store proof also at 48 x 32 x 40, which reaches the last word of the packed store. The ring and completion proofs cover 2D blocks only (see Known issues) | `make formal` |
 | mutants, 30 rows of release 1.0, 16 drawn on the lines changed for shortened codes, 15 on the return path and the shortened encoder and formatter paths, 12 on the hint input, 14 on row-only blocks and the request structs, 16 on the lines changed for 3D blocks, and 8 on the lines changed to stop the column work of row-only blocks and to pack the crossing-line stores, four for each of the two units, and 1 on the line that builds the stores from register file macros, the only changed line of that change on which an operator applies. Rows 11, 23, 24, 26, 39, 43, 44, 53, 74, 76, 78 and 80 left the table with their lines. Row 83 followed its line into the package, where the scheduler and the controller now share the group search | at most two waived survivors | 96 of 100 killed, 2 proved equivalent (rows 72 and 73, the reset values of the convergence controller's hint flags, by an unbounded SymbiYosys proof of a cut miter of the unit), 2 waived (rows 77 and 112, see Known issues). A change that reaches an output is refuted by the same proof in every run | `make mutants` |
@@ -147,7 +147,7 @@ requirements are given beside the result and are never adjusted to it.
 | paths between units in the synthesis of vx_tpc, ideal clocks | slack of at least the wire allowance, 400 ps | +481.0 ps (decoder queue's read pointer to the input formatter's row register) | `make synth` |
 | synthesized netlist of vx_tpc in the simulator | passes one top-level test, and every control output known from reset when started from X | top_smoke, top_hint_positions, top_return_r9, top_return_short, top_encoder_framing and top_3d_clean (a 3D block at gate level) pass with the same checks as on the RTL, and every control output is known through and after reset, on the netlist of the final RTL with the controller's stores in macros | `make netlist-test`, `make netlist-x` |
 | layout of every unit (engine, soft array, input formatter, output unit, return unit, iteration scheduler, convergence controller, product encoder, job queue, APB registers), whole, WC and BC corners | every net routed, no router violation, no negative setup or hold slack, routed netlist equal to the RTL | met. Every unit meets both corners with every net routed and no router violation, and every routed netlist is proved equal: worst setup +93.4 ps (product encoder, WC), worst hold +10.0 ps (output unit, BC). The input formatter was laid out again after its row-only changes (+119.2 ps, +16.8 ps). The convergence controller, laid out again after its row-only changes, with its column and depth stores packed to 18 words a bank and every store bank in a register file macro, meets +396.9 ps and +12.1 ps with 97,040 cells, 19,288 flip-flops (48 macros among them) and 26,971 um^2 of cells and macros, against 412,746 cells, 103,306 flip-flops and 60,597 um^2 before. Its routed netlist is proved equal from the state after reset | `make pnr` |
-| clean-clone CI run, eight cores | at most 30 minutes, 25 minutes aimed at for headroom | met, 1,451 s (24.2 minutes) on the final tree with an empty HOME, every step passed. The steps ran side by side and took: vectors 144 s, elab 26 s, lint 815 s, model self-test 944 s, coverage build 960 s and its tests 214 s (1,391 s of processor time), proofs 1,434 s (3,436 s of processor time), tests 796 s (3,517 s of processor time) and mutants 531 s (973 s of processor time). The run is bound by processor time, about 10,500 s on eight cores, and the proofs end last. A run of the tree before its last two tests and the macro stores took 905 s, with 2,050 s and 2,049 s of processor time in the proofs and the tests. top_3d_mixed takes the same time alone on both trees, and the rest of the difference was not traced | `.ci/run` |
+| clean-clone CI run, eight cores | at most 30 minutes, 25 minutes aimed at for headroom | met, 1,186 s (19.8 minutes) on the final tree with an empty HOME, every step passed. The steps ran side by side and took: vectors 134 s, elab 26 s, lint 679 s (36 s of processor time), model self-test 655 s (37 s of processor time), coverage build 774 s and its tests 170 s (2,022 s of processor time), proofs 1,164 s (2,873 s of processor time), tests 620 s (2,868 s of processor time) and mutants 435 s (755 s of processor time). The proofs end last. The lint and the model self-test run at low priority, so their wall times are mostly waiting | `.ci/run` |
 
 `syn/README.rst` has the synthesis and layout tables and
 `dv/model/results.rst` the model figures with the settings behind them.
